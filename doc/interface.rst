@@ -653,12 +653,23 @@ effect. A write to a read-only register is ignored without an error.
      - 0
      - Largest value SHOOT_LAST has taken since reset or the last write
        (bits 15:0)
+   * - ``0x100 + 0x20*s + 0x14``
+     - AC_ISSUED
+     - RW
+     - 0
+     - AtomicCompares issued on the AXI port of slice *s*
+   * - ``0x100 + 0x20*s + 0x18``
+     - AC_LOST
+     - RW
+     - 0
+     - AtomicCompares of slice *s* whose returned value differed from the
+       compare value, so that the walk started again
 
-Offsets ``0x14`` to ``0x1C`` of a slice, and the pages of slices that the
-build does not have, are not in the map. The C register header is
+Offset ``0x1C`` of a slice, and the pages of slices that the build does not
+have, are not in the map. The C register header is
 ``sw/bsw_regs.h``.
 
-The three event counters are 32 bits and wrap. A write of any value clears a
+The five event counters are 32 bits and wrap. A write of any value clears a
 counter, and an event in the cycle of the clearing write is counted, so the
 counter then reads 1. Each miss message that a slice accepts from an L1 counts
 once, in L2_HITS or in L2_MISSES, including a resent miss. A write to
@@ -1114,13 +1125,17 @@ cores must drop them. The AXI subordinates and the PMA/PMP checkers are reset
 with the block: they drop every transaction in flight and send no response to
 a request made before reset.
 
-In the first cycle after reset, ``treq_ready``, ``ctx_ready`` and
-``fence_ready`` are high. A request accepted in that cycle is translated under
-the reset context, so it gets the Bare translation (``trsp_pa`` =
-``treq_va[55:0]``, PBMT PMA, or an access fault if ``treq_va[63:56]`` is not
-zero) with ``trsp_valid`` high two cycles later. A context write accepted in
-that cycle applies from the second cycle after it, as usual. A fence accepted
-in that cycle completes normally.
+Every ready and valid output is driven from flops with an asynchronous reset,
+and ``rst_n`` reaches no output through logic. The readies therefore rise at
+the first clock edge after ``rst_n`` is released. In the first cycle after
+reset they are still low, and from the second cycle ``treq_ready``,
+``ctx_ready`` and ``fence_ready`` are high. A request presented in the first
+cycle after reset is accepted in the second and is translated under the reset
+context, so it gets the Bare translation (``trsp_pa`` = ``treq_va[55:0]``,
+PBMT PMA, or an access fault if ``treq_va[63:56]`` is not zero) with
+``trsp_valid`` high two cycles after its acceptance. A context write accepted
+in that cycle applies from the second cycle after it, as usual. A fence
+accepted in that cycle completes normally.
 
 Answer bound and targets
 ------------------------

@@ -35,3 +35,9 @@ localparam [1:0] BSW_AXI_BURST_INCR = 2'b01;
 localparam [3:0] BSW_AXI_CACHE_PTE = 4'b0010;
 localparam [2:0] BSW_AXI_PROT_PTE = 3'b011;
 localparam [1:0] BSW_AXI_RESP_OKAY = 2'b00;
+
+// AtomicCompare of one PTE
+localparam [7:0] BSW_AXI_LEN_PAIR = 8'd1;
+localparam [1:0] BSW_AXI_BURST_WRAP = 2'b10;
+localparam [5:0] BSW_AXI_ATOP_NONE = 6'b000000;
+localparam [5:0] BSW_AXI_ATOP_COMPARE = 6'b110001;
