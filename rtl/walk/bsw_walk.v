@@ -4,52 +4,56 @@
 module bsw_walk #(
     parameter NUM_WALK = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         walk_req_valid,
-    output wire                         walk_req_ready,
-    input  wire [       BSW_WREQ_W-1:0] walk_req_msg,
-    output wire                         walk_rsp_valid,
-    input  wire                         walk_rsp_ready,
-    output wire [       BSW_WRSP_W-1:0] walk_rsp_msg,
-    input  wire                         sf_start_valid,
-    input  wire                         sf_finish_valid,
-    input  wire [       BSW_FMSG_W-1:0] sf_msg,
-    input  wire [        BSW_SEQ_W-1:0] sf_seq,
-    output wire                         pwc_lookup_valid,
-    output wire [    BSW_PWC_KEY_W-1:0] pwc_lookup_key,
-    input  wire                         pwc_lookup_hit,
-    input  wire [      BSW_LEVEL_W-1:0] pwc_lookup_level,
-    input  wire [        BSW_PPN_W-1:0] pwc_lookup_ppn,
-    input  wire                         pwc_lookup_global,
-    output wire                         pwc_install_valid,
-    output wire [    BSW_PWC_KEY_W-1:0] pwc_install_key,
-    output wire [      BSW_LEVEL_W-1:0] pwc_install_level,
-    output wire [        BSW_PPN_W-1:0] pwc_install_ppn,
-    output wire                         pwc_install_global,
-    output wire                         pwc_glookup_valid,
-    output wire [    BSW_PWC_KEY_W-1:0] pwc_glookup_key,
-    input  wire                         pwc_gleaf_hit,
-    input  wire [       BSW_SIZE_W-1:0] pwc_gleaf_size,
-    input  wire [        BSW_PPN_W-1:0] pwc_gleaf_ppn,
-    input  wire                         pwc_gnode_hit,
-    input  wire [      BSW_LEVEL_W-1:0] pwc_gnode_level,
-    input  wire [        BSW_PPN_W-1:0] pwc_gnode_ppn,
-    output wire                         pwc_gleaf_install_valid,
-    output wire [    BSW_PWC_KEY_W-1:0] pwc_gleaf_install_key,
-    output wire [       BSW_SIZE_W-1:0] pwc_gleaf_install_size,
-    output wire [        BSW_PPN_W-1:0] pwc_gleaf_install_ppn,
-    output wire                         pwc_gnode_install_valid,
-    output wire [    BSW_PWC_KEY_W-1:0] pwc_gnode_install_key,
-    output wire [      BSW_LEVEL_W-1:0] pwc_gnode_install_level,
-    output wire [        BSW_PPN_W-1:0] pwc_gnode_install_ppn,
-    output wire [         NUM_WALK-1:0] mem_req_valid,
-    input  wire [         NUM_WALK-1:0] mem_req_ready,
-    output wire [NUM_WALK*BSW_PA_W-1:0] mem_req_addr,
-    output wire [         NUM_WALK-1:0] mem_req_abandon,
-    input  wire [         NUM_WALK-1:0] mem_rsp_valid,
-    input  wire [         NUM_WALK-1:0] mem_rsp_fault,
-    input  wire [   BSW_AXI_DATA_W-1:0] mem_rsp_data
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               walk_req_valid,
+    output wire                               walk_req_ready,
+    input  wire [             BSW_WREQ_W-1:0] walk_req_msg,
+    output wire                               walk_rsp_valid,
+    input  wire                               walk_rsp_ready,
+    output wire [             BSW_WRSP_W-1:0] walk_rsp_msg,
+    input  wire                               sf_start_valid,
+    input  wire                               sf_finish_valid,
+    input  wire [             BSW_FMSG_W-1:0] sf_msg,
+    input  wire [              BSW_SEQ_W-1:0] sf_seq,
+    output wire                               pwc_lookup_valid,
+    output wire [          BSW_PWC_KEY_W-1:0] pwc_lookup_key,
+    input  wire                               pwc_lookup_hit,
+    input  wire [            BSW_LEVEL_W-1:0] pwc_lookup_level,
+    input  wire [              BSW_PPN_W-1:0] pwc_lookup_ppn,
+    input  wire                               pwc_lookup_global,
+    output wire                               pwc_install_valid,
+    output wire [          BSW_PWC_KEY_W-1:0] pwc_install_key,
+    output wire [            BSW_LEVEL_W-1:0] pwc_install_level,
+    output wire [              BSW_PPN_W-1:0] pwc_install_ppn,
+    output wire                               pwc_install_global,
+    output wire                               pwc_glookup_valid,
+    output wire [          BSW_PWC_KEY_W-1:0] pwc_glookup_key,
+    input  wire                               pwc_gleaf_hit,
+    input  wire [             BSW_SIZE_W-1:0] pwc_gleaf_size,
+    input  wire [              BSW_PPN_W-1:0] pwc_gleaf_ppn,
+    input  wire                               pwc_gnode_hit,
+    input  wire [            BSW_LEVEL_W-1:0] pwc_gnode_level,
+    input  wire [              BSW_PPN_W-1:0] pwc_gnode_ppn,
+    output wire                               pwc_gleaf_install_valid,
+    output wire [          BSW_PWC_KEY_W-1:0] pwc_gleaf_install_key,
+    output wire [             BSW_SIZE_W-1:0] pwc_gleaf_install_size,
+    output wire [              BSW_PPN_W-1:0] pwc_gleaf_install_ppn,
+    output wire                               pwc_gnode_install_valid,
+    output wire [          BSW_PWC_KEY_W-1:0] pwc_gnode_install_key,
+    output wire [            BSW_LEVEL_W-1:0] pwc_gnode_install_level,
+    output wire [              BSW_PPN_W-1:0] pwc_gnode_install_ppn,
+    output wire [               NUM_WALK-1:0] mem_req_valid,
+    input  wire [               NUM_WALK-1:0] mem_req_ready,
+    output wire [      NUM_WALK*BSW_PA_W-1:0] mem_req_addr,
+    output wire [               NUM_WALK-1:0] mem_req_atomic,
+    output wire [               NUM_WALK-1:0] mem_req_set_d,
+    output wire [NUM_WALK*BSW_AXI_DATA_W-1:0] mem_req_pte,
+    output wire [               NUM_WALK-1:0] mem_req_abandon,
+    input  wire [               NUM_WALK-1:0] mem_rsp_valid,
+    input  wire [               NUM_WALK-1:0] mem_rsp_fault,
+    input  wire [         BSW_AXI_DATA_W-1:0] mem_rsp_data,
+    output wire                               walk_ac_lost
 );
 
   `include "bsw_defs.vh"
@@ -71,6 +75,7 @@ module bsw_walk #(
   wire [              NUM_WALK-1:0] eng_rsp_valid;
   wire [   NUM_WALK*BSW_WRSP_W-1:0] eng_rsp_msg;
   wire [              NUM_WALK-1:0] eng_rsp_ready;
+  wire [              NUM_WALK-1:0] eng_ac_lost;
 
   // Pick the lowest idle engine
   reg  [              NUM_WALK-1:0] disp_onehot;
@@ -191,10 +196,14 @@ module bsw_walk #(
           .eng_read_valid    (mem_req_valid[e]),
           .eng_read_ready    (mem_req_ready[e]),
           .eng_read_addr     (mem_req_addr[e*BSW_PA_W+:BSW_PA_W]),
+          .eng_read_atomic   (mem_req_atomic[e]),
+          .eng_read_set_d    (mem_req_set_d[e]),
+          .eng_read_pte      (mem_req_pte[e*BSW_AXI_DATA_W+:BSW_AXI_DATA_W]),
           .eng_read_abandon  (mem_req_abandon[e]),
           .eng_read_rsp_valid(mem_rsp_valid[e]),
           .eng_read_rsp_fault(mem_rsp_fault[e]),
           .eng_read_rsp_data (mem_rsp_data),
+          .eng_ac_lost       (eng_ac_lost[e]),
           .eng_glookup_req   (eng_glookup_req[e]),
           .eng_glookup_key   (eng_glookup_key[e*BSW_PWC_KEY_W+:BSW_PWC_KEY_W]),
           .eng_glookup_grant (glookup_grant[e]),
@@ -220,6 +229,10 @@ module bsw_walk #(
       );
     end
   endgenerate
+
+  // Count lost compares
+  // The memory port answers one engine per cycle, so at most one compare is judged in a cycle.
+  assign walk_ac_lost = |eng_ac_lost;
 
   // Register one walk cache install per cycle
   reg                ins_found;

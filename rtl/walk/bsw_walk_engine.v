@@ -20,10 +20,14 @@ module bsw_walk_engine (
     output wire                      eng_read_valid,
     input  wire                      eng_read_ready,
     output wire [      BSW_PA_W-1:0] eng_read_addr,
+    output wire                      eng_read_atomic,
+    output wire                      eng_read_set_d,
+    output wire [BSW_AXI_DATA_W-1:0] eng_read_pte,
     output wire                      eng_read_abandon,
     input  wire                      eng_read_rsp_valid,
     input  wire                      eng_read_rsp_fault,
     input  wire [BSW_AXI_DATA_W-1:0] eng_read_rsp_data,
+    output wire                      eng_ac_lost,
     output wire                      eng_glookup_req,
     output wire [ BSW_PWC_KEY_W-1:0] eng_glookup_key,
     input  wire                      eng_glookup_grant,
@@ -51,7 +55,7 @@ module bsw_walk_engine (
   `include "bsw_defs.vh"
   `include "bsw_walk.vh"
 
-  localparam G_RECORDS = 5;
+  localparam G_RECORDS = 6;
 
   // Engine states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -64,6 +68,9 @@ module bsw_walk_engine (
   localparam [3:0] ST_DONE = 4'd7;
   localparam [3:0] ST_GREQ = 4'd8;
   localparam [3:0] ST_GLOOK = 4'd9;
+  localparam [3:0] ST_AC_REQ = 4'd10;
+  localparam [3:0] ST_AC_WAIT = 4'd11;
+  localparam [3:0] ST_AC_CHECK = 4'd12;
 
   // Install kinds
   localparam [1:0] INST_VS_NODE = 2'd0;
@@ -123,12 +130,15 @@ module bsw_walk_engine (
   reg                             eng_vmxr;
   reg                             eng_hlvx;
   reg  [          BSW_MODE_W-1:0] eng_s1_mode;
+  reg  [           BSW_PPN_W-1:0] eng_s1_root;
   reg  [          BSW_ASID_W-1:0] eng_asid;
   reg  [          BSW_MODE_W-1:0] eng_s2_mode;
   reg  [           BSW_PPN_W-1:0] eng_s2_root;
   reg  [          BSW_VMID_W-1:0] eng_vmid;
   reg                             eng_s1_pbmte;
   reg                             eng_s2_pbmte;
+  reg                             eng_s1_adue;
+  reg                             eng_s2_adue;
   reg  [         BSW_SPACE_W-1:0] eng_space;
 
   // Walk progress
@@ -149,6 +159,22 @@ module bsw_walk_engine (
   reg  [            BSW_PA_W-1:0] eng_pte_addr;
   reg  [      BSW_AXI_DATA_W-1:0] eng_pte;
   reg                             eng_pte_error;
+  reg                             eng_bypass;
+  reg                             eng_g_write;
+
+  // AtomicCompare in flight
+  reg                             eng_ac_set_d;
+  reg                             eng_ac_match;
+
+  // G-stage leaf of the last implicit read, as read in this attempt
+  reg                             eng_gl_valid;
+  reg  [      BSW_AXI_DATA_W-1:0] eng_gl_pte;
+  reg  [            BSW_PA_W-1:0] eng_gl_addr;
+  reg  [         BSW_LEVEL_W-1:0] eng_gl_level;
+
+  // VS-stage leaf held while its table page is checked for the write
+  reg  [      BSW_AXI_DATA_W-1:0] eng_vs_pte;
+  reg  [            BSW_PA_W-1:0] eng_vs_addr;
 
   // VS-stage or single-stage leaf
   reg                             eng_vs_done;
@@ -178,6 +204,7 @@ module bsw_walk_engine (
   reg  [         BSW_CAUSE_W-1:0] eng_cause;
   reg  [           BSW_GPA_W-1:0] eng_gpa;
   reg                             eng_implicit;
+  reg                             eng_impl_write;
 
   // Walk cache install
   reg                             eng_inst_valid;
@@ -226,28 +253,35 @@ module bsw_walk_engine (
   // Check the PTE read last
   wire [BSW_LEVEL_W-1:0] pte_level = eng_phase_g ? eng_g_level : eng_vs_level;
   wire pte_fault;
+  wire pte_update;
+  wire pte_set_d;
   wire pte_leaf;
   wire [BSW_SIZE_W-1:0] pte_size;
   wire [BSW_PPN_W-1:0] pte_ppn;
 
   bsw_walk_pte u_pte (
-      .pte_data    (eng_pte),
-      .pte_level   (pte_level),
-      .pte_gstage  (eng_phase_g),
-      .pte_implicit(eng_phase_g && !eng_g_final),
-      .pte_pbmte   (eng_phase_g ? eng_s2_pbmte : eng_s1_pbmte),
-      .pte_acc     (eng_acc),
-      .pte_priv    (eng_priv),
-      .pte_virt    (eng_virt),
-      .pte_sum     (eng_sum),
-      .pte_mxr     (eng_mxr),
-      .pte_vsum    (eng_vsum),
-      .pte_vmxr    (eng_vmxr),
-      .pte_hlvx    (eng_hlvx),
-      .pte_fault   (pte_fault),
-      .pte_leaf    (pte_leaf),
-      .pte_size    (pte_size),
-      .pte_ppn     (pte_ppn)
+      .pte_data          (eng_pte),
+      .pte_level         (pte_level),
+      .pte_gstage        (eng_phase_g),
+      .pte_implicit      (eng_phase_g && !eng_g_final),
+      .pte_implicit_write(eng_g_write),
+      .pte_pbmte         (eng_phase_g ? eng_s2_pbmte : eng_s1_pbmte),
+      .pte_s1_adue       (eng_s1_adue),
+      .pte_s2_adue       (eng_s2_adue),
+      .pte_acc           (eng_acc),
+      .pte_priv          (eng_priv),
+      .pte_virt          (eng_virt),
+      .pte_sum           (eng_sum),
+      .pte_mxr           (eng_mxr),
+      .pte_vsum          (eng_vsum),
+      .pte_vmxr          (eng_vmxr),
+      .pte_hlvx          (eng_hlvx),
+      .pte_fault         (pte_fault),
+      .pte_update        (pte_update),
+      .pte_set_d         (pte_set_d),
+      .pte_leaf          (pte_leaf),
+      .pte_size          (pte_size),
+      .pte_ppn           (pte_ppn)
   );
 
   wire [BSW_PPN_W-1:0] pte_mask = size_mask(pte_size);
@@ -273,7 +307,9 @@ module bsw_walk_engine (
   // Fence coverage
   wire eng_busy = (eng_state != ST_IDLE);
   wire eng_in_lookup = (eng_state == ST_LOOKUP0) || (eng_state == ST_LOOKUP1);
-  wire eng_reading = (eng_state == ST_READ) || (eng_state == ST_WAIT) || (eng_state == ST_CHECK);
+  wire eng_updating = (eng_state == ST_AC_REQ) || (eng_state == ST_AC_WAIT) || (eng_state == ST_AC_CHECK);
+  wire eng_reading = (eng_state == ST_READ) || (eng_state == ST_WAIT) || (eng_state == ST_CHECK) ||
+      eng_updating;
 
   // A walk that stopped at a G-stage PTE keeps that PTE's region, since the PTE acts as its leaf
   wire eng_g_stopped = (eng_state == ST_DONE) && (eng_kind == BSW_FILL_FAULT);
@@ -337,12 +373,15 @@ module bsw_walk_engine (
       eng_vmxr <= 1'b0;
       eng_hlvx <= 1'b0;
       eng_s1_mode <= BSW_MODE_BARE;
+      eng_s1_root <= {BSW_PPN_W{1'b0}};
       eng_asid <= {BSW_ASID_W{1'b0}};
       eng_s2_mode <= BSW_MODE_BARE;
       eng_s2_root <= {BSW_PPN_W{1'b0}};
       eng_vmid <= {BSW_VMID_W{1'b0}};
       eng_s1_pbmte <= 1'b0;
       eng_s2_pbmte <= 1'b0;
+      eng_s1_adue <= 1'b0;
+      eng_s2_adue <= 1'b0;
       eng_space <= {BSW_SPACE_W{1'b0}};
       eng_stamp <= {BSW_SEQ_W{1'b0}};
       eng_taint <= 1'b0;
@@ -360,6 +399,16 @@ module bsw_walk_engine (
       eng_pte_addr <= {BSW_PA_W{1'b0}};
       eng_pte <= {BSW_AXI_DATA_W{1'b0}};
       eng_pte_error <= 1'b0;
+      eng_bypass <= 1'b0;
+      eng_g_write <= 1'b0;
+      eng_ac_set_d <= 1'b0;
+      eng_ac_match <= 1'b0;
+      eng_gl_valid <= 1'b0;
+      eng_gl_pte <= {BSW_AXI_DATA_W{1'b0}};
+      eng_gl_addr <= {BSW_PA_W{1'b0}};
+      eng_gl_level <= 2'd0;
+      eng_vs_pte <= {BSW_AXI_DATA_W{1'b0}};
+      eng_vs_addr <= {BSW_PA_W{1'b0}};
       eng_vs_done <= 1'b0;
       eng_vs_size <= BSW_SIZE_4K;
       eng_vs_r <= 1'b0;
@@ -383,6 +432,7 @@ module bsw_walk_engine (
       eng_cause <= {BSW_CAUSE_W{1'b0}};
       eng_gpa <= {BSW_GPA_W{1'b0}};
       eng_implicit <= 1'b0;
+      eng_impl_write <= 1'b0;
       eng_inst_valid <= 1'b0;
       eng_inst_kind <= INST_VS_NODE;
       eng_inst_size <= BSW_SIZE_4K;
@@ -413,6 +463,12 @@ module bsw_walk_engine (
             eng_vmid <= start_miss[BSW_MISS_VMID_LSB+:BSW_VMID_W];
             eng_s1_pbmte <= start_miss[BSW_MISS_S1_PBMTE_BIT];
             eng_s2_pbmte <= start_miss[BSW_MISS_S2_PBMTE_BIT];
+            eng_s1_adue <= start_miss[BSW_MISS_S1_ADUE_BIT];
+            eng_s2_adue <= start_miss[BSW_MISS_S2_ADUE_BIT];
+            eng_s1_root <= start_miss[BSW_MISS_S1_PPN_LSB+:BSW_PPN_W];
+            eng_bypass <= 1'b0;
+            eng_g_write <= 1'b0;
+            eng_gl_valid <= 1'b0;
             eng_space <= start_miss[BSW_MISS_SPACE_LSB+:BSW_SPACE_W];
             eng_stamp <= eng_start_seq;
             eng_taint <= 1'b0;
@@ -434,6 +490,7 @@ module bsw_walk_engine (
             eng_g_rec_valid <= {G_RECORDS{1'b0}};
             eng_pbmt <= BSW_PBMT_PMA;
             eng_implicit <= 1'b0;
+            eng_impl_write <= 1'b0;
             eng_gpa <= {BSW_GPA_W{1'b0}};
             eng_cause <= {BSW_CAUSE_W{1'b0}};
             if (start_s1_on) begin
@@ -489,7 +546,8 @@ module bsw_walk_engine (
             eng_cause <= eng_cause_guest;
             eng_gpa <= {eng_target_page[BSW_VPN_W-1:0], eng_target_offset};
             eng_implicit <= !eng_g_final;
-          end else if (!eng_g_looked) begin
+            eng_impl_write <= eng_g_write;
+          end else if (!eng_g_looked && !eng_bypass) begin
             eng_state <= ST_GREQ;
           end else begin
             eng_pte_addr <= g_addr;
@@ -506,7 +564,9 @@ module bsw_walk_engine (
         ST_GLOOK: begin
           eng_g_looked <= 1'b1;
           eng_state <= ST_ADDR;
-          if (eng_glookup_valid && eng_gleaf_hit && !eng_g_final) begin
+          // Take a cached leaf for implicit reads only, since its A and D bits are not kept
+          if (eng_glookup_valid && eng_gleaf_hit && !eng_g_final && !eng_g_write) begin
+            eng_gl_valid <= 1'b0;
             eng_g_rec_valid <= {eng_g_rec_valid[G_RECORDS-2:0], 1'b1};
             eng_g_rec_page <= {
               eng_g_rec_page[(G_RECORDS-1)*BSW_VPN_W-1:0], eng_target_page[BSW_VPN_W-1:0]
@@ -546,6 +606,7 @@ module bsw_walk_engine (
             eng_cause <= eng_phase_g ? eng_cause_guest : eng_cause_page;
             eng_gpa <= eng_phase_g ? {eng_target_page[BSW_VPN_W-1:0], eng_target_offset} : {BSW_GPA_W{1'b0}};
             eng_implicit <= eng_phase_g && !eng_g_final;
+            eng_impl_write <= eng_phase_g && eng_g_write;
           end else if (!pte_leaf && !eng_phase_g) begin
             eng_vs_level <= eng_vs_level - 2'd1;
             eng_vs_table <= pte_ppn;
@@ -565,6 +626,27 @@ module bsw_walk_engine (
             eng_inst_ppn <= pte_ppn;
             eng_inst_global <= 1'b1;
             eng_state <= ST_ADDR;
+          end else if (pte_update && !eng_phase_g && eng_s2_on) begin
+            // Hold the VS-stage leaf and check its table page for the write first
+            eng_vs_pte  <= eng_pte;
+            eng_vs_addr <= eng_pte_addr;
+            eng_phase_g <= 1'b1;
+            eng_g_final <= 1'b0;
+            eng_g_write <= 1'b1;
+            if (eng_gl_valid) begin
+              eng_pte <= eng_gl_pte;
+              eng_pte_addr <= eng_gl_addr;
+              eng_g_level <= eng_gl_level;
+              eng_state <= ST_CHECK;
+            end else begin
+              eng_g_level <= eng_g_top;
+              eng_g_table <= eng_s2_root;
+              eng_g_looked <= 1'b0;
+              eng_state <= ST_ADDR;
+            end
+          end else if (pte_update) begin
+            eng_ac_set_d <= pte_set_d;
+            eng_state <= ST_AC_REQ;
           end else if (!eng_phase_g) begin
             eng_vs_done <= 1'b1;
             eng_vs_size <= pte_size;
@@ -599,7 +681,19 @@ module bsw_walk_engine (
               eng_g_rec_page[(G_RECORDS-1)*BSW_VPN_W-1:0], eng_target_page[BSW_VPN_W-1:0]
             };
             eng_g_rec_size <= {eng_g_rec_size[(G_RECORDS-1)*BSW_SIZE_W-1:0], pte_size};
-            if (!eng_g_final) begin
+            if (eng_g_write) begin
+              // Update the held VS-stage leaf now that its table page allows the write
+              eng_pte <= eng_vs_pte;
+              eng_pte_addr <= eng_vs_addr;
+              eng_phase_g <= 1'b0;
+              eng_g_write <= 1'b0;
+              eng_ac_set_d <= (eng_acc == BSW_ACC_WRITE);
+              eng_state <= ST_AC_REQ;
+            end else if (!eng_g_final) begin
+              eng_gl_valid <= 1'b1;
+              eng_gl_pte   <= eng_pte;
+              eng_gl_addr  <= eng_pte_addr;
+              eng_gl_level <= eng_g_level;
               // A table page readable only through MXR must not be skipped later under MXR clear
               if (!eng_pte[BSW_PTE_R_BIT]) begin
                 eng_mxr_used <= 1'b1;
@@ -627,6 +721,53 @@ module bsw_walk_engine (
                 {eng_vs_r, eng_vs_w, eng_vs_x, eng_vs_u, eng_vs_a, eng_vs_d} <= 6'b111111;
               end
             end
+          end
+        end
+
+        ST_AC_REQ: begin
+          if (eng_read_ready) begin
+            eng_state <= ST_AC_WAIT;
+          end
+        end
+
+        ST_AC_WAIT: begin
+          if (eng_read_rsp_valid) begin
+            eng_pte_error <= eng_read_rsp_fault;
+            eng_ac_match <= (eng_read_rsp_data == eng_pte);
+            eng_state <= ST_AC_CHECK;
+          end
+        end
+
+        ST_AC_CHECK: begin
+          if (eng_pte_error) begin
+            eng_state <= ST_DONE;
+            eng_kind <= BSW_FILL_FAULT;
+            eng_cause <= eng_cause_access;
+            eng_implicit <= 1'b0;
+            eng_impl_write <= 1'b0;
+          end else if (eng_ac_match) begin
+            eng_pte[BSW_PTE_A_BIT] <= 1'b1;
+            eng_pte[BSW_PTE_D_BIT] <= eng_pte[BSW_PTE_D_BIT] || eng_ac_set_d;
+            eng_state <= ST_CHECK;
+          end else begin
+            // Restart from the root without the walk caches, which may have led to the changed PTE
+            eng_bypass <= 1'b1;
+            eng_phase_g <= !eng_s1_on;
+            eng_g_final <= 1'b1;
+            eng_g_write <= 1'b0;
+            eng_gl_valid <= 1'b0;
+            eng_vs_done <= 1'b0;
+            eng_vs_level <= (eng_s1_mode == BSW_MODE_SV48) ? 2'd3 : 2'd2;
+            eng_vs_table <= eng_s1_root;
+            eng_g_level <= eng_g_top;
+            eng_g_table <= eng_s2_root;
+            eng_target_page <= {{(BSW_PPN_W - BSW_VPN_W) {1'b0}}, eng_vpn};
+            eng_target_offset <= 12'd0;
+            eng_g_looked <= 1'b0;
+            eng_g_rec_valid <= {G_RECORDS{1'b0}};
+            eng_global <= 1'b0;
+            eng_mxr_used <= 1'b0;
+            eng_state <= ST_ADDR;
           end
         end
 
@@ -684,8 +825,12 @@ module bsw_walk_engine (
   assign eng_install_ppn = eng_inst_ppn;
   assign eng_install_global = eng_inst_global;
 
-  assign eng_read_valid = (eng_state == ST_READ);
+  assign eng_read_valid = (eng_state == ST_READ) || (eng_state == ST_AC_REQ);
   assign eng_read_addr = eng_pte_addr;
+  assign eng_read_atomic = (eng_state == ST_AC_REQ);
+  assign eng_read_set_d = eng_ac_set_d;
+  assign eng_read_pte = eng_pte;
+  assign eng_ac_lost = (eng_state == ST_AC_CHECK) && !eng_pte_error && !eng_ac_match;
   assign eng_read_abandon = eng_busy && eng_abandon;
 
   // Result, judged again in a fence finish cycle
@@ -711,7 +856,7 @@ module bsw_walk_engine (
     rsp_fill[BSW_FILL_CAUSE_LSB+:BSW_CAUSE_W] = eng_cause;
     rsp_fill[BSW_FILL_GPA_LSB+:BSW_GPA_W] = eng_gpa;
     rsp_fill[BSW_FILL_IMPL_BIT] = eng_implicit;
-    rsp_fill[BSW_FILL_IMPL_WRITE_BIT] = 1'b0;
+    rsp_fill[BSW_FILL_IMPL_WRITE_BIT] = eng_impl_write;
     rsp_fill[BSW_FILL_NOCACHE_BIT] = eng_taint;
     rsp_fill[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] = eng_judged ?
         sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] : eng_stamp;

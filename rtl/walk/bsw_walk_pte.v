@@ -6,7 +6,10 @@ module bsw_walk_pte (
     input  wire [BSW_LEVEL_W-1:0] pte_level,
     input  wire                   pte_gstage,
     input  wire                   pte_implicit,
+    input  wire                   pte_implicit_write,
     input  wire                   pte_pbmte,
+    input  wire                   pte_s1_adue,
+    input  wire                   pte_s2_adue,
     input  wire [  BSW_ACC_W-1:0] pte_acc,
     input  wire [ BSW_PRIV_W-1:0] pte_priv,
     input  wire                   pte_virt,
@@ -16,6 +19,8 @@ module bsw_walk_pte (
     input  wire                   pte_vmxr,
     input  wire                   pte_hlvx,
     output wire                   pte_fault,
+    output wire                   pte_update,
+    output wire                   pte_set_d,
     output wire                   pte_leaf,
     output wire [ BSW_SIZE_W-1:0] pte_size,
     output wire [  BSW_PPN_W-1:0] pte_ppn
@@ -68,6 +73,9 @@ module bsw_walk_pte (
   end
   assign pte_size = pte_size_level;
 
+  // Access as checked here
+  wire [BSW_ACC_W-1:0] pte_check_acc = pte_implicit ? (pte_implicit_write ? BSW_ACC_WRITE : BSW_ACC_READ) : pte_acc;
+
   // Permission check before any A/D decision
   wire pte_s1_deny;
   wire pte_s2_deny;
@@ -81,9 +89,9 @@ module bsw_walk_pte (
   wire [BSW_CAUSE_W-1:0] pte_cause_access;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // An implicit G-stage access reads a VS-stage PTE, so it is checked as a load.
+  // An implicit G-stage access reads a VS-stage PTE, or writes it for an A/D update, as a user access.
   bsw_chk u_chk (
-      .chk_acc         (pte_implicit ? BSW_ACC_READ : pte_acc),
+      .chk_acc         (pte_check_acc),
       .chk_priv        (pte_implicit ? BSW_PRIV_U : pte_priv),
       .chk_virt        (pte_virt),
       .chk_sum         (pte_sum),
@@ -93,8 +101,8 @@ module bsw_walk_pte (
       .chk_hlvx        (pte_hlvx && !pte_implicit),
       .chk_s1_on       (!pte_gstage),
       .chk_s2_on       (pte_gstage),
-      .chk_s1_adue     (1'b0),
-      .chk_s2_adue     (1'b0),
+      .chk_s1_adue     (pte_s1_adue),
+      .chk_s2_adue     (pte_s2_adue),
       .chk_s1_r        (pte_gstage || pte_r),
       .chk_s1_w        (pte_gstage || pte_w),
       .chk_s1_x        (pte_gstage || pte_x),
@@ -117,11 +125,16 @@ module bsw_walk_pte (
       .chk_cause_access(pte_cause_access)
   );
 
-  // Hardware A/D update waits for AtomicCompare, so a needed update faults as with ADUE off.
-  wire pte_deny = pte_gstage ? (pte_s2_deny || pte_s2_update) : (pte_s1_deny || pte_s1_update);
+  // Stage result
+  wire pte_deny = pte_gstage ? pte_s2_deny : pte_s1_deny;
+  wire pte_stage_update = pte_gstage ? pte_s2_update : pte_s1_update;
 
   assign pte_fault = pte_invalid || pte_reserved || pte_pbmt_bad || pte_pointer_bad ||
       pte_pointer_last || pte_napot_bad || (pte_leaf && (pte_misaligned || pte_deny));
+
+  // Update only a leaf that passes every check
+  assign pte_update = pte_leaf && !pte_fault && pte_stage_update;
+  assign pte_set_d = (pte_check_acc == BSW_ACC_WRITE);
 
 endmodule
 
