@@ -15,8 +15,15 @@ bind bsw_walk bsw_walk_sva #(
     .mem_req_valid  (mem_req_valid),
     .mem_req_ready  (mem_req_ready),
     .mem_req_addr   (mem_req_addr),
+    .mem_req_atomic (mem_req_atomic),
+    .mem_req_set_d  (mem_req_set_d),
+    .mem_req_pte    (mem_req_pte),
     .mem_req_abandon(mem_req_abandon),
-    .mem_rsp_valid  (mem_rsp_valid)
+    .mem_rsp_valid  (mem_rsp_valid),
+    .walk_ac_lost   (walk_ac_lost),
+    .eng_ac_lost    (eng_ac_lost),
+    .disp_fire      (disp_fire),
+    .disp_onehot    (disp_onehot)
 );
 
 bind bsw_mem bsw_mem_sva #(
@@ -69,4 +76,18 @@ bind bsw_pwc_leaf bsw_pwc_sva #(
     .hit_live      (hit_live),
     .hit_pick      (hit_live),
     .install_onehot(install_onehot)
+);
+
+bind bsw_walk_engine bsw_walk_engine_sva u_engine_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .eng_start      (eng_start),
+    .eng_start_msg  (eng_start_msg),
+    .eng_read_valid (eng_read_valid),
+    .eng_read_atomic(eng_read_atomic),
+    .eng_read_set_d (eng_read_set_d),
+    .eng_read_pte   (eng_read_pte),
+    .eng_phase_g    (eng_phase_g),
+    .eng_g_final    (eng_g_final),
+    .eng_g_write    (eng_g_write)
 );

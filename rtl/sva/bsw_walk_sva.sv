@@ -2,27 +2,35 @@
 module bsw_walk_sva #(
     parameter NUM_WALK = 4
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         walk_req_valid,
-    input logic                         walk_req_ready,
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               walk_req_valid,
+    input logic                               walk_req_ready,
     // Only the stage modes of a request are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [       BSW_WREQ_W-1:0] walk_req_msg,
+    input logic [             BSW_WREQ_W-1:0] walk_req_msg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         walk_rsp_valid,
-    input logic                         walk_rsp_ready,
-    input logic [       BSW_WRSP_W-1:0] walk_rsp_msg,
-    input logic                         sf_start_valid,
-    input logic                         sf_finish_valid,
-    input logic [         NUM_WALK-1:0] mem_req_valid,
-    input logic [         NUM_WALK-1:0] mem_req_ready,
-    input logic [NUM_WALK*BSW_PA_W-1:0] mem_req_addr,
-    input logic [         NUM_WALK-1:0] mem_req_abandon,
-    input logic [         NUM_WALK-1:0] mem_rsp_valid
+    input logic                               walk_rsp_valid,
+    input logic                               walk_rsp_ready,
+    input logic [             BSW_WRSP_W-1:0] walk_rsp_msg,
+    input logic                               sf_start_valid,
+    input logic                               sf_finish_valid,
+    input logic [               NUM_WALK-1:0] mem_req_valid,
+    input logic [               NUM_WALK-1:0] mem_req_ready,
+    input logic [      NUM_WALK*BSW_PA_W-1:0] mem_req_addr,
+    input logic [               NUM_WALK-1:0] mem_req_atomic,
+    input logic [               NUM_WALK-1:0] mem_req_set_d,
+    input logic [NUM_WALK*BSW_AXI_DATA_W-1:0] mem_req_pte,
+    input logic [               NUM_WALK-1:0] mem_req_abandon,
+    input logic [               NUM_WALK-1:0] mem_rsp_valid,
+    input logic                               walk_ac_lost,
+    input logic [               NUM_WALK-1:0] eng_ac_lost,
+    input logic                               disp_fire,
+    input logic [               NUM_WALK-1:0] disp_onehot
 );
 
   `include "bsw_defs.vh"
+  `include "bsw_walk.vh"
 
   localparam COUNT_W = $clog2(NUM_WALK + 2);
 
@@ -110,10 +118,96 @@ module bsw_walk_sva #(
         mem_req_valid[e] |-> mem_req_addr[e*BSW_PA_W+:3] == 3'd0)
     else $error("bsw_walk: engine %0d read is not 8-byte aligned", e);
 
+    // Compare a PTE only for an update its leaf needs
+    wire [BSW_AXI_DATA_W-1:0] ac_pte = mem_req_pte[e*BSW_AXI_DATA_W+:BSW_AXI_DATA_W];
+    wire ac_leaf_ok = ac_pte[BSW_PTE_V_BIT] && (ac_pte[BSW_PTE_R_BIT] || ac_pte[BSW_PTE_X_BIT]) &&
+        !(ac_pte[BSW_PTE_W_BIT] && !ac_pte[BSW_PTE_R_BIT]) &&
+        (ac_pte[BSW_PTE_RSVD_LSB+:BSW_PTE_RSVD_W] == '0) && (ac_pte[BSW_PTE_PBMT_LSB+:2] != 2'd3);
+    wire ac_needed = !ac_pte[BSW_PTE_A_BIT] || (mem_req_set_d[e] && !ac_pte[BSW_PTE_D_BIT]);
+
+    a_ac_leaf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mem_req_valid[e] && mem_req_atomic[e] |-> ac_leaf_ok && ac_needed &&
+        (!mem_req_set_d[e] || ac_pte[BSW_PTE_W_BIT]))
+    else $error("bsw_walk: engine %0d compares a PTE that is no leaf or needs no update", e);
+
+    a_ac_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mem_req_valid[e] && !mem_req_ready[e] && !mem_req_abandon[e] |=>
+        $stable(
+        mem_req_atomic[e]
+    ) && (!mem_req_atomic[e] || $stable(
+        ac_pte
+    ) && $stable(
+        mem_req_set_d[e]
+    )))
+    else $error("bsw_walk: engine %0d changed a waiting AtomicCompare", e);
+
+    // Track the engine after an abandon and after a lost compare
+    logic abandoned;
+    logic restarting;
+    logic [BSW_PA_W-1:0] root_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abandoned <= 1'b0;
+        restarting <= 1'b0;
+        root_q <= '0;
+      end else begin
+        if (disp_fire && disp_onehot[e]) begin
+          abandoned <= 1'b0;
+          restarting <= 1'b0;
+          root_q <= root_address(walk_req_msg);
+        end else begin
+          if (mem_req_abandon[e]) abandoned <= 1'b1;
+          if (eng_ac_lost[e]) restarting <= 1'b1;
+          else if (mem_req_valid[e] || mem_req_abandon[e]) restarting <= 1'b0;
+        end
+      end
+    end
+
+    a_abandon_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) abandoned |-> !mem_req_valid[e])
+    else $error("bsw_walk: abandoned engine %0d made a memory request", e);
+
+    a_restart_root :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        restarting && mem_req_valid[e] |->
+        !mem_req_atomic[e] && mem_req_addr[e*BSW_PA_W+:BSW_PA_W] == root_q)
+    else $error("bsw_walk: engine %0d did not restart from the root after a lost compare", e);
+
     a_read_one_at_a_time :
     assert property (@(posedge clk) disable iff (!rst_n) !(mem_req_valid[e] && mem_rsp_valid[e]))
     else $error("bsw_walk: engine %0d got a response while asking for a read", e);
   end
+
+  // Lost compares are counted one per cycle
+  a_ac_lost_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      eng_ac_lost
+  ) && walk_ac_lost == (|eng_ac_lost))
+  else $error("bsw_walk: lost compares not counted one by one");
+
+  // First PTE address of a walk from its root, computed from the request alone
+  function automatic logic [BSW_PA_W-1:0] root_address(input logic [BSW_WREQ_W-1:0] msg);
+    logic [BSW_MISS_W-1:0] miss;
+    logic [BSW_MODE_W-1:0] s1_mode;
+    logic [BSW_MODE_W-1:0] s2_mode;
+    logic [ BSW_PPN_W-1:0] s1_root;
+    logic [ BSW_PPN_W-1:0] s2_root;
+    logic [ BSW_VPN_W-1:0] vpn;
+    logic [ BSW_PPN_W-1:0] gpa_page;
+    miss = msg[BSW_WREQ_MISS_LSB+:BSW_MISS_W];
+    s1_mode = miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W];
+    s2_mode = miss[BSW_MISS_VIRT_BIT] ? miss[BSW_MISS_S2_MODE_LSB+:BSW_MODE_W] : BSW_MODE_BARE;
+    s1_root = miss[BSW_MISS_S1_PPN_LSB+:BSW_PPN_W];
+    s2_root = miss[BSW_MISS_S2_PPN_LSB+:BSW_PPN_W];
+    vpn = miss[BSW_MISS_VPN_LSB+:BSW_VPN_W];
+    gpa_page = (s1_mode != BSW_MODE_BARE) ? s1_root : BSW_PPN_W'(vpn);
+    if (s2_mode == BSW_MODE_SV48) return {s2_root[BSW_PPN_W-1:2], gpa_page[37:27], 3'b000};
+    if (s2_mode == BSW_MODE_SV39) return {s2_root[BSW_PPN_W-1:2], gpa_page[28:18], 3'b000};
+    if (s1_mode == BSW_MODE_SV48) return {s1_root, vpn[35:27], 3'b000};
+    return {s1_root, vpn[26:18], 3'b000};
+  endfunction
 
   // Requests carry a known walk form
   a_req_modes :
