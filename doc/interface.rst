@@ -780,11 +780,27 @@ makes a translation global.
 
 When the stage's ADUE is set, a leaf that passes the permission check but has
 A clear, or D clear for a write, is updated with an AtomicCompare (see
-`AtomicCompare`_). The permission check always comes first, so a failing
-access never updates the PTE. A write access sets A and D together. In a
-nested walk the VS-stage leaf's update, with the G-stage write check of its
-PTE address, comes before the G-stage translation of the final guest physical
-address, so if both would fault, the fault of the update is reported.
+`AtomicCompare`_). A VS-stage leaf follows ``henvcfg.ADUE``, and a
+single-stage or G-stage leaf follows ``menvcfg.ADUE``. The permission check
+always comes first, so a failing access never updates the PTE. A write access
+sets A and D together. A non-leaf PTE is never updated, and a walk that a
+fence abandons makes no further update.
+
+In a nested walk the G-stage leaves of the implicit accesses follow the same
+rule. The G-stage leaf that maps a VS-stage table page needs A for the read of
+the PTE and gets it before the read. When the VS-stage leaf needs an update,
+its guest physical address is translated again as a U-mode write, so the
+G-stage leaf of its page must have W set and gets A and D before the VS-stage
+leaf is updated. The G-stage leaf of one table page can therefore be updated
+twice in one walk, once for A and once for D. The VS-stage leaf's update, with
+the G-stage write check of its PTE address, comes before the G-stage
+translation of the final guest physical address, so if both would fault, the
+fault of the update is reported. The final G-stage leaf needs A, and D for a
+write.
+
+A compare that loses makes the walk start again at the roots of ``satp`` or
+``vsatp`` and ``hgatp``. The restarted walk reads every level from memory,
+without the walk caches, and judges every PTE again.
 
 Permissions
 ~~~~~~~~~~~
@@ -857,7 +873,11 @@ G-stage translation failed:
   offset included;
 * for an implicit VS-stage PTE access, the guest physical address of that PTE,
   with ``trsp_implicit`` set and ``trsp_implicit_write`` set if the access was
-  an A/D update.
+  the write of a VS-stage A/D update.
+
+An AtomicCompare that the PMA/PMP check denies, or that gets SLVERR or DECERR,
+raises the access fault of the original access type, at either stage. A lost
+compare raises no exception.
 
 ``trsp_gpa`` holds bits 49 to 0 of the address. A wider address, which only a
 VS-stage PTE can produce, is reported with its upper bits dropped. The core
