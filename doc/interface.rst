@@ -862,8 +862,8 @@ is a read, and a store or AMO is a write.
 A page fault comes from the single stage or the VS-stage. A guest-page fault
 comes from the G-stage, including the G-stage translation of an implicit
 VS-stage PTE access. An access fault comes from a denied PMA/PMP check or an
-AXI error response on any PTE access or AtomicCompare, and from a Bare address
-above 56 bits. Faults are never cached, so a request that faulted is walked
+AXI error response on any PTE access or AtomicCompare, at either stage, and
+from a Bare address above 56 bits. A lost compare raises no exception. Faults are never cached, so a request that faulted is walked
 again the next time.
 
 For a guest-page fault ``trsp_gpa`` holds the guest physical address whose
@@ -874,10 +874,6 @@ G-stage translation failed:
 * for an implicit VS-stage PTE access, the guest physical address of that PTE,
   with ``trsp_implicit`` set and ``trsp_implicit_write`` set if the access was
   the write of a VS-stage A/D update.
-
-An AtomicCompare that the PMA/PMP check denies, or that gets SLVERR or DECERR,
-raises the access fault of the original access type, at either stage. A lost
-compare raises no exception.
 
 ``trsp_gpa`` holds bits 49 to 0 of the address. A wider address, which only a
 VS-stage PTE can produce, is reported with its upper bits dropped. The core
