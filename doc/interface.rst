@@ -1190,13 +1190,17 @@ answer-bound checkers use. It is far above what the block normally takes.
    * - ``F``
      - Fences that can be accepted and not done, ``4 * NUM_HARTS + 4``
    * - ``C``
-     - AtomicCompares of the request that lost to a concurrent store. The
-       system sets this, not the block.
+     - AtomicCompares of the request's slice that lost to a concurrent store
+       between the request's acceptance and its response. The system sets
+       this, not the block.
 
-A walk makes at most ``R = (n1 + 1) * n2 + n1`` reads (24 for Sv48 over
-Sv48x4) and, with hardware A/D update on, at most ``U = n1 + 2``
-AtomicCompares. A read can wait up to ``Lr`` for an ID held by an orphaned
-read. One walk therefore takes at most::
+One attempt of a walk makes at most ``R = (n1 + 1) * n2 + n1`` reads (24 for
+Sv48 over Sv48x4) and, with hardware A/D update on, at most ``U = n1 + 3``
+AtomicCompares (7 for Sv48 over Sv48x4): one for the G-stage leaf of each
+VS-stage table page, one for the G-stage write check and one for the VS-stage
+leaf of a VS-stage update, and one for the final G-stage leaf. A read can wait
+up to ``Lr`` for an ID held by an orphaned read. One attempt therefore takes
+at most::
 
    Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8)
 
@@ -1207,12 +1211,15 @@ wake-up::
 
    Ttry = (ceil((M - 1) / E) + 1) * Twalk + 64
 
-A request is tried at most ``N = BSW_RETRY_LIMIT + F + C + 1`` times, and its
+A lost compare starts its walk again in the same engine. That adds at most
+``Twalk`` to the walk and to every walk queued behind it in the slice, so each
+of the ``C`` lost compares adds at most ``Twalk`` to the request's wait. A
+request is tried at most ``N = BSW_RETRY_LIMIT + F + 1`` times, and its
 response can wait behind the 15 other responses of its port. A request
 accepted in cycle ``t`` is therefore answered, with ``trsp_valid`` high, by
 cycle::
 
-   t + N * Ttry + 16 * S
+   t + N * Ttry + C * Twalk + 16 * S
 
 A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
 
