@@ -57,8 +57,16 @@ up to eight reads in flight. The states are:
    * - ``ST_WAIT``
      - Waits for the data or an access fault
    * - ``ST_CHECK``
-     - Applies the PTE rules and moves to the next level, the next stage, or
-       the result
+     - Applies the PTE rules and moves to the next level, the next stage, an
+       A/D update, or the result
+   * - ``ST_AC_REQ``
+     - Presents an AtomicCompare of the PTE to ``bsw_mem`` until it is taken
+   * - ``ST_AC_WAIT``
+     - Waits for the returned value and registers whether it equals the
+       compare value
+   * - ``ST_AC_CHECK``
+     - Goes on with the updated PTE, raises an access fault, or restarts the
+       walk after a lost compare
    * - ``ST_DONE``
      - Presents the result until the MSHR takes it
 
@@ -100,10 +108,66 @@ any of these holds:
 
 A fault is a page fault at the VS-stage or single stage, and a guest-page
 fault at the G-stage. The permission check is made by ``bsw_chk`` before A and
-D are looked at, with the ADUE inputs tied low, so a needed A/D update faults
-whatever ADUE says. An implicit G-stage access for a VS-stage PTE is checked
-as a U-mode read, so it needs U and R, or X with ``mstatus.MXR``. G bits of
-G-stage PTEs are ignored.
+D are looked at. A leaf that needs A, or D for a write, faults when the
+stage's ADUE bit of the miss is clear and asks for an update when it is set.
+The VS-stage uses ``S1_ADUE`` of the miss (``henvcfg.ADUE`` AND
+``menvcfg.ADUE``), and the single stage and the G-stage use ``menvcfg.ADUE``.
+An implicit G-stage access for a VS-stage PTE is checked as a U-mode read, so
+it needs U and R, or X with ``mstatus.MXR``. The implicit write of a VS-stage
+A/D update is checked as a U-mode write, so it needs U and W, and A and D.
+G bits of G-stage PTEs are ignored.
+
+A/D updates
+~~~~~~~~~~~
+
+An update is one AtomicCompare of the leaf. ``mem_req_pte`` carries the PTE
+as the walk read it, and ``mem_req_set_d`` is high when the checked access is
+a write, so the swap value has A set and, for a write, D set as well. A
+non-leaf PTE, a PTE that fails any rule, and an abandoned walk never ask for
+an update. ``ST_AC_WAIT`` compares the returned value with the compare value
+in the cycle it arrives and registers the result, which keeps the 64-bit
+compare off the state decode. ``ST_AC_CHECK`` then acts on it:
+
+* equal, so the update landed: A (and D) are set in the engine's copy of the
+  PTE and the engine goes back to ``ST_CHECK``, which now passes the leaf and
+  goes on as if the PTE had been read that way;
+* ``mem_rsp_fault`` set: the walk ends with an access fault of the original
+  access type;
+* different, so the compare lost: ``walk_ac_lost`` pulses and the walk starts
+  again at its root.
+
+A walk updates its leaves in the order it reaches them. For each VS-stage
+level of a nested walk, the G-stage leaf of the table page gets A first, then
+the VS-stage PTE is read. For the VS-stage leaf the engine then checks the
+same G-stage leaf for the implicit write and sets its A and D, then updates
+the VS-stage leaf, and only then translates the final guest physical address,
+whose G-stage leaf gets A, and D for a write. A guest-page fault of the write
+check reports the PTE's guest physical address with ``IMPL`` and
+``IMPL_WRITE`` set.
+
+The engine keeps the G-stage leaf of the last implicit read, with its address
+and value, when that leaf was read from memory in the current attempt. The
+write check of the VS-stage leaf uses that copy and costs no read. When the
+leaf came from the leaf cache, the engine walks the G-stage again for the PTE's
+guest physical address, with the G-stage non-leaf cache but never the leaf
+cache. The VS-stage leaf is held in the engine meanwhile. Either way a walk
+makes no more reads than one without updates, because the extra translation
+only happens where the leaf cache saved one.
+
+A restarted walk goes back to the roots of ``satp`` or ``vsatp`` and
+``hgatp`` and does not look up any walk cache until it ends. The lost PTE may
+have been reached through a cached entry, and a restart is rare, so the engine
+does not try to tell which entries are still safe to use. The restart clears
+the G-stage leaf records, the G bit and the MXR flag of the walk, and keeps its
+stamp, its taint and its walk-cache flag, so a fence judges it at least as
+widely as before. A walk with ``n1`` VS-stage levels makes at most ``n1 + 3``
+AtomicCompares per attempt: ``n1`` table-page leaves, the G-stage leaf for the
+implicit write, the VS-stage leaf and the final G-stage leaf.
+
+The compare of a lost walk is counted even when a fence abandons the walk in
+the ``ST_AC_CHECK`` cycle. An AtomicCompare whose walk is abandoned earlier
+is dropped or completed by ``bsw_mem`` and never judged, so it is not
+counted.
 
 Results
 ~~~~~~~
@@ -141,11 +205,12 @@ MSHR takes the result.
      - R, W, X, D of the final G-stage leaf. All ones without a G-stage
    * - ``CAUSE``
      - Exception code by the original access type (HLVX is a read)
-   * - ``GPA``, ``IMPL``
+   * - ``GPA``, ``IMPL``, ``IMPL_WRITE``
      - For a guest-page fault of the final translation, the guest physical
        page address with bits 11:0 zero (the L1 adds the page offset) and
        ``IMPL`` clear. For a fault of an implicit VS-stage PTE access, the
-       byte address of that PTE and ``IMPL`` set. ``IMPL_WRITE`` is always 0
+       byte address of that PTE and ``IMPL`` set. ``IMPL_WRITE`` is set when
+       that access was the write of an A/D update
    * - ``NOCACHE``
      - Set when a fence that covers the walk started while the walk held data
        that it later used
@@ -153,7 +218,8 @@ MSHR takes the result.
      - The walk's stamp (see the fence section below)
 
 An access fault (cause 1, 5 or 7) is raised when the PMA/PMP check denies a
-PTE access or the AXI read returns SLVERR or DECERR, at either stage.
+PTE access or an AtomicCompare, or the AXI port returns SLVERR or DECERR for
+either, at either stage.
 
 Fences
 ~~~~~~
@@ -184,9 +250,10 @@ walk's context and how far it has come.
        whose current G-stage read could return such a leaf, or that stopped
        with a fault at a G-stage PTE of such a region
 
-The engine records up to five G-stage leaves (four implicit translations and
-the final one), whether read or taken from the leaf cache, with their sizes
-for the last rule.
+The engine records up to six G-stage leaves (four implicit reads, the write
+check of an A/D update and the final one), whether read or taken from the
+leaf cache, with their sizes for the last rule. A G-stage leaf being updated
+counts as the current G-stage read.
 
 In an ``sf_finish_valid`` cycle a covered walk is abandoned. It pulses
 ``mem_req_abandon``, makes no further memory access, and presents a RETRY
@@ -261,9 +328,14 @@ page-table pages.
      - Base of the host page
 
 Only a G-stage leaf found for an implicit VS-stage PTE read is installed, and
-only with R set, so a hit needs no further permission check. The final
-G-stage translation of a walk does not use the leaf cache, because its
-permissions depend on the access.
+only with R set, so a hit needs no further permission check. It is installed
+after it has passed the check, so with A set in memory (read that way or set
+by the walk's own update), and an implicit read that hits needs no update.
+The entry keeps neither W nor D. The write check of a VS-stage A/D update and
+the final G-stage translation never take a leaf-cache hit, because they may
+need W, or need D set, which the entry cannot vouch for. They walk the G-stage
+with the non-leaf cache instead. The non-leaf caches hold pointers, which
+carry no A or D bits, so no cached entry can let a walk skip an update.
 
 A lookup compares all entries of an array in its first cycle and registers the
 hit vector. In the second cycle the vector is ANDed with the valid flags, and
@@ -427,10 +499,22 @@ Ports
      - out
      - ``NUM_WALK * BSW_PA_W``
      - ``bsw_mem``
+   * - ``mem_req_atomic``, ``mem_req_set_d``
+     - out
+     - ``NUM_WALK`` each
+     - ``bsw_mem``. The request is an AtomicCompare, and its swap value sets D
+   * - ``mem_req_pte``
+     - out
+     - ``NUM_WALK * 64``
+     - ``bsw_mem``. Compare value, valid with an AtomicCompare request
    * - ``mem_rsp_valid``, ``mem_rsp_fault``, ``mem_rsp_data``
      - in
      - ``NUM_WALK``, ``NUM_WALK``, 64
      - ``bsw_mem``
+   * - ``walk_ac_lost``
+     - out
+     - 1
+     - ``bsw_slice``. Pulses once for each lost compare
 
 ``bsw_walk`` also has the G-stage cache ports ``pwc_glookup_valid`` and
 ``pwc_glookup_key`` (out), ``pwc_gleaf_hit``, ``pwc_gleaf_size``,
@@ -461,15 +545,24 @@ handshake, and that each engine gets at most one answer per read.
 ``bsw_pwc_sva``, bound to every walk-cache array, checks that a lookup never
 uses two entries and that an install writes one entry.
 
+For A/D updates, ``bsw_walk_sva`` also checks that every AtomicCompare
+request is for a valid leaf that needs the update (A clear, or D clear with
+``mem_req_set_d``) and holds its compare value until taken, that an abandoned
+engine makes no memory request until its next walk, that the first request
+after a lost compare is a read at the root PTE address computed from the walk
+request, and that ``walk_ac_lost`` follows exactly one engine's loss.
+``bsw_walk_engine_sva``, bound to every engine, recomputes the permission of
+each compared PTE from the walk request and checks that the access is
+allowed, that ``mem_req_set_d`` matches a write, and that the stage's ADUE bit
+is set.
+
 Limitations
 -----------
 
-* Hardware A/D update is not built. A leaf that needs A set, or D set for a
-  write, gives a page fault (or a guest-page fault at the G-stage) even when
-  ADUE is set, and the AXI write channels are never used. In a nested walk
-  whose VS-stage leaf needs an update in a table page that the G-stage maps
-  without W, the page fault is reported instead of the guest-page fault with
-  ``IMPL_WRITE`` set.
+* The walk engines request AtomicCompares, but the memory port below does
+  not issue them yet (see the memory-port section).
+* A restarted walk reads every level from memory, up to 24 reads, even where
+  the walk caches still hold valid entries.
 * A walk that faulted at level 0 is covered over the 64 KiB region of that
   level rather than its 4 KiB page, so some by-address fences abandon a
   faulted walk they need not.
