@@ -383,8 +383,8 @@ AXI5 manager
 ------------
 
 Each slice has one AXI5 manager with a 64-bit data bus and 56-bit addresses.
-It reads page-table entries and, once hardware A/D update is built, updates
-them with AtomicCompare. It never issues any other write.
+It reads page-table entries and, when hardware A/D update is on, updates them
+with AtomicCompare. It never issues any other write.
 
 .. list-table:: AXI5 manager signals (per slice)
    :header-rows: 1
@@ -420,11 +420,18 @@ is used again only after every response of its transaction has returned: the
 R beat of a read, and both the B response and the R beat of an
 AtomicCompare. No two outstanding transactions share an ID, which also meets
 the AXI rule that an atomic transaction's ID is unique among the outstanding
-reads and writes. Responses of different IDs can return in any order.
+reads and writes. Responses of different IDs can return in any order. The
+manager can issue a read on every cycle while IDs are free.
 
-``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside reset.
-When a fence abandons a walk, its outstanding read is orphaned. Its data is
-taken and dropped when it returns, and its ID stays in use until then.
+``m_axi_rready`` and ``m_axi_bready`` are low in reset and in the first cycle
+after it, and high in every later cycle. R and B are never backpressured.
+
+When a fence abandons a walk, its accesses that have not been issued are
+dropped, and its issued accesses are orphaned. An orphaned read or
+AtomicCompare completes normally on the bus. Its responses are taken and
+dropped, and its ID stays in use until the last of them has returned. An
+access counts as issued from the cycle in which its ``arvalid`` or
+``awvalid`` is first high.
 
 Page-table reads
 ~~~~~~~~~~~~~~~~
@@ -465,13 +472,13 @@ AtomicCompare
 
 A hardware A/D update writes the whole PTE with one AtomicCompare whose
 compare value is the PTE as the walk read it and whose swap value is the same
-PTE with A set, and D set for a write. The compare value and the swap value
-together form 16 bytes of outbound data, and "AMBA AXI Protocol
-Specification", section "Atomic transactions", places them in the 16-byte
-aligned window that contains the PTE. The compare value occupies the half that
-``awaddr`` addresses and the swap value occupies the other half. On a 64-bit
-bus this is a burst of two beats, and the compare value is always sent in the
-first beat.
+PTE with A set, and D set for a write. Bits that are already set stay set.
+The compare value and the swap value together form 16 bytes of outbound data,
+and "AMBA AXI Protocol Specification", section "Atomic transactions", places
+them in the 16-byte aligned window that contains the PTE. The compare value
+occupies the half that ``awaddr`` addresses and the swap value occupies the
+other half. On a 64-bit bus this is a burst of two beats, and the compare
+value is always sent in the first beat.
 
 .. list-table:: AW and W of an AtomicCompare of the PTE at address *A*
    :header-rows: 1
@@ -498,14 +505,26 @@ first beat.
    * - W beat 1
      - ``wdata`` swap value, ``wstrb`` ``8'hFF``, ``wlast`` 1
 
+The first W beat is presented in the cycle in which ``awvalid`` is first high,
+never earlier. AW and W each hold their valid and payload until taken, and
+your subordinate can take them in either order. The manager presents one
+AtomicCompare at a time, so the next ``awvalid`` comes only after both W beats
+of the previous one have been taken.
+
 The subordinate returns one B response and one R beat (``rlast`` set), both
-with the AtomicCompare's ID, in either order. The R beat carries the original
-value of the PTE. The update succeeded if every response is OKAY and the
-returned value equals the compare value. The W beats are presented no earlier
-than the cycle in which ``awvalid`` is first high. A SLVERR or DECERR on either
-response makes the walk raise an access fault. A returned value that differs
-from the compare value means the PTE changed after the walk read it. The walk
-then starts again from its root and the swap is not retried.
+with the AtomicCompare's ID, in either order or in the same cycle. The R beat
+carries the original value of the PTE. The update succeeded if every response
+is OKAY and the returned value equals the compare value. A SLVERR or DECERR on
+either response makes the walk raise an access fault. A returned value that
+differs from the compare value means the PTE changed after the walk read it.
+The walk then starts again from its root and the swap is not retried.
+
+A read and an AtomicCompare of one PTE, made by different walks, can be
+outstanding together. Their order at the subordinate is free, and the read
+returns the value from before or after the update.
+
+An AtomicCompare is held back while a fence waits (see `A/D updates and
+fences`_). A held AtomicCompare does not delay the reads of other walks.
 
 PMA/PMP check port
 ------------------
@@ -547,11 +566,14 @@ implicit page-table accesses.
      - 1
      - The access is denied and raises an access fault
 
-A response comes at the earliest in the cycle after its request's transfer and
-can take any number of cycles after that. The block issues the AXI access only
-after an allowed response. A denied access is never issued. The block does not
-check the final physical address of a translation, which the core checks with
-its own PMP.
+Requests are sent in the order in which the walks made their accesses, one per
+cycle at most. A response comes at the earliest in the cycle after its
+request's transfer and can take any number of cycles after that. The block
+issues the AXI access only after an allowed response. A denied access is never
+issued. An access whose walk is abandoned can still be checked and then not
+be issued, so an allowed check need not be followed by an access. The block
+does not check the final physical address of a translation, which the core
+checks with its own PMP.
 
 APB4 registers
 --------------
