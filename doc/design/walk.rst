@@ -333,22 +333,26 @@ Memory port
 Pipeline
 ~~~~~~~~
 
-``bsw_mem`` takes one read per cycle from the engines through a round-robin
-arbiter into an eight-entry ring. Four pointers walk the ring, so every stage
+``bsw_mem`` takes one request per cycle from the engines through a round-robin
+arbiter into an eight-entry ring. A request is a PTE read, or an AtomicCompare
+when ``mem_req_atomic`` is high. Four pointers walk the ring, so every stage
 moves one entry per cycle:
 
-#. The alloc pointer writes the accepted read (PTE address and engine).
-#. The send pointer presents the oldest unsent entry on ``pmp_req_*``.
+#. The alloc pointer writes the accepted request (PTE address, engine and
+   kind).
+#. The send pointer presents the oldest unsent entry on ``pmp_req_*``, with
+   ``pmp_req_write`` set for an AtomicCompare.
 #. The check pointer records each ``pmp_rsp_deny`` in order.
 #. The issue pointer takes the oldest checked entry. A denied entry is
    answered with an access fault when its check returns and is dropped here.
-   An orphaned entry is dropped. Any other entry is loaded into the AR
-   register with the lowest free AXI ID.
+   An orphaned entry is dropped. A read is loaded into the AR register with
+   the lowest free AXI ID. An AtomicCompare is parked in its engine's wait
+   flag.
 
-The AR register holds ``m_axi_ar*`` stable until ``m_axi_arready``, and
-reloads in the cycle of the handshake. ``cnt_walk_read`` pulses on each AR
-handshake, orphaned reads included. ``m_axi_rready`` and ``m_axi_bready`` are
-high from the first cycle after reset.
+``pmp_req_valid`` is a flop loaded from the pointers of the next cycle. The AR
+register holds ``m_axi_ar*`` stable until ``m_axi_arready``, and reloads in
+the cycle of the handshake. ``cnt_walk_read`` pulses on each AR handshake,
+orphaned reads included.
 
 .. list-table:: AR fields of a PTE read
    :header-rows: 1
@@ -361,26 +365,181 @@ high from the first cycle after reset.
    * - ``arlock``, ``arcache``, ``arprot``
      - 0, ``4'b0010``, ``3'b011``
 
-Tracker and orphans
-~~~~~~~~~~~~~~~~~~~
+AtomicCompare sequencing
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each AXI ID has a tracker entry with a busy flag, the engine and an orphan
-flag. The entry is taken when its read is loaded into the AR register and
-freed only when its R beat returns, so an ID is never reused early. A read
-waits in the ring while all eight IDs are busy. Responses of different IDs can
-return in any order. The R beat is returned to its engine one cycle later on
-``mem_rsp_valid``, with ``mem_rsp_fault`` set for SLVERR and DECERR.
+When an engine's AtomicCompare is accepted, its address, compare value
+(``mem_req_pte``) and ``mem_req_set_d`` are stored in that engine's own
+registers. An engine has one live request at a time, so these registers are
+never needed by two AtomicCompares at once. Parking the checked AtomicCompare
+in a per-engine wait flag takes it out of the ring, so a held AtomicCompare
+never blocks the reads behind it.
 
-When an engine pulses ``mem_req_abandon``, every ring entry, tracker entry
-and read accepted in that cycle that belongs to it is marked orphaned.
-Orphaned entries that have not reached the AR register are never issued. An
-orphaned read already in the AR register is still issued to keep the AXI
-handshake, and the data of every orphaned read is dropped on return. An engine
-has at most one read of its own in flight, so the two response sources (a
-denied check and an R beat) never answer the same engine in one cycle.
+A second round-robin arbiter picks one waiting engine. The launch decision is
+made in a cycle in which:
 
-The write channels are idle: ``m_axi_awvalid`` and ``m_axi_wvalid`` are low,
-and ``pmp_req_write`` is 0.
+* ``ac_hold`` is low;
+* the AW and W registers are both empty;
+* an AXI ID is free (the highest free one is used);
+* the engine does not abandon its walk in that cycle.
+
+At the decision the AW register and the W register are loaded in the same
+edge, so ``m_axi_awvalid`` and the first W beat rise together. Beat 0 carries
+the compare value. When beat 0 is taken, the W register ORs in A, and D if
+``mem_req_set_d`` was high, so beat 1 carries the swap value straight from the
+flops with ``wlast`` set. ``awburst`` is INCR when address bit 3 is 0 and WRAP
+when it is 1. AW and W are released independently by their own handshakes,
+and the next AtomicCompare waits until both are empty. ``cnt_ac_issue`` pulses
+on each AW handshake.
+
+If an AtomicCompare and a read want the last free ID in the same cycle, the
+AtomicCompare takes it and the read waits a cycle. AtomicCompares are rare,
+and this keeps a launch window that a fence opened from being lost.
+
+Fence hold
+~~~~~~~~~~
+
+The three signals below implement the slice side of the rule in "A/D updates
+and fences" of the interface specification. ``bsw_shoot`` drives ``ac_hold``
+to every slice.
+
+.. list-table:: Fence hold signals of ``bsw_mem`` and ``bsw_slice``
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``ac_hold``
+     - in
+     - No launch decision is made in a cycle in which it is high
+   * - ``ac_issued``
+     - out
+     - High in every cycle in which an AtomicCompare has ``awvalid`` high
+       or a response outstanding, from the cycle after its launch decision
+       to the cycle of its last response. It is a flop loaded from the
+       tracker state of the next cycle, so it has no path from ``ac_hold``
+   * - ``ac_waiting``
+     - out
+     - The OR of the wait flags. An AtomicCompare has passed its check and
+       waits for ``ac_hold`` to drop (or, briefly, for AW and W to empty)
+   * - ``cnt_ac_issue``, ``cnt_ac_lost``
+     - out
+     - Pulses on each AW handshake, and on each ``walk_ac_lost`` pulse of
+       ``bsw_walk``. They feed AC_ISSUED and AC_LOST
+
+Tracker and responses
+~~~~~~~~~~~~~~~~~~~~~
+
+Each AXI ID has a tracker entry with two flags, one for the R beat still due
+and one for the B response still due, and the engine, an AtomicCompare flag,
+an orphan flag and an error flag. A read sets only the R flag and an
+AtomicCompare sets both. The entry is taken when the read is loaded into the
+AR register or the AtomicCompare is launched, and freed only when both flags
+are clear, so an ID is never reused early. A read waits in the ring while all
+eight IDs are busy.
+
+The engine's answer goes out one cycle after its last response, on
+``mem_rsp_valid``, with ``mem_rsp_fault`` set for SLVERR or DECERR on either
+response. The data is always the R beat. When the R beat of an AtomicCompare
+comes first, its data is kept in the engine's compare-value register, which
+is free once the value is in the W register, and its error in the tracker
+entry.
+
+``mem_rsp_data`` is one bus shared by the engines. An R beat that ends a
+transaction always uses it in the next cycle. An AtomicCompare whose B came
+last sets the engine's done flag instead, and the lowest done engine is
+answered in the first cycle without an R answer. While any done flag is set,
+no new read is loaded into the AR register, so at most eight R beats can come
+before the flag is served.
+
+Orphans
+~~~~~~~
+
+When an engine pulses ``mem_req_abandon``, every ring entry, wait flag, done
+flag, tracker entry and request accepted in that cycle that belongs to it is
+orphaned or cleared.
+
+* An orphaned entry that has not reached the AR register is never issued, and
+  a parked AtomicCompare is dropped with its wait flag.
+* An orphaned read already in the AR register, and an AtomicCompare already
+  launched, are still issued to keep the AXI handshake. Their responses are
+  taken and dropped, and the ID stays busy until the last one.
+* The compare-value register of an engine is written only by its live
+  AtomicCompare, so a late R beat of an orphan cannot corrupt a newer
+  request of the same engine.
+
+An engine has at most one live request, so the three answer sources (a
+denied check, an R beat and a done flag) never answer the same engine in one
+cycle.
+
+Reset
+~~~~~
+
+Every valid and ready that leaves ``bsw_mem`` is a flop with an asynchronous
+reset: ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and
+``pmp_req_valid`` are cleared, and ``m_axi_rready`` and ``m_axi_bready`` come
+from a flop that rises at the first clock edge after reset. The same flop
+gates ``mem_req_ready``, so no request is accepted in reset or in the first
+cycle after it. Reset empties the ring, the wait and done flags and the
+tracker. The ring addresses, engine registers and tracker owners have no
+reset, because the pointers and flags qualify them.
+
+Checker
+~~~~~~~
+
+``bsw_mem_sva`` checks that nothing is presented or accepted in reset, that
+R and B are ready from the second cycle after reset, that AR, AW, W and the
+PMA/PMP request hold until taken, and the AR fields. For the write channels it
+checks that every AW is an AtomicCompare of one aligned PTE with the burst
+type of its address, that W never runs ahead of its AW, that a burst is two
+full beats with ``wlast`` on the second, and that the swap value is the
+compare value with A set and only D added. It shadows the IDs outstanding on
+R and B and checks that no AR or AW reuses one, that R and B only come for
+outstanding IDs, and that the tracker never frees an ID still outstanding.
+For the fence hold it checks that no launch is decided while ``ac_hold`` is
+high, that no ``awvalid`` rises the cycle after ``ac_hold`` was high, that
+``ac_issued`` equals ``awvalid`` or any AtomicCompare outstanding, and that
+``ac_waiting`` follows the wait flags. It also checks the counters, the ring
+bound, and that each engine gets at most one answer per request and none
+after an abandon.
+
+Unit test
+~~~~~~~~~
+
+``dv/unit/mem/test_mem.py`` drives ``bsw_mem`` with eight engines against its
+own model of the AXI and PMA/PMP rules, written from the interface
+specification: a subordinate with random ready on AR, AW and W, random R and
+B order and latency, SLVERR and DECERR, a checker with random latency and
+denials, random ``ac_hold`` and random abandons. The model checks the AXI
+handshake and ordering rules, ID reuse, every answer and the memory effect of
+every AtomicCompare.
+
+.. list-table:: Unit test cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What it checks
+   * - ``test_random_traffic``
+     - 8,000 cycles of mixed reads and AtomicCompares. The case fails unless
+       every kind of event that the cases below aim at occurred at least once
+   * - ``test_atomic_orders``
+     - INCR and WRAP, R first, B first and both in one cycle, AW and W
+       backpressure each alone, W taken before AW, and a lost compare
+   * - ``test_errors_and_denial``
+     - A write denial with the read allowed, SLVERR on R and DECERR on B
+   * - ``test_fence_hold_and_abandon``
+     - A held AtomicCompare raises ``ac_waiting`` and issues only after
+       ``ac_hold`` falls, a read passes it, one abandoned while held is not
+       issued, and one abandoned after issue completes without an answer
+   * - ``test_ids_and_throughput``
+     - Eight reads on eight cycles in a row, eight IDs outstanding, and an
+       AtomicCompare ID reused only after both responses
+   * - ``test_reset_mid_traffic``
+     - Reset with traffic in flight, every valid and ready low in reset,
+       readies low in the first cycle after it, and a request of that cycle
+       accepted in the second
 
 Ports
 -----

@@ -660,7 +660,7 @@ async def test_random_traffic(dut):
     await bench.drain()
     bench.finish("random traffic", need=("landed", "lost", "denied", "faults", "abandon_before", "abandon_after",
                                          "r_first", "b_first", "rb_same", "wrap", "incr", "aw_stall", "w_stall",
-                                         "hold_blocked", "id_reuse_after_ac"))
+                                         "w_before_aw", "hold_blocked", "full_ids", "id_reuse_after_ac"))
 
 
 async def one_atomic(bench, index, upper, order, lose=False, set_d=1, aw_ready=1.0, w_ready=1.0):
