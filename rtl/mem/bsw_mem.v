@@ -332,19 +332,13 @@ module bsw_mem #(
   end
 
   // Park checked AtomicCompares by engine
-  always @(posedge clk or negedge rst_n) begin : park_atomic
-    integer i;
+  wire [NUM_WALK-1:0] park_onehot = {{(NUM_WALK - 1) {1'b0}}, ac_park} << issue_owner;
+  wire [NUM_WALK-1:0] launch_onehot = ac_launch ? ac_grant : {NUM_WALK{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ac_wait <= {NUM_WALK{1'b0}};
     end else begin
-      for (i = 0; i < NUM_WALK; i = i + 1) begin
-        if (mem_req_abandon[i] || (ac_launch && ac_grant[i])) begin
-          ac_wait[i] <= 1'b0;
-        end
-      end
-      if (ac_park) begin
-        ac_wait[issue_owner] <= 1'b1;
-      end
+      ac_wait <= (ac_wait & ~mem_req_abandon & ~launch_onehot) | park_onehot;
     end
   end
 
@@ -482,22 +476,15 @@ module bsw_mem #(
   end
 
   // Keep the fault of an AtomicCompare whose B came last until the data bus is free
-  always @(posedge clk or negedge rst_n) begin : hold_done
-    integer i;
+  wire [NUM_WALK-1:0] emit_onehot = {{(NUM_WALK - 1) {1'b0}}, done_emit} << done_owner;
+  wire [NUM_WALK-1:0] done_onehot = {{(NUM_WALK - 1) {1'b0}}, b_answer} << b_owner;
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ac_done       <= {NUM_WALK{1'b0}};
       ac_done_fault <= {NUM_WALK{1'b0}};
     end else begin
-      for (i = 0; i < NUM_WALK; i = i + 1) begin
-        if (mem_req_abandon[i]) begin
-          ac_done[i] <= 1'b0;
-        end
-      end
-      if (done_emit) begin
-        ac_done[done_owner] <= 1'b0;
-      end
+      ac_done <= (ac_done & ~mem_req_abandon & ~emit_onehot) | done_onehot;
       if (b_answer) begin
-        ac_done[b_owner]       <= 1'b1;
         ac_done_fault[b_owner] <= trk_fault[m_axi_bid] || b_error;
       end
     end
