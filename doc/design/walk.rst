@@ -718,8 +718,6 @@ is set.
 Limitations
 -----------
 
-* The walk engines request AtomicCompares, but the memory port below does
-  not issue them yet (see the memory-port section).
 * A restarted walk reads every level from memory, up to 24 reads, even where
   the walk caches still hold valid entries.
 * A walk that faulted at level 0 is covered over the 64 KiB region of that
