@@ -9,6 +9,9 @@ MODES = ["bare", "sv39", "sv48", "vs-sv39", "vs-sv48", "g-sv39x4", "g-sv48x4", "
 SIZES = ["4K", "64K", "2M", "1G", "512G"]
 FENCE_OPERANDS = ["x0,x0", "x0,rs2", "rs1,x0", "rs1,rs2"]
 LATENCY_BINS = ["2", "3-12", "13-200", ">200"]
+AD_STAGES = ["single", "vs", "g-final", "g-implicit-read", "g-implicit-write"]
+AD_RESULTS = ["landed", "lost", "r-first", "b-first"]
+AD_FAULTS = ["pmp-deny", "slverr-r", "slverr-b", "decerr-r", "decerr-b", "guest-implicit-write"]
 
 
 def latency_bin(latency):
@@ -46,6 +49,23 @@ def sample_context(info):
     pass
 
 
+@CoverPoint("top.ad.update", xf=lambda info: info["stage"], bins=AD_STAGES)
+@CoverPoint("top.ad.bits", xf=lambda info: info["bits"], bins=["a", "ad", "d"])
+@CoverCross("top.ad.stage_x_bits", items=["top.ad.update", "top.ad.bits"])
+def sample_ad_update(info):
+    pass
+
+
+@CoverPoint("top.ad.compare", xf=lambda info: info["result"], bins=AD_RESULTS)
+def sample_atomic(info):
+    pass
+
+
+@CoverPoint("top.ad.fault", xf=lambda info: info["kind"], bins=AD_FAULTS)
+def sample_atomic_fault(info):
+    pass
+
+
 @CoverPoint("top.reset.with_traffic", xf=lambda info: info["busy"], bins=[False, True])
 def sample_reset(info):
     pass
@@ -58,6 +78,6 @@ def fence_operands(item):
 def export(path, logger):
     """Write the cover points of this run as XML and log the top-level percentages."""
     coverage_db.export_to_xml(filename=str(path))
-    for name in ("top.response", "top.fence", "top.context", "top.reset"):
+    for name in ("top.response", "top.fence", "top.context", "top.reset", "top.ad"):
         if name in coverage_db:
             logger.info(f"coverage {name}: {coverage_db[name].cover_percentage:.1f}%")

@@ -14,7 +14,7 @@ from . import bsw_coverage
 from .bsw_config import FULL_SIZE, SMALL_SIZE, BswConfig
 from .bsw_core import CoreAgent, CoreRequest, RandomRequestSeq, RequestListSeq
 from .bsw_hart import ContextWrite, FenceCommand, HartAgent, HartItemSeq
-from .bsw_memory import Platform, SliceAgent
+from .bsw_memory import AtomicFenceCheck, Platform, SliceAgent
 from .bsw_pins import TopPins
 
 CLOCK_NS = 2
@@ -38,6 +38,7 @@ class BswEnv(uvm_env):
             self.slices.append(SliceAgent(f"slice{index}", self))
         scoreboard_class = ConfigDB().get(self, "", "scoreboard_class")
         self.scoreboard = scoreboard_class("scoreboard", self) if scoreboard_class else None
+        self.atomic_check = AtomicFenceCheck(ConfigDB().get(self, "", "memory"))
 
     def connect_phase(self):
         self.pins.cores = self.cores
@@ -62,9 +63,17 @@ class BswEnv(uvm_env):
             found += hart.monitor.errors
         for slice_agent in self.slices:
             found += slice_agent.memory.errors
+        found += self.atomic_check.check(self.atomics(), self.fence_items(), self.pins.reset_edges)
         if self.scoreboard is not None:
             found += self.scoreboard.errors
+            found += self.scoreboard.check_atomics(self.atomics())
         return found
+
+    def atomics(self):
+        return [record for slice_agent in self.slices for record in slice_agent.memory.atomic_log]
+
+    def fence_items(self):
+        return [item for hart in self.harts for item in hart.driver.issued_fences]
 
 
 def build_sizes():

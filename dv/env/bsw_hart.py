@@ -56,6 +56,7 @@ class FenceCommand(uvm_sequence_item):
         self.vmid = vmid
         self.gap = gap
         self.hart = None
+        self.present_edge = None
         self.accept_edge = None
         self.done_edge = None
         self.done = Event()
@@ -86,6 +87,7 @@ class HartDriver(uvm_driver):
         self.context = None
         self.fence = None
         self.space = Event()
+        self.issued_fences = []
 
     async def run_phase(self):
         while True:
@@ -93,6 +95,7 @@ class HartDriver(uvm_driver):
             if isinstance(item, FenceCommand):
                 item.hart = self.hart
                 self.fences.append(item)
+                self.issued_fences.append(item)
             else:
                 self.contexts.append(item)
             self.seq_item_port.item_done()
@@ -123,7 +126,8 @@ class HartDriver(uvm_driver):
         self.fence = None
 
     def on_reset(self, edge):
-        pass
+        if self.fence is not None:
+            self.fence.present_edge = None
 
 
 class HartMonitor(uvm_monitor):

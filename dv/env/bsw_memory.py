@@ -3,19 +3,31 @@
 import heapq
 import random
 from collections import deque
+from dataclasses import dataclass, field
 
 from cocotbext.axi import AxiBus
-from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
-from cocotbext.axi.axi_channels import AxiBTransaction, AxiRTransaction
+from cocotbext.axi.axi_channels import AxiARSink, AxiBSource, AxiBTransaction, AxiRSource, AxiRTransaction
 from pyuvm import ConfigDB, uvm_component
 
-from model.refmodel import legal_ad_update
+from model.pagetable import PTE_U, PTE_V, PTE_W, pte_ppn
+from model.refmodel import FENCE_HFENCE_GVMA, FENCE_HINVAL_GVMA, legal_ad_update
+
+from . import bsw_coverage
+from .bsw_pins import read_int
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
 RESP_DECERR = 3
+RESP_NAMES = {RESP_OKAY: "okay", RESP_SLVERR: "slverr", RESP_DECERR: "decerr"}
 ATOP_COMPARE = 0x31
-PAGE_MASK = ~0xFFF
+BURST_INCR = 1
+BURST_WRAP = 2
+AXI_CACHE = 0b0010
+AXI_PROT = 0b011
+MAX_OUTSTANDING = 8
+FULL_STROBE = 0xFF
+AW_FIELDS = ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awatop")
+W_FIELDS = ("wdata", "wstrb", "wlast")
 
 
 class Platform:
@@ -25,6 +37,7 @@ class Platform:
         self.pmp_deny_read = set()
         self.pmp_deny_write = set()
         self.axi_error = {}
+        self.atomic_error = {}
 
     def deny_page(self, pa, write_only=False):
         page = pa >> 12
@@ -35,13 +48,24 @@ class Platform:
     def axi_fault(self, pa, resp=RESP_SLVERR):
         self.axi_error[pa >> 12] = resp
 
+    def atomic_fault(self, pa, resp=RESP_SLVERR, channel="r"):
+        """Answer every AtomicCompare to the page of pa with resp on R or on B, and OKAY on the other."""
+        self.atomic_error[pa >> 12] = (channel, resp)
+
+    def clear_faults(self):
+        self.pmp_deny_read.clear()
+        self.pmp_deny_write.clear()
+        self.axi_error.clear()
+        self.atomic_error.clear()
+
     def pmp_denies(self, pa, write):
         page = pa >> 12
         return page in (self.pmp_deny_write if write else self.pmp_deny_read)
 
     def deny(self, pa, write=False):
         """True when an implicit access to pa ends in an access fault."""
-        return self.pmp_denies(pa, write) or (pa >> 12) in self.axi_error
+        page = pa >> 12
+        return self.pmp_denies(pa, write) or page in self.axi_error or (write and page in self.atomic_error)
 
 
 class PmpChecker(uvm_component):
@@ -59,6 +83,7 @@ class PmpChecker(uvm_component):
         self.edge = 0
         self.requests = 0
         self.denials = 0
+        self.write_denials = 0
         self.ready = 1
         self.log_requests = []
         self.allowed = {}
@@ -70,7 +95,10 @@ class PmpChecker(uvm_component):
         self.pending.append((due, int(deny), pa, write))
         self.requests += 1
         self.denials += int(deny)
+        self.write_denials += int(deny and write)
         self.log_requests.append((edge, pa, write, deny))
+        if deny and write:
+            bsw_coverage.sample_atomic_fault({"kind": "pmp-deny"})
 
     def next_drive(self, in_reset):
         self.edge += 1
@@ -99,8 +127,53 @@ class PmpChecker(uvm_component):
         self.last_due = 0
 
 
+@dataclass
+class AtomicRecord:
+    """One AtomicCompare as seen on the AW, W, R and B channels of a slice."""
+
+    slice: int
+    axi_id: int
+    pa: int
+    present_edge: int
+    aw: dict
+    aw_edge: int = None
+    beats: list = field(default_factory=list)
+    beat_edges: list = field(default_factory=list)
+    land_edge: int = None
+    original: int = None
+    landed: bool = False
+    lost: bool = False
+    resp_r: int = RESP_OKAY
+    resp_b: int = RESP_OKAY
+    r_edge: int = None
+    b_edge: int = None
+    end_edge: int = None
+
+    @property
+    def compare(self):
+        return self.beats[0] if self.beats else None
+
+    @property
+    def swap(self):
+        return self.beats[1] if len(self.beats) > 1 else None
+
+    @property
+    def done(self):
+        return self.r_edge is not None and self.b_edge is not None
+
+    def __str__(self):
+        text = f"slice {self.slice} id {self.axi_id} AtomicCompare at {self.pa:#x} presented {self.present_edge}"
+        if self.land_edge is not None:
+            text += f" executed {self.land_edge}: {self.compare:#x} -> {self.swap:#x}, memory held {self.original:#x}"
+        return text
+
+
 class AxiMemory(uvm_component):
-    """PTE reads with 60 to 120 cycles of latency, returned out of order, and AtomicCompare."""
+    """PTE reads with 60 to 120 cycles of latency, returned out of order, and AtomicCompare.
+
+    AW and W are sampled at the pins with their own ready patterns, so every check of an
+    AtomicCompare sees the exact cycle of each handshake.
+    """
 
     def build_phase(self):
         self.index = ConfigDB().get(self, "", "slice")
@@ -110,36 +183,52 @@ class AxiMemory(uvm_component):
         self.rng = random.Random(ConfigDB().get(self, "", "seed") * 29 + self.index)
         self.min_latency = 60
         self.max_latency = 120
+        self.aw_ready_chance = 0.7
+        self.w_ready_chance = 0.7
+        self.response_order = "random"
         self.scheduled = []
         self.id_due = {}
-        self.writes = deque()
-        self.write_data = deque()
         self.sequence = 0
         self.reads = 0
         self.atomics = 0
+        self.atomics_lost = 0
+        self.atomic_log = []
         self.errors_sent = 0
         self.out_of_order = 0
         self.last_sent_order = -1
         self.outstanding = 0
         self.max_outstanding = 0
+        self.max_ids_busy = 0
         self.errors = []
         self.read_log = []
         self.watch = {}
+        self.before_atomic = {}
+        self.atomic_listeners = []
         self.held = set()
         self.held_reads = []
         self.pmp = None
         self.edge = 0
+        self.busy_ids = {}
+        self.aw_current = None
+        self.aw_ready = 0
+        self.w_ready = 0
+        self.w_pending = deque()
+        self.w_beat = None
+        self.executing = deque()
 
     def connect_phase(self):
         dut = self.dut
-        bus = AxiBus.from_prefix(dut, f"m_axi{self.index}")
+        prefix = f"m_axi{self.index}"
+        bus = AxiBus.from_prefix(dut, prefix)
         clk = dut.clk
         self.ar_sink = AxiARSink(bus.read.ar, clk, dut.rst_n, reset_active_level=False)
         self.r_source = AxiRSource(bus.read.r, clk, dut.rst_n, reset_active_level=False)
-        self.aw_sink = AxiAWSink(bus.write.aw, clk, dut.rst_n, reset_active_level=False)
-        self.w_sink = AxiWSink(bus.write.w, clk, dut.rst_n, reset_active_level=False)
         self.b_source = AxiBSource(bus.write.b, clk, dut.rst_n, reset_active_level=False)
         self.ar_sink.set_pause_generator(self.pause_pattern())
+        self.pins = {name: getattr(dut, f"{prefix}_{name}") for name in
+                     AW_FIELDS + W_FIELDS + ("awvalid", "awready", "wvalid", "wready", "arvalid", "arready", "arid",
+                                             "rvalid", "rready", "rid", "bvalid", "bready", "bid")}
+        self.drive_readies(0, 0)
 
     def pause_pattern(self):
         while True:
@@ -150,25 +239,55 @@ class AxiMemory(uvm_component):
         self.errors.append(text)
         self.logger.error(text)
 
-    def schedule(self, axi_id, data, resp, order_tag):
-        due = self.edge + self.rng.randint(self.min_latency, self.max_latency) - 1
-        # keep one ID's responses in order, as AXI requires
-        due = max(due, self.id_due.get(axi_id, 0) + 1)
-        self.id_due[axi_id] = due
+    def sample(self, name):
+        return read_int(self.pins[name])
+
+    # ID bookkeeping
+
+    def claim_id(self, axi_id, kind, record=None):
+        if axi_id in self.busy_ids:
+            owner = self.busy_ids[axi_id][0]
+            self.error(f"{kind} uses ID {axi_id}, which an outstanding {owner} still holds")
+        self.busy_ids[axi_id] = (kind, record)
+        self.max_ids_busy = max(self.max_ids_busy, len(self.busy_ids))
+        if len(self.busy_ids) > MAX_OUTSTANDING:
+            self.error(f"{len(self.busy_ids)} transactions outstanding, more than {MAX_OUTSTANDING}")
+
+    def release_id(self, axi_id, kind):
+        owner = self.busy_ids.get(axi_id)
+        if owner is None or owner[0] != kind:
+            self.error(f"{kind} response with ID {axi_id}, which no outstanding {kind} holds")
+            return None
+        if kind == "read" or owner[1].done:
+            del self.busy_ids[axi_id]
+        return owner[1]
+
+    # Scheduling
+
+    def schedule(self, axi_id, data, resp, order_tag, channel="r", due=None):
+        if due is None:
+            due = self.edge + self.rng.randint(self.min_latency, self.max_latency) - 1
+
+        # Keep one ID's responses in order, as AXI requires
+        key = (channel, axi_id)
+        due = max(due, self.id_due.get(key, 0) + 1)
+        self.id_due[key] = due
         self.sequence += 1
-        heapq.heappush(self.scheduled, (due, self.sequence, axi_id, data, resp, order_tag))
+        heapq.heappush(self.scheduled, (due, self.sequence, channel, axi_id, data, resp, order_tag))
         self.outstanding += 1
         self.max_outstanding = max(self.max_outstanding, self.outstanding)
 
     def response_code(self, pa):
         return self.platform.axi_error.get(pa >> 12, RESP_OKAY)
 
+    # Reads
+
     def accept_read(self, ar):
         pa = int(ar.araddr)
-        if int(ar.arlen) != 0 or int(ar.arsize) != 3 or int(ar.arburst) != 1 or pa & 7:
+        if int(ar.arlen) != 0 or int(ar.arsize) != 3 or int(ar.arburst) != BURST_INCR or pa & 7:
             self.error(f"read at {pa:#x} is not one aligned 8-byte INCR beat (len {int(ar.arlen)} "
                        f"size {int(ar.arsize)} burst {int(ar.arburst)})")
-        if int(ar.arcache) != 0b0010 or int(ar.arprot) != 0b011 or int(ar.arlock) != 0:
+        if int(ar.arcache) != AXI_CACHE or int(ar.arprot) != AXI_PROT or int(ar.arlock) != 0:
             self.error(f"read at {pa:#x} has arcache {int(ar.arcache):#x} arprot {int(ar.arprot):#x} "
                        f"arlock {int(ar.arlock)}")
         if self.pmp is not None and not self.pmp.take(pa, 0):
@@ -198,71 +317,214 @@ class AxiMemory(uvm_component):
                 keep.append(entry)
                 continue
             _, axi_id, data, resp, order_tag = entry
-            self.sequence += 1
-            heapq.heappush(self.scheduled, (self.edge, self.sequence, axi_id, data, resp, order_tag))
-            self.outstanding += 1
+            self.schedule(axi_id, data, resp, order_tag, due=self.edge)
         self.held_reads = keep
 
-    def accept_atomic(self, aw, beats):
-        pa = int(aw.awaddr)
-        if int(aw.awatop) != ATOP_COMPARE:
-            self.error(f"write at {pa:#x} with AWATOP {int(aw.awatop):#x}: only AtomicCompare is expected")
-            return
-        burst = 2 if pa & 8 else 1
+    # AtomicCompare
+
+    def store_before_atomic(self, pa, value):
+        """Store value to pa just ahead of the next AtomicCompare to it, as another hart would."""
+        self.before_atomic[pa & ~7] = value
+
+    def check_aw(self, record):
+        aw = record.aw
+        pa = record.pa
+        burst = BURST_WRAP if pa & 8 else BURST_INCR
+        wrong = []
+        if aw["awatop"] != ATOP_COMPARE:
+            wrong.append(f"awatop {aw['awatop']:#x}")
+        if pa & 7:
+            wrong.append("unaligned awaddr")
+        if aw["awlen"] != 1 or aw["awsize"] != 3:
+            wrong.append(f"awlen {aw['awlen']} awsize {aw['awsize']}")
+        if aw["awburst"] != burst:
+            wrong.append(f"awburst {aw['awburst']} (address bit 3 needs {burst})")
+        if aw["awlock"] != 0 or aw["awcache"] != AXI_CACHE or aw["awprot"] != AXI_PROT:
+            wrong.append(f"awlock {aw['awlock']} awcache {aw['awcache']:#x} awprot {aw['awprot']:#x}")
+        if wrong:
+            self.error(f"write at {pa:#x} is not an AtomicCompare as specified: {', '.join(wrong)}")
         if self.pmp is not None and not self.pmp.take(pa, 1):
-            self.error(f"AtomicCompare at {pa:#x} was issued without an allowed PMA/PMP check")
-        if len(beats) != 2 or pa & 7 or int(aw.awsize) != 3 or int(aw.awburst) != burst:
-            self.error(f"AtomicCompare at {pa:#x}: {len(beats)} beats, size {int(aw.awsize)}, "
-                       f"burst {int(aw.awburst)} (expected 2 beats, size 3, burst {burst})")
+            self.error(f"AtomicCompare at {pa:#x} was issued without an allowed write check on the PMA/PMP port")
+
+    def observe_aw(self):
+        if not self.sample("awvalid"):
+            if self.aw_current is not None:
+                self.error(f"awvalid dropped before its handshake ({self.aw_current})")
+                self.aw_current = None
             return
+        fields = {name: self.sample(name) for name in AW_FIELDS}
+        if self.aw_current is None:
+            record = AtomicRecord(self.index, fields["awid"], fields["awaddr"], self.edge, fields)
+            self.claim_id(record.axi_id, "atomic", record)
+            self.check_aw(record)
+            self.aw_current = record
+            self.w_pending.append(record)
+            self.atomic_log.append(record)
+            for listener in self.atomic_listeners:
+                listener(record)
+        elif fields != self.aw_current.aw:
+            self.error(f"AW payload changed while awvalid was high without awready ({self.aw_current})")
+        if self.aw_ready:
+            self.aw_current.aw_edge = self.edge
+            self.executing.append(self.aw_current)
+            self.aw_current = None
 
-        # compare value goes first; a WRAP burst puts it in the upper half when bit 3 is set
-        compare, swap = beats
-        resp = RESP_OKAY if not self.platform.pmp_denies(pa, True) else RESP_SLVERR
-        resp = self.response_code(pa) or resp
-        original = 0
+    def observe_w(self):
+        if not self.sample("wvalid"):
+            if self.w_beat is not None:
+                self.error("wvalid dropped before its handshake")
+                self.w_beat = None
+            return
+        beat = {name: self.sample(name) for name in W_FIELDS}
+        if self.w_beat is not None and beat != self.w_beat:
+            self.error("W payload changed while wvalid was high without wready")
+        self.w_beat = beat
+        owner = next((record for record in self.w_pending if len(record.beats) < 2), None)
+        if owner is None:
+            self.error(f"W beat {beat['wdata']:#x} presented before the awvalid of its AtomicCompare")
+            if self.w_ready:
+                self.w_beat = None
+            return
+        if not self.w_ready:
+            return
+        self.w_beat = None
+        index = len(owner.beats)
+        if beat["wstrb"] != FULL_STROBE or beat["wlast"] != index:
+            self.error(f"W beat {index} of {owner}: wstrb {beat['wstrb']:#x} wlast {beat['wlast']}, "
+                       f"expected {FULL_STROBE:#x} and {index}")
+        owner.beats.append(beat["wdata"])
+        owner.beat_edges.append(self.edge)
+        if len(owner.beats) == 2:
+            self.w_pending.remove(owner)
+
+    def execute_atomics(self):
+        while self.executing and len(self.executing[0].beats) == 2:
+            self.execute(self.executing.popleft())
+
+    def execute(self, record):
+        pa = record.pa & ~7
+        record.land_edge = self.edge
+        store = self.before_atomic.pop(pa, None)
+        if store is not None:
+            self.store.write(pa, store, self.edge)
+        channel, resp = self.platform.atomic_error.get(pa >> 12, (None, RESP_OKAY))
+        record.original = self.store.read(pa, self.edge)
         if resp == RESP_OKAY:
-            original = self.store.compare_swap(pa, compare, swap, self.edge)
-            if original == compare and not legal_ad_update(compare, swap):
-                self.error(f"AtomicCompare at {pa:#x} changed {compare:#x} to {swap:#x}, which is no A/D update")
+            if record.original == record.compare:
+                if not legal_ad_update(record.compare, record.swap):
+                    self.error(f"{record} is no A/D update of a leaf")
+                self.store.write(pa, record.swap, self.edge)
+                record.landed = True
+            else:
+                record.lost = True
+                self.atomics_lost += 1
+                bsw_coverage.sample_atomic({"result": "lost"})
+            if record.landed:
+                bsw_coverage.sample_atomic({"result": "landed"})
+        else:
+            record.resp_r = resp if channel == "r" else RESP_OKAY
+            record.resp_b = resp if channel == "b" else RESP_OKAY
+            bsw_coverage.sample_atomic_fault({"kind": f"{RESP_NAMES[resp]}-{channel}"})
         self.atomics += 1
-        self.schedule(int(aw.awid), original, resp, None)
-        self.b_source.send_nowait(AxiBTransaction(bid=int(aw.awid), bresp=resp))
 
-    def tick(self, edge):
-        self.edge = edge
-        while not self.ar_sink.empty():
-            self.accept_read(self.ar_sink.recv_nowait())
-        while not self.aw_sink.empty():
-            self.writes.append(self.aw_sink.recv_nowait())
-        while not self.w_sink.empty():
-            self.write_data.append(self.w_sink.recv_nowait())
-        while self.writes:
-            aw = self.writes[0]
-            beats_needed = int(aw.awlen) + 1
-            if len(self.write_data) < beats_needed:
-                break
-            self.writes.popleft()
-            beats = [int(self.write_data.popleft().wdata) for _ in range(beats_needed)]
-            self.accept_atomic(aw, beats)
+        # Send R and B in the order asked for, or each after its own random delay
+        r_due = self.edge + self.rng.randint(self.min_latency, self.max_latency) - 1
+        b_due = self.edge + self.rng.randint(self.min_latency, self.max_latency) - 1
+        if self.response_order == "r_first" and b_due <= r_due:
+            b_due = r_due + self.rng.randint(1, 8)
+        elif self.response_order == "b_first" and r_due <= b_due:
+            r_due = b_due + self.rng.randint(1, 8)
+        data = record.compare if resp != RESP_OKAY else record.original
+        self.schedule(record.axi_id, data, record.resp_r, None, "r", r_due)
+        self.schedule(record.axi_id, None, record.resp_b, None, "b", b_due)
+        bsw_coverage.sample_atomic({"result": "b-first" if b_due < r_due else "r-first"})
+
+    # Response channels
+
+    def observe_responses(self):
+        if self.sample("rvalid"):
+            if not self.sample("rready"):
+                self.error("rready low outside reset")
+            else:
+                axi_id = self.sample("rid")
+                kind = "atomic" if self.busy_ids.get(axi_id, ("read",))[0] == "atomic" else "read"
+                if kind == "atomic":
+                    record = self.busy_ids[axi_id][1]
+                    record.r_edge = self.edge
+                    self.finish(record)
+                self.release_id(axi_id, kind)
+        if self.sample("bvalid"):
+            if not self.sample("bready"):
+                self.error("bready low outside reset")
+            else:
+                axi_id = self.sample("bid")
+                owner = self.busy_ids.get(axi_id)
+                if owner is None or owner[0] != "atomic":
+                    self.error(f"B response with ID {axi_id}, which no outstanding AtomicCompare holds")
+                else:
+                    owner[1].b_edge = self.edge
+                    self.finish(owner[1])
+                    self.release_id(axi_id, "atomic")
+
+    def finish(self, record):
+        if record.done:
+            record.end_edge = self.edge
+
+    def observe_reads(self):
+        if self.sample("arvalid") and self.sample("arready"):
+            self.claim_id(self.sample("arid"), "read")
+
+    def send_due(self, edge):
         while self.scheduled and self.scheduled[0][0] <= edge:
-            _, _, axi_id, data, resp, order_tag = heapq.heappop(self.scheduled)
+            _, _, channel, axi_id, data, resp, order_tag = heapq.heappop(self.scheduled)
+            self.outstanding -= 1
+            self.errors_sent += int(resp != RESP_OKAY)
+            if channel == "b":
+                self.b_source.send_nowait(AxiBTransaction(bid=axi_id, bresp=resp))
+                continue
             if order_tag is not None:
                 if order_tag < self.last_sent_order:
                     self.out_of_order += 1
                 self.last_sent_order = max(self.last_sent_order, order_tag)
-            self.errors_sent += int(resp != RESP_OKAY)
-            self.outstanding -= 1
             self.r_source.send_nowait(AxiRTransaction(rid=axi_id, rdata=data, rresp=resp, rlast=1))
 
+    def drive_readies(self, aw_ready, w_ready):
+        self.aw_ready = aw_ready
+        self.w_ready = w_ready
+        self.pins["awready"].value = aw_ready
+        self.pins["wready"].value = w_ready
+
+    def tick(self, edge):
+        self.edge = edge
+
+        # Sample every handshake of this edge before answering
+        self.observe_responses()
+        self.observe_reads()
+        self.observe_aw()
+        self.observe_w()
+        while not self.ar_sink.empty():
+            self.accept_read(self.ar_sink.recv_nowait())
+        self.execute_atomics()
+        self.send_due(edge)
+
+        # Draw the AW and W readies of the next cycle independently
+        self.drive_readies(int(self.rng.random() < self.aw_ready_chance), int(self.rng.random() < self.w_ready_chance))
+
     def on_reset(self, edge):
+        for record in self.atomic_log:
+            if record.end_edge is None:
+                record.end_edge = edge
         self.scheduled.clear()
         self.held.clear()
         self.held_reads.clear()
         self.id_due.clear()
-        self.writes.clear()
-        self.write_data.clear()
+        self.busy_ids.clear()
+        self.w_pending.clear()
+        self.executing.clear()
+        self.aw_current = None
+        self.w_beat = None
         self.outstanding = 0
+        self.drive_readies(0, 0)
 
 
 class SliceAgent(uvm_component):
@@ -280,3 +542,98 @@ class SliceAgent(uvm_component):
     def on_reset(self, edge):
         self.memory.on_reset(edge)
         self.pmp.on_reset(edge)
+
+
+@dataclass
+class Guard:
+    """A guest table page that software write-protected in the G-stage."""
+
+    host_page: int
+    gpa: int
+    gpte_address: int
+    vmid: int
+
+
+class AtomicFenceCheck:
+    """The rules of A/D updates against fences, judged from the logs at the end of a test."""
+
+    def __init__(self, memory, hold_slack=2):
+        self.memory = memory
+
+        # A launch decided in the cycle a fence first appears shows on AW a cycle later, and the
+        # hold itself is registered, so a start up to two cycles after the fence is not an error.
+        self.hold_slack = hold_slack
+        self.guards = []
+
+    def guard(self, host_address, gpa, gpte_address, vmid):
+        self.guards.append(Guard(host_address >> 12, gpa & ~0xFFF, gpte_address, vmid))
+
+    def check(self, atomics, fences, resets=()):
+        errors = []
+        resets = sorted(resets)
+
+        def reset_after(edge):
+            return next((reset for reset in resets if reset >= edge), None)
+
+        for fence in fences:
+            if fence.accept_edge is None:
+                continue
+            for record in atomics:
+                end = record.end_edge if record.end_edge is not None else 1 << 62
+                if record.present_edge <= fence.accept_edge <= end:
+                    errors.append(f"{fence} accepted at edge {fence.accept_edge} while {record} was outstanding "
+                                  f"until edge {end}")
+        # Held-back AtomicCompares may start after any done, ahead of the next acceptance
+        dones = sorted(fence.done_edge for fence in fences if fence.done_edge is not None)
+        for record in atomics:
+            for fence in fences:
+                present = fence.present_edge
+                if present is None or present > record.present_edge - self.hold_slack:
+                    continue
+                accepted = fence.accept_edge
+                if accepted is None:
+                    accepted = reset_after(present) or (1 << 62)
+                if accepted < record.present_edge:
+                    continue
+                if any(present <= done <= record.present_edge for done in dones):
+                    continue
+                errors.append(f"{record} started while {fence} waited for acceptance since edge {present}")
+        errors += self.check_guards(atomics, fences)
+        return errors
+
+    def check_guards(self, atomics, fences):
+        errors = []
+        for guard in self.guards:
+            protected = self.protected_since(guard)
+            if protected is None:
+                continue
+            for fence in fences:
+                if fence.done_edge is None or fence.accept_edge is None or fence.accept_edge < protected:
+                    continue
+                if not self.fence_covers(fence, guard):
+                    continue
+                for record in atomics:
+                    if record.landed and record.pa >> 12 == guard.host_page and record.land_edge > fence.done_edge:
+                        errors.append(f"{record} landed on a guest table page write-protected at edge {protected} "
+                                      f"after the done of {fence} at edge {fence.done_edge}")
+        return errors
+
+    def protected_since(self, guard):
+        """Return the cycle from which the G-stage leaf no longer allows writes to the page, or None."""
+        last_writable_end = None
+        for version in self.memory.versions(guard.gpte_address):
+            value = version.value
+            writable = (value & (PTE_V | PTE_W | PTE_U)) == (PTE_V | PTE_W | PTE_U) and pte_ppn(value) == guard.host_page
+            if writable:
+                last_writable_end = version.end
+        return last_writable_end
+
+    @staticmethod
+    def fence_covers(fence, guard):
+        if fence.kind not in (FENCE_HFENCE_GVMA, FENCE_HINVAL_GVMA):
+            return False
+        if not fence.rs2_x0 and (fence.rs2 & 0x3FFF) != guard.vmid:
+            return False
+        if not fence.rs1_x0 and ((fence.rs1 << 2) & ~0xFFF) != guard.gpa:
+            return False
+        return True

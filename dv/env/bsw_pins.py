@@ -104,6 +104,7 @@ class TopPins(uvm_component):
         self.pmp_rsp_deny = BitVector(dut.pmp_rsp_deny)
 
         self.errors = []
+        self.reset_edges = []
         self.context_edge = {}
         self.request_valid = 0
         self.response_ready = 0
@@ -143,6 +144,8 @@ class TopPins(uvm_component):
         fence_valid = 0
         for hart, agent in enumerate(self.harts):
             ctx_item, fence_item = agent.driver.next_drive(self.in_reset)
+            if fence_item is not None and fence_item.present_edge is None and not self.in_reset:
+                fence_item.present_edge = self.edge + 1
             ctx_rows.append(ctx_item.row() if ctx_item else (0, 0))
             fence_rows.append(fence_item.row() if fence_item else (0, 0, 0, 0, 0, 0, 0))
             if ctx_item:
@@ -243,6 +246,7 @@ class TopPins(uvm_component):
                 self.sample_reset()
                 if not self.in_reset:
                     self.logger.info(f"reset asserted at edge {self.edge}")
+                    self.reset_edges.append(self.edge)
                     for agent in self.cores + self.harts + self.slices + self.reset_listeners:
                         agent.on_reset(self.edge)
                 self.in_reset = True

@@ -12,6 +12,8 @@ from model.refmodel import (
     translate,
 )
 
+from model.pagetable import PTE_A, PTE_D
+
 from . import bsw_coverage
 from .bsw_config import ATP_SV39, CAUSE_NAMES, PRIV_M
 from .bsw_core import format_response
@@ -61,6 +63,8 @@ class BswScoreboard(uvm_scoreboard):
         self.judge_enabled = True
         self.also_acceptable = None
         self.accepted_by_rule = 0
+        self.requests = []
+        self.resets = []
 
         self.request_in = Forward("request_in", self)
         self.request_in.target = self.on_request
@@ -79,7 +83,7 @@ class BswScoreboard(uvm_scoreboard):
         pass
 
     def on_request(self, record):
-        pass
+        self.requests.append(record)
 
     def on_context(self, row):
         self.contexts[row["hart"]].write(row["edge"], row["sel"], row["data"])
@@ -101,6 +105,7 @@ class BswScoreboard(uvm_scoreboard):
             self.fence_log.append(item)
 
     def on_reset(self, edge):
+        self.resets.append(edge)
         for history in self.contexts.values():
             history.set(edge, Context())
         self.fences.reset(edge)
@@ -113,6 +118,7 @@ class BswScoreboard(uvm_scoreboard):
 
     def on_response(self, event):
         record, row = event
+        record["response_edge"] = row["response_edge"]
         port = record["port"]
         hart = port // 2
         request = self.request_of(record)
@@ -147,9 +153,52 @@ class BswScoreboard(uvm_scoreboard):
             walk = translate(request, context, lambda pa: self.memory.read(pa, row["response_edge"]))
             if walk.size is not None:
                 size = SIZE_NAMES[walk.size]
+
+            # Find the updates from the PTEs as they were at acceptance
+            before = translate(request, context, lambda pa: self.memory.read(pa, record["accept_edge"]),
+                               self.platform.deny)
+            for (_, old, new), stage in zip(before.updates, before.update_stages):
+                bits = {PTE_A: "a", PTE_A | PTE_D: "ad", PTE_D: "d"}.get(new & ~old, "ad")
+                bsw_coverage.sample_ad_update({"stage": stage, "bits": bits})
         except Exception:  # noqa: BLE001
             pass
+        if row["fault"] and row["implicit"] and row["implicit_write"]:
+            bsw_coverage.sample_atomic_fault({"kind": "guest-implicit-write"})
         outcome = CAUSE_NAMES.get(row["cause"], "pa") if row["fault"] else "pa"
         bsw_coverage.sample_response({"outcome": outcome, "mode": translation_mode(request, context), "size": size,
                                       "acc": record["acc"],
                                       "latency": row["response_edge"] - record["accept_edge"]})
+
+    def check_atomics(self, atomics):
+        """Return an error for every AtomicCompare that landed without a request that needed it.
+
+        Each landed update must be one that the model makes for a request in flight at the
+        time, walked over memory as it was just before the update or at the request's acceptance.
+        """
+        errors = []
+        for atomic in atomics:
+            if not atomic.landed:
+                continue
+            if not any(self.needs(record, atomic) for record in self.requests
+                       if record["accept_edge"] <= atomic.land_edge <= self.end_of(record)):
+                errors.append(f"{atomic} was needed by no request in flight")
+        return errors
+
+    def end_of(self, record):
+        if "response_edge" in record:
+            return record["response_edge"]
+        return next((reset for reset in self.resets if reset >= record["accept_edge"]), 1 << 62)
+
+    def needs(self, record, atomic):
+        request = self.request_of(record)
+        address = atomic.pa & ~7
+        wanted = (address, atomic.compare, atomic.swap)
+        history = self.contexts[record["port"] // 2]
+        for cycle in (atomic.land_edge - 1, record["accept_edge"]):
+            def read(pa, cycle=cycle):
+                return atomic.compare if pa & ~7 == address else self.memory.read(pa, cycle)
+
+            for context in history.between(record["accept_edge"], atomic.land_edge):
+                if wanted in translate(request, context, read, self.platform.deny).updates:
+                    return True
+        return False

@@ -195,6 +195,7 @@ class Walk:
     vs_size: int = None
     gpa: int = None
     implicit_updates: list = field(default_factory=list)
+    update_stages: list = field(default_factory=list)
 
 
 class _Fault(Exception):
@@ -364,6 +365,7 @@ class Translator:
                 if self._denied(host_address, write=True):
                     raise _Fault(Outcome.failed(ACCESS_CAUSE[request.acc]))
                 walk.updates.append((host_address, pte, pte | need))
+                walk.update_stages.append("vs" if virt else "single")
 
             # Form the output address
             if pte & PTE_N:
@@ -449,6 +451,8 @@ class Translator:
                 if self._denied(pte_address, write=True):
                     raise _Fault(Outcome.failed(ACCESS_CAUSE[original_acc]))
                 walk.updates.append((pte_address, pte, pte | need))
+                walk.update_stages.append(
+                    "g-implicit-write" if implicit_write else "g-implicit-read" if implicit else "g-final")
             if pte & PTE_N:
                 span, base, size = 1 << 16, (ppn & ~0xF) << 12, 1
                 walk.uses[-1] = replace(walk.uses[-1], span=span)
