@@ -870,3 +870,48 @@ def test_vs_fences_spare_gstage_only_entries():
     history = FenceHistory()
     assert not fence_removes(history.accept(0, FENCE_HFENCE_VVMA, vmid=5), gonly)
     assert fence_removes(history.accept(0, FENCE_HFENCE_GVMA, rs2=5, rs2_x0=False), gonly)
+
+
+def test_nested_updates_in_both_stages():
+    memory, context = nested_image(dict(a=0, d=0))
+    memory.write(0xA000_0008, make_pte(0x300000, r=1, w=1, x=1, u=1, a=0, d=0), BEFORE_TIME)
+    memory.write(0x2_1000_2018, leaf(0x40345, w=1, u=1, a=0, d=0), BEFORE_TIME)
+    hardware = Context(vsatp=context.vsatp, hgatp=context.hgatp, menvcfg=ADUE, henvcfg=ADUE)
+    walk = translate(Request(0x4020_3ABC, virt=1, priv=PRIV_U), hardware, memory.read)
+    log.info("nested updates: %s", list(zip(walk.update_stages, [hex(u[0]) for u in walk.updates])))
+    assert walk.outcome == Outcome.ok(0x3_0034_5ABC)
+    assert walk.update_stages == ["g-implicit-read"] * 3 + ["g-implicit-write", "vs", "g-final"]
+    table_leaf = memory.read(0xA000_0000)
+    assert walk.updates[3] == (0xA000_0000, table_leaf, table_leaf | (3 << 6))
+    assert walk.updates[4][0] == 0x2_1000_2018
+    assert walk.updates[5] == (0xA000_0008, memory.read(0xA000_0008), memory.read(0xA000_0008) | (1 << 6))
+
+    # A store sets D in the final G-stage leaf too
+    walk = translate(Request(0x4020_3ABC, virt=1, priv=PRIV_U, acc=ACC_WRITE), hardware, memory.read)
+    assert walk.updates[-1][2] & (3 << 6) == 3 << 6
+
+    # The VS-stage update needs the G-stage write check of its PTE's page, which a denial turns into an access fault
+    walk = translate(Request(0x4020_3ABC, virt=1, priv=PRIV_U), hardware, memory.read,
+                     deny=lambda pa, write: write and pa == 0x2_1000_2018)
+    assert walk.outcome == Outcome.failed(CAUSE_LOAD_ACCESS)
+    assert "vs" not in walk.update_stages
+
+
+def test_lost_compare_answers_from_the_new_pte():
+    memory, table, mapping, contexts = remap_scenario()
+    table.remap(mapping, BEFORE_TIME, a=0, d=0)
+    contexts[0] = ContextHistory(Context(satp=table.atp(5), menvcfg=ADUE))
+    fences = FenceHistory()
+    model = AcceptanceModel(memory, contexts, fences)
+    request = Request(0x4000_1008)
+    assert model.acceptable(0, request, 10, 20) == {Outcome.ok(0x9000_5008)}
+
+    # Another hart stores a new PTE while the walk runs, and the update lands on the new one
+    table.remap(mapping, 30, pa=0x9000_7000)
+    memory.write(mapping.pte_addresses[0], memory.read(mapping.pte_addresses[0]) | (1 << 6), 40)
+    assert model.acceptable(0, request, 25, 50) == {Outcome.ok(0x9000_5008), Outcome.ok(0x9000_7008)}
+    fences.accept(0, FENCE_SFENCE_VMA, cycle=42)
+    fences.done(0, 44)
+    assert model.acceptable(0, request, 45, 50) == {Outcome.ok(0x9000_7008)}
+    walks = model.walks(0, request, 25, 41)
+    assert any(walk.updates for walk in walks) and any(not walk.updates for walk in walks)
