@@ -163,7 +163,7 @@ class AtomicRecord:
 
     def __str__(self):
         text = f"slice {self.slice} id {self.axi_id} AtomicCompare at {self.pa:#x} presented {self.present_edge}"
-        if self.land_edge is not None:
+        if self.land_edge is not None and self.original is not None:
             text += f" executed {self.land_edge}: {self.compare:#x} -> {self.swap:#x}, memory held {self.original:#x}"
         return text
 
