@@ -352,6 +352,37 @@ class CompareLost(AdTest):
 
 
 @pyuvm.test()
+class ConcurrentUpdates(AdTest):
+    """Two harts in separate address spaces update one PTE at once: one compare wins and the other walk retries."""
+
+    async def scenario(self):
+        marks = self.atomic_marks()
+        table = self.single_table(MODE_SV39)
+        mappings = [table.map(0x6200_0000 + index * 0x1000, self.data_page(), SIZE_4K, r=1, w=1, a=0, d=0)
+                    for index in range(12)]
+        other = 1 % self.cfg.num_harts
+        for hart in (0, other):
+            await self.set_context(hart, satp=table.atp(4), menvcfg=ADUE_ON)
+        for index, mapping in enumerate(mappings):
+            for slice_agent in self.env.slices:
+                slice_agent.memory.aw_ready_chance = (0.3, 1.0, 0.7)[index % 3]
+                slice_agent.memory.w_ready_chance = (1.0, 0.3, 0.7)[index % 3]
+            accs = ((ACC_READ, ACC_READ), (ACC_WRITE, ACC_WRITE), (ACC_READ, ACC_WRITE))[index % 3]
+            pairs = [(1, CoreRequest(va=mapping.va, priv=PRIV_S, acc=accs[0])),
+                     (2 * other + 1, CoreRequest(va=mapping.va | 8, priv=PRIV_S, acc=accs[1]))]
+            await self.run_batch(pairs)
+            for _, item in pairs:
+                self.expect_outcome(f"page {index}", item, Outcome.ok(mapping.pa | (item.va & 0xFFF)))
+            self.expect_bits(f"page {index}", mapping.pte_addresses[0], 1, ACC_WRITE in accs)
+            tries = self.atomics_on(mapping.pte_addresses[0])
+            self.logger.info(f"page {index}: {len(tries)} AtomicCompares, "
+                             f"{sum(1 for record in tries if record.lost)} lost")
+        await self.drain()
+        await ClockCycles(self.dut.clk, 4)
+        await self.check_atomic_counters(marks)
+
+
+@pyuvm.test()
 class ImplicitWriteProtected(AdTest):
     """A VS-stage update whose guest table page is read-only in the G-stage raises an implicit-write guest-page fault."""
 
