@@ -226,8 +226,10 @@ class NestedUpdates(AdTest):
 
             # A load sets A in both leaves, A in the table pages' G leaves, and D in the leaf table page's G leaf
             vs, g = pages[0]
+            count = len(self.atomic_records())
             item = await self.access(1, vs.va | 0x20, ACC_READ, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} load", item, Outcome.ok(g.pa | 0x20))
+            self.logger.info(f"{name} load: {len(self.atomic_records()) - count} AtomicCompares in one walk")
             self.expect_bits(f"{name} load, VS leaf", image.leaf_host(vs.va), 1, 0)
             self.expect_bits(f"{name} load, G leaf", g.pte_addresses[0], 1, 0)
             leaf_table = image.table_leaf(image.leaf_gpa(vs.va))
