@@ -10,7 +10,7 @@ SIZES = ["4K", "64K", "2M", "1G", "512G"]
 FENCE_OPERANDS = ["x0,x0", "x0,rs2", "rs1,x0", "rs1,rs2"]
 LATENCY_BINS = ["2", "3-12", "13-200", ">200"]
 AD_STAGES = ["single", "vs", "g-final", "g-implicit-read", "g-implicit-write"]
-AD_RESULTS = ["landed", "lost", "r-first", "b-first"]
+AD_RESULTS = ["landed", "lost", "r-first", "b-first", "same-cycle"]
 AD_FAULTS = ["pmp-deny", "slverr-r", "slverr-b", "decerr-r", "decerr-b", "guest-implicit-write"]
 
 

@@ -139,6 +139,7 @@ class AtomicRecord:
     aw_edge: int = None
     beats: list = field(default_factory=list)
     beat_edges: list = field(default_factory=list)
+    w_first_edge: int = None
     land_edge: int = None
     original: int = None
     landed: bool = False
@@ -354,6 +355,8 @@ class AxiMemory(uvm_component):
             return
         fields = {name: self.sample(name) for name in AW_FIELDS}
         if self.aw_current is None:
+            if self.w_pending:
+                self.error(f"awvalid of a new AtomicCompare before both W beats of {self.w_pending[0]} were taken")
             record = AtomicRecord(self.index, fields["awid"], fields["awaddr"], self.edge, fields)
             self.claim_id(record.axi_id, "atomic", record)
             self.check_aw(record)
@@ -385,6 +388,10 @@ class AxiMemory(uvm_component):
             if self.w_ready:
                 self.w_beat = None
             return
+        if not owner.beats and owner.w_first_edge is None:
+            owner.w_first_edge = self.edge
+            if self.edge != owner.present_edge:
+                self.error(f"first W beat of {owner} presented at edge {self.edge}, not with its first awvalid")
         if not self.w_ready:
             return
         self.w_beat = None
@@ -434,10 +441,11 @@ class AxiMemory(uvm_component):
             b_due = r_due + self.rng.randint(1, 8)
         elif self.response_order == "b_first" and r_due <= b_due:
             r_due = b_due + self.rng.randint(1, 8)
+        elif self.response_order == "same":
+            b_due = r_due
         data = record.compare if resp != RESP_OKAY else record.original
         self.schedule(record.axi_id, data, record.resp_r, None, "r", r_due)
         self.schedule(record.axi_id, None, record.resp_b, None, "b", b_due)
-        bsw_coverage.sample_atomic({"result": "b-first" if b_due < r_due else "r-first"})
 
     # Response channels
 
@@ -469,6 +477,10 @@ class AxiMemory(uvm_component):
     def finish(self, record):
         if record.done:
             record.end_edge = self.edge
+            order = "same-cycle" if record.r_edge == record.b_edge else "r-first"
+            if record.b_edge < record.r_edge:
+                order = "b-first"
+            bsw_coverage.sample_atomic({"result": order})
 
     def observe_reads(self):
         if self.sample("arvalid") and self.sample("arready"):

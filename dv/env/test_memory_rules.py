@@ -221,3 +221,18 @@ def test_guarded_page_after_gvma():
     assert check.check([record(103, 130, land=125, pa=host + 8)], [gvma])
     other_vmid = fence(101, 102, 120, rs2=8, rs2_x0=False)
     assert not check.check([record(103, 130, land=125, pa=host + 8)], [other_vmid])
+
+
+def test_w_with_the_first_awvalid_and_one_at_a_time():
+    memory = make_memory()
+    memory.aw_ready, memory.w_ready = 1, 0
+    present_aw(memory)
+    step(memory, 1)
+    memory.w_ready = 0
+    idle(memory)
+    present_w(memory, OLD, 0)
+    step(memory, 2)
+    assert any("not with its first awvalid" in text for text in memory.errors)
+    present_aw(memory, axi_id=4)
+    step(memory, 3)
+    assert any("before both W beats" in text for text in memory.errors)

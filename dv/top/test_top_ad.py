@@ -432,7 +432,7 @@ class AtomicCompareFaults(AdTest):
                  ("DECERR on R", RESP_DECERR, "r"), ("DECERR on B", RESP_DECERR, "b")]
         for number, (label, resp, channel) in enumerate(cases):
             for slice_agent in self.env.slices:
-                slice_agent.memory.response_order = ("r_first", "b_first", "random")[number % 3]
+                slice_agent.memory.response_order = ("r_first", "b_first", "same", "random")[number % 4]
             for acc in (ACC_READ, ACC_WRITE, ACC_EXEC):
                 va = 0x4000_0000 + (number * 3 + acc) * 0x20_0000
                 mapping = table.map(va, self.data_page(), SIZE_4K, r=1, w=1, x=1, a=0, d=0)
