@@ -569,12 +569,8 @@ class Guard:
 class AtomicFenceCheck:
     """The rules of A/D updates against fences, judged from the logs at the end of a test."""
 
-    def __init__(self, memory, hold_slack=2):
+    def __init__(self, memory):
         self.memory = memory
-
-        # A launch decided in the cycle a fence first appears shows on AW a cycle later, and the
-        # hold itself is registered, so a start up to two cycles after the fence is not an error.
-        self.hold_slack = hold_slack
         self.guards = []
 
     def guard(self, host_address, gpa, gpte_address, vmid):
@@ -582,34 +578,25 @@ class AtomicFenceCheck:
 
     def check(self, atomics, fences, resets=()):
         errors = []
-        resets = sorted(resets)
-
-        def reset_after(edge):
-            return next((reset for reset in resets if reset >= edge), None)
-
         for fence in fences:
             if fence.accept_edge is None:
                 continue
+
+            # Nothing outstanding or completing in the acceptance cycle
             for record in atomics:
                 end = record.end_edge if record.end_edge is not None else 1 << 62
                 if record.present_edge <= fence.accept_edge <= end:
                     errors.append(f"{fence} accepted at edge {fence.accept_edge} while {record} was outstanding "
                                   f"until edge {end}")
-        # Held-back AtomicCompares may start after any done, ahead of the next acceptance
-        dones = sorted(fence.done_edge for fence in fences if fence.done_edge is not None)
-        for record in atomics:
-            for fence in fences:
-                present = fence.present_edge
-                if present is None or present > record.present_edge - self.hold_slack:
-                    continue
-                accepted = fence.accept_edge
-                if accepted is None:
-                    accepted = reset_after(present) or (1 << 62)
-                if accepted < record.present_edge:
-                    continue
-                if any(present <= done <= record.present_edge for done in dones):
-                    continue
-                errors.append(f"{record} started while {fence} waited for acceptance since edge {present}")
+
+            # No AtomicCompare starts between acceptance and done
+            done = fence.done_edge
+            if done is None:
+                done = min((reset for reset in resets if reset > fence.accept_edge), default=1 << 62)
+            for record in atomics:
+                if fence.accept_edge < record.present_edge < done:
+                    errors.append(f"{record} started after the acceptance of {fence} at edge {fence.accept_edge} "
+                                  f"and before its done at edge {done}")
         errors += self.check_guards(atomics, fences)
         return errors
 

@@ -198,14 +198,16 @@ def record(present, end, land=None, pa=PTE_ADDRESS):
 def test_fence_rules():
     check = AtomicFenceCheck(Memory())
 
-    # Accepted while an AtomicCompare was outstanding
+    # Accepted while an AtomicCompare was outstanding or in its last cycle
     assert check.check([record(10, 50)], [fence(5, 30, 60)])
+    assert check.check([record(10, 50)], [fence(5, 50, 60)])
     assert not check.check([record(10, 50)], [fence(40, 51, 60)])
 
-    # Started while a fence waited, unless a done came in between
-    assert check.check([record(20, 80)], [fence(10, 90, 95)])
-    assert not check.check([record(11, 80)], [fence(10, 90, 95)])
-    assert not check.check([record(20, 80)], [fence(10, 90, 95), fence(1, 2, 15)])
+    # Started between acceptance and done, also of a fence that a reset ended
+    assert check.check([record(55, 80)], [fence(40, 51, 60)])
+    assert not check.check([record(61, 80)], [fence(40, 51, 60)])
+    assert check.check([record(55, 80)], [fence(40, 51, None)], resets=[70])
+    assert not check.check([record(75, 80)], [fence(40, 51, None)], resets=[70])
 
 
 def test_guarded_page_after_gvma():
@@ -217,10 +219,10 @@ def test_guarded_page_after_gvma():
     check = AtomicFenceCheck(memory)
     check.guard(host, 0x1_0000, gpte, 9)
     gvma = fence(101, 102, 120, rs1=0x1_0000 >> 2, rs2=9, rs1_x0=False, rs2_x0=False)
-    assert not check.check([record(103, 115, land=110, pa=host + 8)], [gvma])
-    assert check.check([record(103, 130, land=125, pa=host + 8)], [gvma])
+    assert not check.check_guards([record(90, 115, land=110, pa=host + 8)], [gvma])
+    assert check.check_guards([record(90, 130, land=125, pa=host + 8)], [gvma])
     other_vmid = fence(101, 102, 120, rs2=8, rs2_x0=False)
-    assert not check.check([record(103, 130, land=125, pa=host + 8)], [other_vmid])
+    assert not check.check_guards([record(90, 130, land=125, pa=host + 8)], [other_vmid])
 
 
 def test_w_with_the_first_awvalid_and_one_at_a_time():
