@@ -802,11 +802,27 @@ makes a translation global.
 
 When the stage's ADUE is set, a leaf that passes the permission check but has
 A clear, or D clear for a write, is updated with an AtomicCompare (see
-`AtomicCompare`_). The permission check always comes first, so a failing
-access never updates the PTE. A write access sets A and D together. In a
-nested walk the VS-stage leaf's update, with the G-stage write check of its
-PTE address, comes before the G-stage translation of the final guest physical
-address, so if both would fault, the fault of the update is reported.
+`AtomicCompare`_). A VS-stage leaf follows ``henvcfg.ADUE``, and a
+single-stage or G-stage leaf follows ``menvcfg.ADUE``. The permission check
+always comes first, so a failing access never updates the PTE. A write access
+sets A and D together. A non-leaf PTE is never updated, and a walk that a
+fence abandons makes no further update.
+
+In a nested walk the G-stage leaves of the implicit accesses follow the same
+rule. The G-stage leaf that maps a VS-stage table page needs A for the read of
+the PTE and gets it before the read. When the VS-stage leaf needs an update,
+its guest physical address is translated again as a U-mode write, so the
+G-stage leaf of its page must have W set and gets A and D before the VS-stage
+leaf is updated. The G-stage leaf of one table page can therefore be updated
+twice in one walk, once for A and once for D. The VS-stage leaf's update, with
+the G-stage write check of its PTE address, comes before the G-stage
+translation of the final guest physical address, so if both would fault, the
+fault of the update is reported. The final G-stage leaf needs A, and D for a
+write.
+
+A compare that loses makes the walk start again at the roots of ``satp`` or
+``vsatp`` and ``hgatp``. The restarted walk reads every level from memory,
+without the walk caches, and judges every PTE again.
 
 Permissions
 ~~~~~~~~~~~
@@ -868,8 +884,8 @@ is a read, and a store or AMO is a write.
 A page fault comes from the single stage or the VS-stage. A guest-page fault
 comes from the G-stage, including the G-stage translation of an implicit
 VS-stage PTE access. An access fault comes from a denied PMA/PMP check or an
-AXI error response on any PTE access or AtomicCompare, and from a Bare address
-above 56 bits. Faults are never cached, so a request that faulted is walked
+AXI error response on any PTE access or AtomicCompare, at either stage, and
+from a Bare address above 56 bits. A lost compare raises no exception. Faults are never cached, so a request that faulted is walked
 again the next time.
 
 For a guest-page fault ``trsp_gpa`` holds the guest physical address whose
@@ -879,7 +895,7 @@ G-stage translation failed:
   offset included;
 * for an implicit VS-stage PTE access, the guest physical address of that PTE,
   with ``trsp_implicit`` set and ``trsp_implicit_write`` set if the access was
-  an A/D update.
+  the write of a VS-stage A/D update.
 
 ``trsp_gpa`` holds bits 49 to 0 of the address. A wider address, which only a
 VS-stage PTE can produce, is reported with its upper bits dropped. The core
@@ -1196,13 +1212,17 @@ answer-bound checkers use. It is far above what the block normally takes.
    * - ``F``
      - Fences that can be accepted and not done, ``4 * NUM_HARTS + 4``
    * - ``C``
-     - AtomicCompares of the request that lost to a concurrent store. The
-       system sets this, not the block.
+     - AtomicCompares of the request's slice that lost to a concurrent store
+       between the request's acceptance and its response. The system sets
+       this, not the block.
 
-A walk makes at most ``R = (n1 + 1) * n2 + n1`` reads (24 for Sv48 over
-Sv48x4) and, with hardware A/D update on, at most ``U = n1 + 2``
-AtomicCompares. A read can wait up to ``Lr`` for an ID held by an orphaned
-read. One walk therefore takes at most::
+One attempt of a walk makes at most ``R = (n1 + 1) * n2 + n1`` reads (24 for
+Sv48 over Sv48x4) and, with hardware A/D update on, at most ``U = n1 + 3``
+AtomicCompares (7 for Sv48 over Sv48x4): one for the G-stage leaf of each
+VS-stage table page, one for the G-stage write check and one for the VS-stage
+leaf of a VS-stage update, and one for the final G-stage leaf. A read can wait
+up to ``Lr`` for an ID held by an orphaned read. One attempt therefore takes
+at most::
 
    Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8)
 
@@ -1213,12 +1233,15 @@ wake-up::
 
    Ttry = (ceil((M - 1) / E) + 1) * Twalk + 64
 
-A request is tried at most ``N = BSW_RETRY_LIMIT + F + C + 1`` times, and its
+A lost compare starts its walk again in the same engine. That adds at most
+``Twalk`` to the walk and to every walk queued behind it in the slice, so each
+of the ``C`` lost compares adds at most ``Twalk`` to the request's wait. A
+request is tried at most ``N = BSW_RETRY_LIMIT + F + 1`` times, and its
 response can wait behind the 15 other responses of its port. A request
 accepted in cycle ``t`` is therefore answered, with ``trsp_valid`` high, by
 cycle::
 
-   t + N * Ttry + 16 * S
+   t + N * Ttry + C * Twalk + 16 * S
 
 A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
 
