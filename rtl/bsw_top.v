@@ -164,11 +164,23 @@ module bsw_top #(
   wire [               NUM_L1-1:0] top_l1_ack;
   wire [               NUM_L1-1:0] top_starve;
   wire [           NUM_SLICES-1:0] top_slice_ack;
+  wire [            BSW_SEQ_W-1:0] top_fence_next_seq;
+  wire                             top_miss_aged;
+
+  // A/D updates against fences
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the top-level checker reads the hold while the slices issue no AtomicCompare
+  wire                             top_ac_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           NUM_SLICES-1:0] top_ac_issued;
+  wire [           NUM_SLICES-1:0] top_ac_waiting;
 
   // Counters
   wire [           NUM_SLICES-1:0] top_cnt_l2_hit;
   wire [           NUM_SLICES-1:0] top_cnt_l2_miss;
   wire [           NUM_SLICES-1:0] top_cnt_walk_read;
+  wire [           NUM_SLICES-1:0] top_cnt_ac_issue;
+  wire [           NUM_SLICES-1:0] top_cnt_ac_lost;
   wire [           NUM_SLICES-1:0] top_lat_valid;
   wire [     NUM_SLICES*LAT_W-1:0] top_lat_cycles;
 
@@ -236,19 +248,21 @@ module bsw_top #(
       .NUM_L1    (NUM_L1),
       .NUM_SLICES(NUM_SLICES)
   ) u_net (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .l1_miss_valid(top_l1_miss_valid),
-      .l1_miss_ready(top_l1_miss_ready),
-      .l1_miss_msg  (top_l1_miss_msg),
-      .sl_miss_valid(top_sl_miss_valid),
-      .sl_miss_ready(top_sl_miss_ready),
-      .sl_miss_msg  (top_sl_miss_msg),
-      .sl_fill_valid(top_sl_fill_valid),
-      .sl_fill_ready(top_sl_fill_ready),
-      .sl_fill_msg  (top_sl_fill_msg),
-      .l1_fill_valid(top_l1_fill_valid),
-      .l1_fill_msg  (top_l1_fill_msg)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .l1_miss_valid (top_l1_miss_valid),
+      .l1_miss_ready (top_l1_miss_ready),
+      .l1_miss_msg   (top_l1_miss_msg),
+      .sl_miss_valid (top_sl_miss_valid),
+      .sl_miss_ready (top_sl_miss_ready),
+      .sl_miss_msg   (top_sl_miss_msg),
+      .sl_fill_valid (top_sl_fill_valid),
+      .sl_fill_ready (top_sl_fill_ready),
+      .sl_fill_msg   (top_sl_fill_msg),
+      .l1_fill_valid (top_l1_fill_valid),
+      .l1_fill_msg   (top_l1_fill_msg),
+      .fence_next_seq(top_fence_next_seq),
+      .miss_aged     (top_miss_aged)
   );
 
   // Second-level slices
@@ -323,31 +337,42 @@ module bsw_top #(
     end
   endgenerate
 
+  // The slices issue no AtomicCompare yet
+  assign top_ac_issued = {NUM_SLICES{1'b0}};
+  assign top_ac_waiting = {NUM_SLICES{1'b0}};
+  assign top_cnt_ac_issue = {NUM_SLICES{1'b0}};
+  assign top_cnt_ac_lost = {NUM_SLICES{1'b0}};
+
   // Shootdown
   bsw_shoot #(
       .NUM_HARTS (NUM_HARTS),
       .NUM_SLICES(NUM_SLICES)
   ) u_shoot (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fence_valid (fence_valid),
-      .fence_ready (fence_ready),
-      .fence_type  (fence_type),
-      .fence_rs1   (fence_rs1),
-      .fence_rs2   (fence_rs2),
-      .fence_rs1_x0(fence_rs1_x0),
-      .fence_rs2_x0(fence_rs2_x0),
-      .fence_virt  (fence_virt),
-      .fence_vmid  (fence_vmid),
-      .fence_done  (fence_done),
-      .bcast_en    (top_bcast_en),
-      .starve      (top_starve),
-      .fb_valid    (top_fb_valid),
-      .fb_msg      (top_fb_msg),
-      .l1_ack      (top_l1_ack),
-      .slice_ack   (top_slice_ack),
-      .lat_valid   (top_lat_valid),
-      .lat_cycles  (top_lat_cycles)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fence_valid   (fence_valid),
+      .fence_ready   (fence_ready),
+      .fence_type    (fence_type),
+      .fence_rs1     (fence_rs1),
+      .fence_rs2     (fence_rs2),
+      .fence_rs1_x0  (fence_rs1_x0),
+      .fence_rs2_x0  (fence_rs2_x0),
+      .fence_virt    (fence_virt),
+      .fence_vmid    (fence_vmid),
+      .fence_done    (fence_done),
+      .bcast_en      (top_bcast_en),
+      .starve        (top_starve),
+      .fb_valid      (top_fb_valid),
+      .fb_msg        (top_fb_msg),
+      .l1_ack        (top_l1_ack),
+      .slice_ack     (top_slice_ack),
+      .lat_valid     (top_lat_valid),
+      .lat_cycles    (top_lat_cycles),
+      .ac_hold       (top_ac_hold),
+      .ac_issued     (top_ac_issued),
+      .ac_waiting    (top_ac_waiting),
+      .fence_next_seq(top_fence_next_seq),
+      .miss_aged     (top_miss_aged)
   );
 
   // Registers
@@ -373,6 +398,8 @@ module bsw_top #(
       .cnt_l2_hit   (top_cnt_l2_hit),
       .cnt_l2_miss  (top_cnt_l2_miss),
       .cnt_walk_read(top_cnt_walk_read),
+      .cnt_ac_issue (top_cnt_ac_issue),
+      .cnt_ac_lost  (top_cnt_ac_lost),
       .lat_valid    (top_lat_valid),
       .lat_cycles   (top_lat_cycles)
   );

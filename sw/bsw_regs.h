@@ -18,6 +18,8 @@
 #define BSW_REG_WALK_READS 0x08u
 #define BSW_REG_SHOOT_LAST 0x0Cu
 #define BSW_REG_SHOOT_MAX 0x10u
+#define BSW_REG_AC_ISSUED 0x14u
+#define BSW_REG_AC_LOST 0x18u
 #define BSW_REG_SLICE(slice, reg) \
   (BSW_REG_SLICE_BASE + (uint32_t)(slice) * BSW_REG_SLICE_STRIDE + (reg))
 

@@ -17,7 +17,9 @@ module bsw_net #(
     output wire [           NUM_SLICES-1:0] sl_fill_ready,
     input  wire [NUM_SLICES*BSW_FILL_W-1:0] sl_fill_msg,
     output wire [               NUM_L1-1:0] l1_fill_valid,
-    output wire [    NUM_L1*BSW_FILL_W-1:0] l1_fill_msg
+    output wire [    NUM_L1*BSW_FILL_W-1:0] l1_fill_msg,
+    input  wire [            BSW_SEQ_W-1:0] fence_next_seq,
+    output wire                             miss_aged
 );
 
   `include "bsw_defs.vh"
@@ -25,20 +27,13 @@ module bsw_net #(
   localparam SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam FOLD_LSB = 9;
   localparam FOLD_BITS = BSW_VPN_W - FOLD_LSB;
-  localparam BUF_CNT_W = 2;
+
+  // A miss is aged once this many fences were broadcast after its stamp. The slices compare
+  // stamps in half the sequence space (128 fences), and the margin covers the two cycles the
+  // flag takes to stop the broadcast and the slice pipeline in front of the comparison.
+  localparam [BSW_SEQ_W-1:0] AGE_LIMIT = 64;
 
   genvar g;
-
-  // Hold every port closed until the first edge after reset
-  reg net_run_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      net_run_q <= 1'b0;
-    end else begin
-      net_run_q <= 1'b1;
-    end
-  end
 
   // Fold VPN[37:9] into the home slice of each miss
   reg [NUM_L1*SLICE_W-1:0] net_home_s0;
@@ -59,6 +54,7 @@ module bsw_net #(
 
   // Park a miss that loses arbitration in a skid register, so each L1's ready comes
   // straight from a flop and no path runs from the miss input to the miss ready
+  reg [NUM_L1-1:0] net_miss_ready_q;
   reg [NUM_L1-1:0] net_skid_valid_q;
   reg [NUM_L1*BSW_MISS_W-1:0] net_skid_msg_q;
   reg [NUM_L1*SLICE_W-1:0] net_skid_home_q;
@@ -67,8 +63,7 @@ module bsw_net #(
   reg [NUM_L1*SLICE_W-1:0] net_cand_home_s0;
   reg [NUM_L1-1:0] net_miss_taken_s0;
 
-  // Gate the readies with the reset itself, so they are low from the first cycle of reset
-  assign l1_miss_ready = ~net_skid_valid_q & {NUM_L1{net_run_q && rst_n}};
+  assign l1_miss_ready = net_miss_ready_q;
 
   // Offer the parked miss, or else the one presented now
   always @* begin : p_cand
@@ -79,7 +74,7 @@ module bsw_net #(
         net_cand_msg_s0[i*BSW_MISS_W+:BSW_MISS_W] = net_skid_msg_q[i*BSW_MISS_W+:BSW_MISS_W];
         net_cand_home_s0[i*SLICE_W+:SLICE_W] = net_skid_home_q[i*SLICE_W+:SLICE_W];
       end else begin
-        net_cand_valid_s0[i] = l1_miss_valid[i] && net_run_q;
+        net_cand_valid_s0[i] = l1_miss_valid[i] && net_miss_ready_q[i];
         net_cand_msg_s0[i*BSW_MISS_W+:BSW_MISS_W] = l1_miss_msg[i*BSW_MISS_W+:BSW_MISS_W];
         net_cand_home_s0[i*SLICE_W+:SLICE_W] = net_home_s0[i*SLICE_W+:SLICE_W];
       end
@@ -91,9 +86,11 @@ module bsw_net #(
     integer i;
     if (!rst_n) begin
       net_skid_valid_q <= {NUM_L1{1'b0}};
+      net_miss_ready_q <= {NUM_L1{1'b0}};
     end else begin
       for (i = 0; i < NUM_L1; i = i + 1) begin
         net_skid_valid_q[i] <= net_cand_valid_s0[i] && !net_miss_taken_s0[i];
+        net_miss_ready_q[i] <= !(net_cand_valid_s0[i] && !net_miss_taken_s0[i]);
       end
     end
   end
@@ -108,31 +105,20 @@ module bsw_net #(
     end
   end
 
-  // Find the L1 named by each fill
-  wire [NUM_SLICES*BSW_L1_IDX_W-1:0] net_dest_s0;
-
-  generate
-    for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_dest
-      assign net_dest_s0[g*BSW_L1_IDX_W+:BSW_L1_IDX_W] =
-          sl_fill_msg[g*BSW_FILL_W+BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
-    end
-  endgenerate
-
   // Request path: per-slice round robin into a two-entry buffer
   wire [NUM_L1*NUM_SLICES-1:0] net_miss_grant_s0;
-  wire [       NUM_SLICES-1:0] net_buf_full;
-  wire [       NUM_SLICES-1:0] net_buf_empty;
   wire [       NUM_SLICES-1:0] net_buf_push;
+  wire [       NUM_SLICES-1:0] net_buf_aged;
 
   generate
     for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_req
       reg  [    NUM_L1-1:0] net_req_s0;
       reg  [BSW_MISS_W-1:0] net_msg_s0;
       wire [    NUM_L1-1:0] net_grant_s0;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // Occupancy is read through full and empty only
-      wire [ BUF_CNT_W-1:0] net_buf_count;
-      /* verilator lint_on UNUSEDSIGNAL */
+      reg  [           1:0] net_buf_valid_q;
+      reg  [BSW_MISS_W-1:0] net_buf_head_q;
+      reg  [BSW_MISS_W-1:0] net_buf_tail_q;
+      wire                  net_buf_pop = net_buf_valid_q[0] && sl_miss_ready[g];
 
       // Collect the misses homed here
       always @* begin : p_req
@@ -150,7 +136,7 @@ module bsw_net #(
           .rst_n  (rst_n),
           .req    (net_req_s0),
           .grant  (net_grant_s0),
-          .advance(net_run_q && !net_buf_full[g])
+          .advance(!net_buf_valid_q[1])
       );
 
       // Select the granted miss
@@ -164,30 +150,48 @@ module bsw_net #(
       end
 
       assign net_miss_grant_s0[g*NUM_L1+:NUM_L1] = net_grant_s0;
-      assign net_buf_push[g] = net_run_q && !net_buf_full[g] && |net_req_s0;
+      assign net_buf_push[g] = !net_buf_valid_q[1] && |net_req_s0;
 
-      // Keep the slice's ready out of the L1's ready path
-      bsw_fifo #(
-          .WIDTH(BSW_MISS_W),
-          .DEPTH(2)
-      ) u_buf (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .push     (net_buf_push[g]),
-          .push_data(net_msg_s0),
-          .full     (net_buf_full[g]),
-          .pop      (sl_miss_ready[g]),
-          .pop_data (sl_miss_msg[g*BSW_MISS_W+:BSW_MISS_W]),
-          .empty    (net_buf_empty[g]),
-          .count    (net_buf_count)
-      );
+      // Keep both buffer entries in flops of their own, because the age check reads the
+      // stamp of each, and the slice's ready stays out of the L1's ready path
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          net_buf_valid_q <= 2'b00;
+        end else begin
+          case ({
+            net_buf_push[g], net_buf_pop
+          })
+            2'b10:   net_buf_valid_q <= {net_buf_valid_q[0], 1'b1};
+            2'b01:   net_buf_valid_q <= {1'b0, net_buf_valid_q[1]};
+            default: net_buf_valid_q <= net_buf_valid_q;
+          endcase
+        end
+      end
 
-      assign sl_miss_valid[g] = !net_buf_empty[g];
+      always @(posedge clk) begin
+        if (net_buf_pop) begin
+          net_buf_head_q <= net_buf_valid_q[1] ? net_buf_tail_q : net_msg_s0;
+        end else if (net_buf_push[g] && !net_buf_valid_q[0]) begin
+          net_buf_head_q <= net_msg_s0;
+        end
+        if (net_buf_push[g] && !net_buf_pop && net_buf_valid_q[0]) begin
+          net_buf_tail_q <= net_msg_s0;
+        end
+      end
+
+      assign sl_miss_valid[g] = net_buf_valid_q[0];
+      assign sl_miss_msg[g*BSW_MISS_W+:BSW_MISS_W] = net_buf_head_q;
+
+      // Flag an aged miss in either entry
+      wire [BSW_SEQ_W-1:0] head_age = fence_next_seq - net_buf_head_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      wire [BSW_SEQ_W-1:0] tail_age = fence_next_seq - net_buf_tail_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+
+      assign net_buf_aged[g] = (net_buf_valid_q[0] && (head_age > AGE_LIMIT)) ||
+          (net_buf_valid_q[1] && (tail_age > AGE_LIMIT));
     end
   endgenerate
 
   // Find the misses that moved into a slice buffer
-
   always @* begin : p_miss_taken
     integer i;
     integer s;
@@ -200,10 +204,67 @@ module bsw_net #(
     end
   end
 
+  // Flag an aged miss presented by an L1 or parked in its skid register
+  reg [NUM_L1-1:0] net_l1_aged_s0;
+
+  always @* begin : p_l1_aged
+    integer i;
+    reg [BSW_SEQ_W-1:0] wait_age;
+    reg [BSW_SEQ_W-1:0] skid_age;
+    for (i = 0; i < NUM_L1; i = i + 1) begin
+      wait_age = fence_next_seq - l1_miss_msg[i*BSW_MISS_W+BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      skid_age = fence_next_seq - net_skid_msg_q[i*BSW_MISS_W+BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      net_l1_aged_s0[i] = (l1_miss_valid[i] && (wait_age > AGE_LIMIT)) ||
+          (net_skid_valid_q[i] && (skid_age > AGE_LIMIT));
+    end
+  end
+
+  reg net_aged_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      net_aged_q <= 1'b0;
+    end else begin
+      net_aged_q <= |net_l1_aged_s0 || |net_buf_aged;
+    end
+  end
+
+  assign miss_aged = net_aged_q;
+
+  // Offer each slice's parked fill, or else the one presented now
+  reg  [           NUM_SLICES-1:0] net_fill_ready_q;
+  reg  [           NUM_SLICES-1:0] net_fill_skid_valid_q;
+  reg  [NUM_SLICES*BSW_FILL_W-1:0] net_fill_skid_msg_q;
+  reg  [           NUM_SLICES-1:0] net_fill_cand_valid_s0;
+  reg  [NUM_SLICES*BSW_FILL_W-1:0] net_fill_cand_msg_s0;
+  wire [    NUM_SLICES*NUM_L1-1:0] net_fill_grant_s0;
+  reg  [           NUM_SLICES-1:0] net_fill_taken_s0;
+
+  always @* begin : p_fill_cand
+    integer s;
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      if (net_fill_skid_valid_q[s]) begin
+        net_fill_cand_valid_s0[s] = 1'b1;
+        net_fill_cand_msg_s0[s*BSW_FILL_W+:BSW_FILL_W] =
+            net_fill_skid_msg_q[s*BSW_FILL_W+:BSW_FILL_W];
+      end else begin
+        net_fill_cand_valid_s0[s] = sl_fill_valid[s] && net_fill_ready_q[s];
+        net_fill_cand_msg_s0[s*BSW_FILL_W+:BSW_FILL_W] = sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W];
+      end
+    end
+  end
+
+  // Find the L1 named by each fill
+  wire [NUM_SLICES*BSW_L1_IDX_W-1:0] net_dest_s0;
+
+  generate
+    for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_dest
+      assign net_dest_s0[g*BSW_L1_IDX_W+:BSW_L1_IDX_W] =
+          net_fill_cand_msg_s0[g*BSW_FILL_W+BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
+    end
+  endgenerate
 
   // Response path: per-L1 round robin among slices into the fill register
-  wire [NUM_SLICES*NUM_L1-1:0] net_fill_grant_s0;
-
   generate
     for (g = 0; g < NUM_L1; g = g + 1) begin : g_fill
       reg  [NUM_SLICES-1:0] net_req_s0;
@@ -216,7 +277,7 @@ module bsw_net #(
       always @* begin : p_req
         integer s;
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
-          net_req_s0[s] = sl_fill_valid[s] &&
+          net_req_s0[s] = net_fill_cand_valid_s0[s] &&
               (net_dest_s0[s*BSW_L1_IDX_W+:BSW_L1_IDX_W] == g[BSW_L1_IDX_W-1:0]);
         end
       end
@@ -228,7 +289,7 @@ module bsw_net #(
           .rst_n  (rst_n),
           .req    (net_req_s0),
           .grant  (net_grant_s0),
-          .advance(net_run_q)
+          .advance(1'b1)
       );
 
       // Select the granted fill
@@ -237,7 +298,7 @@ module bsw_net #(
         net_msg_s0 = {BSW_FILL_W{1'b0}};
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
           net_msg_s0 = net_msg_s0 |
-              ({BSW_FILL_W{net_grant_s0[s]}} & sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W]);
+              ({BSW_FILL_W{net_grant_s0[s]}} & net_fill_cand_msg_s0[s*BSW_FILL_W+:BSW_FILL_W]);
         end
       end
 
@@ -245,12 +306,12 @@ module bsw_net #(
         if (!rst_n) begin
           net_fill_valid_q <= 1'b0;
         end else begin
-          net_fill_valid_q <= net_run_q && |net_req_s0;
+          net_fill_valid_q <= |net_req_s0;
         end
       end
 
       always @(posedge clk) begin
-        if (net_run_q && |net_req_s0) begin
+        if (|net_req_s0) begin
           net_fill_msg_q <= net_msg_s0;
         end
       end
@@ -261,9 +322,7 @@ module bsw_net #(
     end
   endgenerate
 
-  // Tell each slice whether its fill moved
-  reg [NUM_SLICES-1:0] net_fill_taken_s0;
-
+  // Find the fills that moved into an L1's fill register
   always @* begin : p_fill_taken
     integer i;
     integer s;
@@ -275,7 +334,30 @@ module bsw_net #(
     end
   end
 
-  assign sl_fill_ready = net_fill_taken_s0 & {NUM_SLICES{net_run_q && rst_n}};
+  // Park a fill that lost arbitration, so each slice's fill ready comes from a flop
+  always @(posedge clk or negedge rst_n) begin : p_fill_skid
+    integer s;
+    if (!rst_n) begin
+      net_fill_skid_valid_q <= {NUM_SLICES{1'b0}};
+      net_fill_ready_q      <= {NUM_SLICES{1'b0}};
+    end else begin
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        net_fill_skid_valid_q[s] <= net_fill_cand_valid_s0[s] && !net_fill_taken_s0[s];
+        net_fill_ready_q[s]      <= !(net_fill_cand_valid_s0[s] && !net_fill_taken_s0[s]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_fill_skid_data
+    integer s;
+    for (s = 0; s < NUM_SLICES; s = s + 1) begin
+      if (!net_fill_skid_valid_q[s] && net_fill_cand_valid_s0[s] && !net_fill_taken_s0[s]) begin
+        net_fill_skid_msg_q[s*BSW_FILL_W+:BSW_FILL_W] <= sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W];
+      end
+    end
+  end
+
+  assign sl_fill_ready = net_fill_ready_q;
 
 endmodule
 

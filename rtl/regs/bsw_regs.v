@@ -26,6 +26,8 @@ module bsw_regs #(
     input  wire [           NUM_SLICES-1:0] cnt_l2_hit,
     input  wire [           NUM_SLICES-1:0] cnt_l2_miss,
     input  wire [           NUM_SLICES-1:0] cnt_walk_read,
+    input  wire [           NUM_SLICES-1:0] cnt_ac_issue,
+    input  wire [           NUM_SLICES-1:0] cnt_ac_lost,
     input  wire [           NUM_SLICES-1:0] lat_valid,
     input  wire [        NUM_SLICES*16-1:0] lat_cycles
 );
@@ -39,6 +41,8 @@ module bsw_regs #(
   localparam [7:0] CFG_WALK = NUM_WALK[7:0];
   localparam [DATA_W-1:0] CONFIG_VALUE = {8'd0, CFG_WALK, CFG_SLICES, CFG_HARTS};
   localparam [3:0] SLICE_PAGE = BSW_REG_SLICE_BASE[11:8];
+  localparam [4:0] REG_AC_ISSUED = 5'h14;
+  localparam [4:0] REG_AC_LOST = 5'h18;
 
   genvar g;
 
@@ -100,6 +104,8 @@ module bsw_regs #(
   wire [NUM_SLICES*DATA_W-1:0] regs_hits;
   wire [NUM_SLICES*DATA_W-1:0] regs_misses;
   wire [NUM_SLICES*DATA_W-1:0] regs_reads;
+  wire [NUM_SLICES*DATA_W-1:0] regs_ac_issued;
+  wire [NUM_SLICES*DATA_W-1:0] regs_ac_lost;
   wire [ NUM_SLICES*LAT_W-1:0] regs_last;
   wire [ NUM_SLICES*LAT_W-1:0] regs_max;
 
@@ -108,9 +114,13 @@ module bsw_regs #(
       reg               regs_hit_ev_q;
       reg               regs_miss_ev_q;
       reg               regs_read_ev_q;
+      reg               regs_issue_ev_q;
+      reg               regs_lost_ev_q;
       reg  [DATA_W-1:0] regs_hits_q;
       reg  [DATA_W-1:0] regs_misses_q;
       reg  [DATA_W-1:0] regs_reads_q;
+      reg  [DATA_W-1:0] regs_ac_issued_q;
+      reg  [DATA_W-1:0] regs_ac_lost_q;
       reg  [ LAT_W-1:0] regs_last_q;
       reg  [ LAT_W-1:0] regs_max_q;
       wire [ LAT_W-1:0] regs_lat = lat_cycles[g*LAT_W+:LAT_W];
@@ -119,26 +129,34 @@ module bsw_regs #(
       wire              regs_clr_misses = regs_mine && (regs_slice_off == BSW_REG_L2_MISSES);
       wire              regs_clr_reads = regs_mine && (regs_slice_off == BSW_REG_WALK_READS);
       wire              regs_clr_max = regs_mine && (regs_slice_off == BSW_REG_SHOOT_MAX);
+      wire              regs_clr_issued = regs_mine && (regs_slice_off == REG_AC_ISSUED);
+      wire              regs_clr_lost = regs_mine && (regs_slice_off == REG_AC_LOST);
 
       // Register the event pulses
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          regs_hit_ev_q  <= 1'b0;
-          regs_miss_ev_q <= 1'b0;
-          regs_read_ev_q <= 1'b0;
+          regs_hit_ev_q   <= 1'b0;
+          regs_miss_ev_q  <= 1'b0;
+          regs_read_ev_q  <= 1'b0;
+          regs_issue_ev_q <= 1'b0;
+          regs_lost_ev_q  <= 1'b0;
         end else begin
-          regs_hit_ev_q  <= cnt_l2_hit[g];
-          regs_miss_ev_q <= cnt_l2_miss[g];
-          regs_read_ev_q <= cnt_walk_read[g];
+          regs_hit_ev_q   <= cnt_l2_hit[g];
+          regs_miss_ev_q  <= cnt_l2_miss[g];
+          regs_read_ev_q  <= cnt_walk_read[g];
+          regs_issue_ev_q <= cnt_ac_issue[g];
+          regs_lost_ev_q  <= cnt_ac_lost[g];
         end
       end
 
       // Count events; an event in the cycle of a clearing write counts as one
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          regs_hits_q   <= {DATA_W{1'b0}};
-          regs_misses_q <= {DATA_W{1'b0}};
-          regs_reads_q  <= {DATA_W{1'b0}};
+          regs_hits_q      <= {DATA_W{1'b0}};
+          regs_misses_q    <= {DATA_W{1'b0}};
+          regs_reads_q     <= {DATA_W{1'b0}};
+          regs_ac_issued_q <= {DATA_W{1'b0}};
+          regs_ac_lost_q   <= {DATA_W{1'b0}};
         end else begin
           if (regs_clr_hits) begin
             regs_hits_q <= {{DATA_W - 1{1'b0}}, regs_hit_ev_q};
@@ -154,6 +172,16 @@ module bsw_regs #(
             regs_reads_q <= {{DATA_W - 1{1'b0}}, regs_read_ev_q};
           end else if (regs_read_ev_q) begin
             regs_reads_q <= regs_reads_q + 1'b1;
+          end
+          if (regs_clr_issued) begin
+            regs_ac_issued_q <= {{DATA_W - 1{1'b0}}, regs_issue_ev_q};
+          end else if (regs_issue_ev_q) begin
+            regs_ac_issued_q <= regs_ac_issued_q + 1'b1;
+          end
+          if (regs_clr_lost) begin
+            regs_ac_lost_q <= {{DATA_W - 1{1'b0}}, regs_lost_ev_q};
+          end else if (regs_lost_ev_q) begin
+            regs_ac_lost_q <= regs_ac_lost_q + 1'b1;
           end
         end
       end
@@ -178,6 +206,8 @@ module bsw_regs #(
       assign regs_hits[g*DATA_W+:DATA_W] = regs_hits_q;
       assign regs_misses[g*DATA_W+:DATA_W] = regs_misses_q;
       assign regs_reads[g*DATA_W+:DATA_W] = regs_reads_q;
+      assign regs_ac_issued[g*DATA_W+:DATA_W] = regs_ac_issued_q;
+      assign regs_ac_lost[g*DATA_W+:DATA_W] = regs_ac_lost_q;
       assign regs_last[g*LAT_W+:LAT_W] = regs_last_q;
       assign regs_max[g*LAT_W+:LAT_W] = regs_max_q;
     end
@@ -230,6 +260,14 @@ module bsw_regs #(
             regs_rdata_s = {{DATA_W - LAT_W{1'b0}}, regs_max[s*LAT_W+:LAT_W]};
             regs_err_s   = 1'b0;
           end
+          REG_AC_ISSUED: begin
+            regs_rdata_s = regs_ac_issued[s*DATA_W+:DATA_W];
+            regs_err_s   = 1'b0;
+          end
+          REG_AC_LOST: begin
+            regs_rdata_s = regs_ac_lost[s*DATA_W+:DATA_W];
+            regs_err_s   = 1'b0;
+          end
           default: begin
             regs_rdata_s = {DATA_W{1'b0}};
             regs_err_s   = 1'b1;
@@ -242,25 +280,24 @@ module bsw_regs #(
   // Capture read data in the setup phase, so every access is zero-wait. An access
   // phase without a captured setup phase (the first after reset) gets one wait state.
   reg [DATA_W-1:0] regs_rdata_q;
-  reg              regs_err_q;
+  reg              regs_slverr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_ack_q   <= 1'b0;
-      regs_rdata_q <= {DATA_W{1'b0}};
-      regs_err_q   <= 1'b0;
+      regs_ack_q    <= 1'b0;
+      regs_rdata_q  <= {DATA_W{1'b0}};
+      regs_slverr_q <= 1'b0;
     end else begin
-      regs_ack_q <= regs_capture;
+      regs_ack_q    <= regs_capture;
+      regs_slverr_q <= regs_capture && regs_err_s;
       if (regs_capture) begin
         regs_rdata_q <= s_apb_pwrite ? {DATA_W{1'b0}} : regs_rdata_s;
-        regs_err_q   <= regs_err_s;
       end
     end
   end
 
-  // Gate with the reset itself, so pready is low from the first cycle of reset
-  assign s_apb_pready  = regs_ack_q && rst_n;
-  assign s_apb_pslverr = regs_ack_q && regs_err_q && rst_n;
+  assign s_apb_pready  = regs_ack_q;
+  assign s_apb_pslverr = regs_slverr_q;
   assign s_apb_prdata  = regs_rdata_q;
 
 endmodule

@@ -27,7 +27,12 @@ module bsw_shoot #(
     input  wire [               2*NUM_HARTS-1:0] l1_ack,
     input  wire [                NUM_SLICES-1:0] slice_ack,
     output wire [                NUM_SLICES-1:0] lat_valid,
-    output wire [             NUM_SLICES*16-1:0] lat_cycles
+    output wire [             NUM_SLICES*16-1:0] lat_cycles,
+    output wire                                  ac_hold,
+    input  wire [                NUM_SLICES-1:0] ac_issued,
+    input  wire [                NUM_SLICES-1:0] ac_waiting,
+    output wire [                 BSW_SEQ_W-1:0] fence_next_seq,
+    input  wire                                  miss_aged
 );
 
   `include "bsw_defs.vh"
@@ -58,10 +63,14 @@ module bsw_shoot #(
   end
 
   // Per-hart decode and queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Room for the ready flops is taken from the count
   wire [NUM_HARTS-1:0] shoot_q_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_HARTS-1:0] shoot_q_empty;
   wire [NUM_HARTS-1:0] shoot_q_pop;
   wire [NUM_HARTS*REC_W-1:0] shoot_q_head;
+  wire [NUM_HARTS*3-1:0] shoot_q_count;
   wire shoot_guard = |starve;
 
   generate
@@ -77,10 +86,6 @@ module bsw_shoot #(
       wire use_addr = !is_nop && !fence_rs1_x0[g];
       wire use_asid = (is_sfence || is_vvma) && !fence_rs2_x0[g];
       reg [BSW_FMSG_W-1:0] shoot_msg_s0;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // Occupancy is read through full and empty only
-      wire [2:0] shoot_q_count;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       // Decode the command into the broadcast fields; unused fields stay zero
       always @* begin
@@ -122,18 +127,15 @@ module bsw_shoot #(
           .pop      (shoot_q_pop[g]),
           .pop_data (shoot_q_head[g*REC_W+:REC_W]),
           .empty    (shoot_q_empty[g]),
-          .count    (shoot_q_count)
+          .count    (shoot_q_count[g*3+:3])
       );
-
-      // Close the port in reset, while the queue is full and while any L1 starves
-      assign fence_ready[g] = rst_n && !shoot_q_full[g] && !shoot_guard;
     end
   endgenerate
 
   // Broadcast pipeline occupancy
   reg  [   FLIGHT_W:0] shoot_flight_q;
   wire                 shoot_retire;
-  wire                 shoot_issue_ok = (shoot_flight_q < FLIGHT);
+  wire                 shoot_issue_ok;
 
   // Pick the next fence in round-robin order over the harts
   wire [NUM_HARTS-1:0] shoot_grant;
@@ -185,9 +187,7 @@ module bsw_shoot #(
     end
   end
 
-  // Gate the broadcast and done pulses with the reset itself, so they are low from the
-  // first cycle of reset
-  assign fb_valid = shoot_fb_valid_q && rst_n;
+  assign fb_valid = shoot_fb_valid_q;
   assign fb_msg   = shoot_fb_msg_q;
 
   // Register the acknowledgments
@@ -278,7 +278,7 @@ module bsw_shoot #(
     end
   end
 
-  assign fence_done = shoot_done_q & {NUM_HARTS{rst_n}};
+  assign fence_done = shoot_done_q;
 
   // Report each slice's latency from acceptance to its acknowledgment
   generate
@@ -304,6 +304,76 @@ module bsw_shoot #(
       assign lat_cycles[g*LAT_W+:LAT_W] = shoot_lat_q;
     end
   endgenerate
+
+  // A/D update turns. ac_hold is low only in a turn, and a turn starts only when every
+  // accepted fence is done, so no walk that a fence abandons can launch an AtomicCompare after
+  // the fence was accepted. Fences queued behind an aged miss are the one exception. They are
+  // broadcast only after the AtomicCompares of the turn have completed.
+  reg shoot_turn_q;
+  reg shoot_turn_last_q;
+  reg shoot_owed_q;
+  reg shoot_ac_busy_q;
+  wire shoot_ac_wait = |ac_waiting;
+  wire shoot_accepted = |(fence_valid & fence_ready);
+  wire shoot_fence_open = !shoot_guard && !miss_aged;
+  wire shoot_open_clear = (shoot_flight_q == {FLIGHT_W + 1{1'b0}}) && !shoot_accepted &&
+      ((&shoot_q_empty) || miss_aged);
+  wire shoot_turn_start = !shoot_turn_q && shoot_ac_wait && !shoot_owed_q && shoot_open_clear;
+  wire shoot_turn_end = shoot_turn_q && shoot_turn_last_q && !shoot_ac_wait;
+  wire shoot_turn_next = shoot_turn_start || (shoot_turn_q && !shoot_turn_end);
+
+  // Owe the presented fences one acceptance after each turn, so turns cannot starve them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shoot_turn_q      <= 1'b0;
+      shoot_turn_last_q <= 1'b0;
+      shoot_owed_q      <= 1'b0;
+      shoot_ac_busy_q   <= 1'b0;
+    end else begin
+      shoot_turn_q      <= shoot_turn_next;
+      shoot_turn_last_q <= shoot_turn_q;
+      shoot_ac_busy_q   <= |ac_issued;
+      if (shoot_turn_end) begin
+        shoot_owed_q <= |fence_valid && shoot_fence_open;
+      end else if (shoot_accepted || !(|fence_valid) || !shoot_fence_open) begin
+        shoot_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ac_hold = !shoot_turn_q;
+
+  // Broadcast only after a full cycle of hold with no AtomicCompare outstanding
+  assign shoot_issue_ok = (shoot_flight_q < FLIGHT) && !shoot_turn_q && !shoot_turn_last_q &&
+      !shoot_ac_busy_q && !miss_aged;
+  assign fence_next_seq = shoot_seq_q;
+
+  // Open each fence port for the next cycle. The hold must be high in this cycle and the
+  // next, because ac_issued shows a launch only in the cycle after its decision.
+  wire shoot_accept_open = !shoot_turn_q && !shoot_turn_next && !(|ac_issued) &&
+      shoot_fence_open && !(shoot_ac_wait && !shoot_owed_q);
+  reg [NUM_HARTS-1:0] shoot_room_s0;
+  reg [NUM_HARTS-1:0] shoot_ready_q;
+
+  always @* begin : p_room
+    integer h;
+    reg [2:0] count;
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin
+      count = shoot_q_count[h*3+:3] + {2'b00, fence_valid[h] && fence_ready[h]} -
+          {2'b00, shoot_q_pop[h]};
+      shoot_room_s0[h] = (count != QUEUE_DEPTH[2:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shoot_ready_q <= {NUM_HARTS{1'b0}};
+    end else begin
+      shoot_ready_q <= shoot_room_s0 & {NUM_HARTS{shoot_accept_open}};
+    end
+  end
+
+  assign fence_ready = shoot_ready_q;
 
 endmodule
 

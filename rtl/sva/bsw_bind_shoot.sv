@@ -22,5 +22,9 @@ bind bsw_shoot bsw_shoot_sva #(
     .l1_ack      (l1_ack),
     .slice_ack   (slice_ack),
     .lat_valid   (lat_valid),
-    .lat_cycles  (lat_cycles)
+    .lat_cycles  (lat_cycles),
+    .ac_hold     (ac_hold),
+    .ac_issued   (ac_issued),
+    .ac_waiting  (ac_waiting),
+    .miss_aged   (miss_aged)
 );

@@ -15,7 +15,9 @@ module bsw_net_sva #(
     input logic [           NUM_SLICES-1:0] sl_fill_ready,
     input logic [NUM_SLICES*BSW_FILL_W-1:0] sl_fill_msg,
     input logic [               NUM_L1-1:0] l1_fill_valid,
-    input logic [    NUM_L1*BSW_FILL_W-1:0] l1_fill_msg
+    input logic [    NUM_L1*BSW_FILL_W-1:0] l1_fill_msg,
+    input logic [            BSW_SEQ_W-1:0] fence_next_seq,
+    input logic [           NUM_SLICES-1:0] fill_parked
 );
 
   `include "bsw_defs.vh"
@@ -32,15 +34,23 @@ module bsw_net_sva #(
     end
   endfunction
 
+  // Check reset values from the second cycle of reset. The flops model the asynchronous
+  // reset on its edge, and a reset held from time zero has none before the first clock.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
   // Nothing moves in reset
   // The checker samples reset as data, beside the design's asynchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_reset_miss :
-  assert property (@(posedge clk) !rst_n |-> l1_miss_ready == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> l1_miss_ready == '0)
   else $error("bsw_net: miss accepted in reset");
 
   a_reset_fill :
-  assert property (@(posedge clk) !rst_n |-> sl_fill_ready == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> sl_fill_ready == '0)
   else $error("bsw_net: fill accepted in reset");
 
   /* verilator lint_on SYNCASYNCNET */
@@ -93,6 +103,14 @@ module bsw_net_sva #(
         sl_fill_valid[s] && !sl_fill_ready[s] |=> sl_fill_valid[s] && $stable(sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W]))
     else $error("bsw_net: slice %0d dropped or changed a waiting fill", s);
 
+    // The slice compares the stamp with its fence count in half the sequence space
+    a_miss_age :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sl_miss_valid[s] && sl_miss_ready[s] |->
+        BSW_SEQ_W'(fence_next_seq - 1'b1 - miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]) < (1 << (BSW_SEQ_W - 1)))
+    else $error("bsw_net: miss to slice %0d stamped %0d, fences up to %0d broadcast", s,
+                miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W], BSW_SEQ_W'(fence_next_seq - 1'b1));
+
     a_fill_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         sl_fill_valid[s] |-> int'(fill[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W]) < NUM_L1)
@@ -119,8 +137,8 @@ module bsw_net_sva #(
     end
   end
 
-  // Each slice buffer holds two misses and each skid register one, and a fill spends
-  // one cycle inside
+  // Each slice buffer holds two misses and each skid register one. A fill spends one
+  // cycle in a fill register, or waits in its slice's skid register before that.
   a_miss_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       miss_in - miss_out <= 2 * NUM_SLICES + NUM_L1)
@@ -128,7 +146,7 @@ module bsw_net_sva #(
 
   a_fill_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_out + $countones(l1_fill_valid) == fill_in)
+      fill_out + $countones(l1_fill_valid) + $countones(fill_parked) == fill_in)
   else $error("bsw_net: fills lost or invented");
 
 endmodule

@@ -1,7 +1,9 @@
 // Shootdown checker
 module bsw_shoot_sva #(
     parameter NUM_HARTS = 8,
-    parameter NUM_SLICES = 4
+    parameter NUM_SLICES = 4,
+    // An AtomicCompare waits at most for every fence that can be open to finish
+    parameter WAIT_BOUND = (4 * NUM_HARTS + 4) * 128 + 64
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -22,7 +24,11 @@ module bsw_shoot_sva #(
     input logic [               2*NUM_HARTS-1:0] l1_ack,
     input logic [                NUM_SLICES-1:0] slice_ack,
     input logic [                NUM_SLICES-1:0] lat_valid,
-    input logic [             NUM_SLICES*16-1:0] lat_cycles
+    input logic [             NUM_SLICES*16-1:0] lat_cycles,
+    input logic                                  ac_hold,
+    input logic [                NUM_SLICES-1:0] ac_issued,
+    input logic [                NUM_SLICES-1:0] ac_waiting,
+    input logic                                  miss_aged
 );
 
   `include "bsw_defs.vh"
@@ -67,16 +73,56 @@ module bsw_shoot_sva #(
 
   wire [NUM_TARGETS-1:0] ack = {slice_ack, l1_ack};
 
+  // Check reset values from the second cycle of reset. The flops model the asynchronous
+  // reset on its edge, and a reset held from time zero has none before the first clock.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
   // The checker samples reset as data, beside the design's asynchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> fence_ready == '0 && !fb_valid && fence_done == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> fence_ready == '0 && !fb_valid && fence_done == '0)
   else $error("bsw_shoot: fence port active in reset");
   /* verilator lint_on SYNCASYNCNET */
 
   a_guard :
-  assert property (@(posedge clk) disable iff (!rst_n) |starve |-> fence_ready == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) |starve |=> fence_ready == '0)
   else $error("bsw_shoot: fence accepted while the starvation guard is closed");
+
+  // Keep A/D updates and fences apart
+  a_ac_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) |(fence_valid & fence_ready) |-> ac_issued == '0)
+  else $error("bsw_shoot: fence accepted while an AtomicCompare is outstanding");
+
+  a_ac_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_ready != '0 |-> ac_hold && $past(ac_hold))
+  else $error("bsw_shoot: fence port open while AtomicCompares may launch");
+
+  a_ac_bcast :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> $past(ac_issued) == '0 && $past(ac_hold))
+  else $error("bsw_shoot: fence broadcast while an AtomicCompare is outstanding");
+
+  a_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_aged |=> !fb_valid)
+  else $error("bsw_shoot: fence broadcast while an aged miss is in the network");
+
+  // Bound the wait of a held AtomicCompare
+  int unsigned held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      held <= (ac_waiting != '0 && ac_hold) ? held + 1 : 0;
+    end
+  end
+
+  a_ac_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) held < WAIT_BOUND)
+  else $error("bsw_shoot: AtomicCompare held back for %0d cycles", held);
 
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fence_done))

@@ -107,48 +107,59 @@ module bsw_top_sva #(
     input logic [                NUM_SLICES-1:0] pmp_req_ready,
     input logic [     NUM_SLICES*BSW_PA_W-1:0]   pmp_req_pa,
     input logic [                NUM_SLICES-1:0] pmp_req_write,
-    input logic                                  s_apb_pready
+    input logic                                  s_apb_pready,
+    input logic                                  ac_hold,
+    input logic [                NUM_SLICES-1:0] ac_issued
 );
 
   `include "bsw_defs.vh"
+  `include "bsw_walk.vh"
 
   localparam NUM_L1 = 2 * NUM_HARTS;
   localparam NUM_IDS = 1 << BSW_REQ_ID_W;
   localparam AGE_W = 32;
 
+  // Check reset values from the second cycle of reset. The flops model the asynchronous
+  // reset on its edge, and a reset held from time zero has none before the first clock.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) reset_seen <= !rst_n;
+
   // Check the reset state of every port
   // The checker samples reset as data, beside the design's asynchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   a_reset_req :
-  assert property (@(posedge clk) !rst_n |-> treq_ready == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> treq_ready == '0)
   else $error("bsw_top: translation request accepted in reset");
 
   a_reset_ctx :
-  assert property (@(posedge clk) !rst_n |-> ctx_ready == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> ctx_ready == '0)
   else $error("bsw_top: context write accepted in reset");
 
   a_reset_fence :
-  assert property (@(posedge clk) !rst_n |-> fence_ready == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> fence_ready == '0)
   else $error("bsw_top: fence accepted in reset");
 
   a_reset_axi_rsp :
-  assert property (@(posedge clk) !rst_n |-> m_axi_rready == '0 && m_axi_bready == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> m_axi_rready == '0 && m_axi_bready == '0)
   else $error("bsw_top: AXI response accepted in reset");
 
   a_reset_apb :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !s_apb_pready)
   else $error("bsw_top: APB transfer completed in reset");
 
   a_reset_rsp :
-  assert property (@(posedge clk) !rst_n |-> trsp_valid == '0 && fence_done == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> trsp_valid == '0 && fence_done == '0)
   else $error("bsw_top: response or done driven in reset");
 
   a_reset_axi_req :
-  assert property (@(posedge clk) !rst_n |-> m_axi_arvalid == '0 && m_axi_awvalid == '0 && m_axi_wvalid == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> m_axi_arvalid == '0 && m_axi_awvalid == '0 && m_axi_wvalid == '0)
   else $error("bsw_top: AXI request driven in reset");
 
   a_reset_pmp :
-  assert property (@(posedge clk) !rst_n |-> pmp_req_valid == '0)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> pmp_req_valid == '0)
   else $error("bsw_top: PMA/PMP check driven in reset");
 
   /* verilator lint_on SYNCASYNCNET */
@@ -336,6 +347,35 @@ module bsw_top_sva #(
         $stable(m_axi_bid[s*BSW_AXI_ID_W+:BSW_AXI_ID_W]) &&
         $stable(m_axi_bresp[s*2+:2]))
     else $error("bsw_top: B of slice %0d dropped or changed while waiting", s);
+
+    // Check the AtomicCompare launches against the hold and ac_issued. Every valid output
+    // comes from a flop, so a launch decided in one cycle raises awvalid in the next.
+    wire ac_aw = m_axi_awvalid[s] && m_axi_awatop[s*6+:6] == BSW_AXI_ATOP_COMPARE;
+
+    a_ac_launch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ac_aw && !($past(m_axi_awvalid[s]) && !$past(m_axi_awready[s])) |-> !$past(ac_hold))
+    else $error("bsw_top: slice %0d launched an AtomicCompare while ac_hold was high", s);
+
+    a_ac_issued :
+    assert property (@(posedge clk) disable iff (!rst_n) ac_aw |-> ac_issued[s])
+    else $error("bsw_top: slice %0d presents an AtomicCompare with ac_issued low", s);
+
+    // Only AtomicCompares use AW, so every B response belongs to one
+    int unsigned ac_open;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ac_open <= 0;
+      end else begin
+        ac_open <= ac_open + int'(m_axi_awvalid[s] && m_axi_awready[s]) -
+            int'(m_axi_bvalid[s] && m_axi_bready[s]);
+      end
+    end
+
+    a_ac_open :
+    assert property (@(posedge clk) disable iff (!rst_n) ac_open != 0 |-> ac_issued[s])
+    else $error("bsw_top: slice %0d waits for a B response with ac_issued low", s);
 
     a_pmp_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
