@@ -363,12 +363,20 @@ applies each to every TLB, walk cache and walk in its scope, and pulses
 
 Each hart's fences wait in a queue of four until they enter the broadcast
 pipeline, which holds up to four fences of all harts that have not been
-acknowledged everywhere. ``fence_ready`` is low while the hart's queue is
-full, during reset, while the starvation guard is closed (see `Starvation
-guard`_), and while outstanding A/D updates drain (see `A/D updates and
-fences`_). ``fence_done`` pulses once for every accepted
-fence, in acceptance order for each hart. The order of done pulses of
-different harts is free.
+acknowledged everywhere. ``fence_done`` pulses once for every accepted fence,
+in acceptance order for each hart. The order of done pulses of different harts
+is free.
+
+``fence_ready`` comes from a flop, so it reflects conditions of the previous
+cycle. It is low in reset and in the first cycle after it, and otherwise is
+low while any of the following holds:
+
+* the hart's queue is full,
+* the starvation guard is closed (see `Starvation guard`_), from the cycle
+  after it closes,
+* A/D updates are being issued, or an AtomicCompare was outstanding in the
+  previous cycle (see `A/D updates and fences`_),
+* a miss is held in the network too long (see `Sequence-number limit`_).
 
 Before you present a fence, every store that the hart made to a page table
 must be visible at the AXI ports. This is the memory-ordering part of the
@@ -378,6 +386,19 @@ until its done.
 
 The scope and coverage of each form, and what done guarantees, are given in
 `Fences`_.
+
+Sequence-number limit
+~~~~~~~~~~~~~~~~~~~~~
+
+Every miss carries the number of fences its L1 had applied when the request
+was accepted, and a slice compares that number with its own count modulo 256.
+The comparison is exact only while fewer than 128 fences separate the two.
+When a miss that waits for its slice was stamped 64 or more fences before the
+last fence broadcast, the block stops broadcasting and accepting fences until
+that miss has entered its slice. Accepted fences still wait in their queues,
+so their done can come later than the targets of `Answer bound and targets`_
+state. This happens only when a slice refuses misses for the time of 64
+fences.
 
 AXI5 manager
 ------------
@@ -1058,18 +1079,33 @@ Broadcast enable or space write and traffic
 A/D updates and fences
 ----------------------
 
-This rule applies once hardware A/D update is built. It keeps an A/D update
-from landing after a fence that removed the permission it relied on.
+A hardware A/D update must not land after the done of a fence that took away
+the permission it relies on or ended the use of its page table. The block
+therefore keeps AtomicCompares and fences apart, and you can check the
+following at the ports. An AtomicCompare is outstanding from the cycle in
+which its ``awvalid`` rises until the cycle in which the later of its B
+response and its R beat is transferred.
 
-* While a fence is presented on any port and not yet accepted, no slice
-  issues a new AtomicCompare.
-* A fence is accepted only when no AtomicCompare is outstanding on any AXI
-  port.
-* AtomicCompares that were held back resume after that fence's done, and they
-  are issued before the next fence is accepted, so a stream of fences cannot
-  hold an A/D update back for ever.
-* While the starvation guard is closed, the AtomicCompares of the protected
-  request are issued as usual.
+* In a cycle in which a fence is accepted, no AtomicCompare is outstanding on
+  any AXI port, and none completes in that cycle.
+* Between the acceptance of a fence and its done, ``awvalid`` of an
+  AtomicCompare rises only while fences are held back under the
+  `Sequence-number limit`_, and an AtomicCompare that rises then completes
+  before that done.
+
+AtomicCompares that have passed their PMA/PMP check are issued in turns. When
+one is waiting, the block stops accepting fences. Once every accepted fence
+has its done, the block lets every waiting AtomicCompare issue, and it accepts
+no further fence until they have all completed. A fence that is presented when
+a turn ends is accepted before the next turn starts. Neither fences nor A/D
+updates can therefore be held back for ever. An AtomicCompare waits at most
+for the AtomicCompares already outstanding, the acceptance of the fences
+presented when the last turn ended, the done of every accepted fence, and four
+cycles.
+
+While the starvation guard is closed, no fence is accepted, so the
+AtomicCompares of the protected request wait only for the fences already
+accepted.
 
 The fence latency targets count from acceptance, so this wait does not count
 against them.
