@@ -74,15 +74,17 @@ bits of its ID.
        broadcast, its own acknowledgment and starve flag
    * - ``u_net`` (``bsw_net``)
      - 1
-     - Every miss and fill channel
+     - Every miss and fill channel, the next sequence number and the aged
+       flag
    * - ``g_slice[s].u_slice`` (``bsw_slice``)
      - ``NUM_SLICES``
      - Slice channel *s* of the network, AXI manager *s*, PMA/PMP port *s*,
-       the fence broadcast, its acknowledgment and event counts
+       the fence broadcast, its acknowledgment, ``ac_hold``, its own
+       ``ac_issued`` and ``ac_waiting``, and event counts
    * - ``u_shoot`` (``bsw_shoot``)
      - 1
      - Every fence port, the broadcast enables, every acknowledgment and
-       starve flag, the latency reports
+       starve flag, the latency reports, the A/D hold and the aged flag
    * - ``u_regs`` (``bsw_regs``)
      - 1
      - The APB4 port, the broadcast enables and SPACE fields, the event
@@ -92,10 +94,10 @@ Both L1s of a hart receive every context write in the same cycle. The ITLB's
 ``ctx_ready`` drives the hart's ``ctx_ready`` port, and the top-level checker
 asserts that the DTLB's ready always equals it.
 
-The readies of the network, ``fence_ready``, ``pready``, the fence broadcast
-and ``fence_done`` are gated with ``rst_n`` itself, so they are low for the
-whole reset, including the cycles before the first clock edge of a reset that
-is held from power-on.
+Every ready and valid that these units drive comes straight from a flop with
+an asynchronous reset, and no output passes ``rst_n`` through logic. A reset
+flop goes low when ``rst_n`` falls, so the outputs are low for the whole
+reset, and the readies rise at the first clock edge after it.
 
 The slice contains ``bsw_l2``, ``bsw_mshr``, ``bsw_walk``, ``bsw_pwc`` and
 ``bsw_mem``. The L2 drives the slice fence events (``sf_start_valid``,
@@ -116,19 +118,44 @@ front of its miss input. A miss that is presented while its home slice's
 buffer has room and that wins the arbitration moves into the buffer in the
 same cycle, so it reaches the slice one cycle after the L1 presents it. A miss
 that loses is taken into a one-entry skid register of its L1 and competes
-from there in the following cycles. ``miss_ready`` of an L1 is low exactly
-while its skid register is full (and in reset), so it comes from a flop and
-no combinational path runs from the miss input or from the slice's
+from there in the following cycles. ``miss_ready`` of an L1 is a flop that is
+low exactly while its skid register is full, in reset and in the first cycle
+after it. No combinational path runs from the miss input or from the slice's
 ``miss_ready`` to it. Each slice takes one miss per cycle. The arbiter moves
-its priority past the winner only when the winner is taken.
+its priority past the winner only when the winner is taken. The two buffer
+entries are separate registers, because the age check below reads both.
 
 Every L1 has a round-robin arbiter over the slices and a fill register. A fill
 is addressed by bits 5 to 2 of its ID (the L1 index), and bits 1 to 0 name the
 miss slot. The L1 takes a fill in every cycle, so the fill register is loaded
 whenever any slice presents a fill for that L1, and the fill reaches the L1
 one cycle after it is taken from the slice. When several slices present fills
-for one L1 in the same cycle, the others wait at most ``NUM_SLICES - 1``
-cycles.
+for one L1 in the same cycle, the losers move into a one-entry fill skid
+register of their slice and compete from there, so they wait at most
+``NUM_SLICES - 1`` cycles. ``fill_ready`` of a slice is a flop that is low
+exactly while its fill skid register is full, in reset and in the first cycle
+after it.
+
+Miss age
+~~~~~~~~
+
+Each miss carries its L1's applied fence count (``BSW_MISS_SEQ``), and the
+slice compares it with its own count modulo 256, which is exact only below 128
+fences apart. The network compares the stamp of every miss that an L1
+presents, that waits in a skid register or that sits in a slice buffer with
+the next sequence number of ``bsw_shoot``. If any miss was stamped 64 or more
+fences before the last broadcast, it raises ``miss_aged`` from a flop in the
+next cycle, and ``bsw_shoot`` neither broadcasts nor accepts fences while the
+flag is high. Up to two more fences can be broadcast before the flag takes
+effect, so a miss reaches its slice at most 66 fences behind, which leaves the
+slice's own pipeline a wide margin below 128. The check starts when the L1
+presents the miss, so the time a miss spends inside its L1 before that must
+stay short, which the L1 is responsible for.
+
+The flag is released only when the slice takes the miss, which it does once
+an MSHR entry or park slot is free. While the flag is high, the fences already
+broadcast still complete, and A/D turns may start with fences in the queues
+(see `A/D updates`_), so the walks that hold MSHR entries can finish.
 
 Shootdown
 ---------
@@ -136,9 +163,12 @@ Shootdown
 Fence ports
 ~~~~~~~~~~~
 
-Each hart has a four-entry queue. ``fence_ready`` is high when the queue has
-room, the block is out of reset and no L1 raises ``starve``. The starve flags
-act on ``fence_ready`` in the same cycle. A fence is decoded into its
+Each hart has a four-entry queue. ``fence_ready`` is a flop, loaded in each
+cycle with whether the queue will have room in the next cycle and whether the
+port may accept then. The port may accept when no L1 raises ``starve``,
+``miss_aged`` is low, no A/D turn is running or due (see `A/D updates`_), and
+no slice raises ``ac_issued``. The starve flags therefore close the ports one
+cycle after they rise. A fence is decoded into its
 broadcast message when it is accepted, and the message is stored together
 with the hart's ``bcast_en`` bit of that cycle and the 16-bit cycle stamp of
 its acceptance.
@@ -183,7 +213,10 @@ Broadcast
 
 A round-robin arbiter over the non-empty queues picks one fence per cycle
 while fewer than four fences are broadcast and not yet acknowledged by every
-target. The fence receives the next sequence number and is loaded into the
+target, ``miss_aged`` is low, ``ac_hold`` has been high in this and the last
+cycle and no slice raised ``ac_issued`` in the last cycle. The last two
+conditions hold by themselves except after a turn that started with fences in
+the queues. The fence receives the next sequence number and is loaded into the
 broadcast register (``fb_valid``, ``fb_msg``). The first fence after reset has
 sequence number 1, because every target starts its count at 0. The register
 drives every L1 and slice directly. Its only loads are the targets' fence
@@ -208,9 +241,43 @@ order. A fence whose last acknowledgment arrives in cycle *t* is done in cycle
 Starvation guard
 ~~~~~~~~~~~~~~~~
 
-While any L1 raises ``starve``, ``fence_ready`` is low on every hart. Fences
-already in a queue or in flight are still broadcast and completed, so the
-guard never holds a done back.
+From the cycle after any L1 raises ``starve``, ``fence_ready`` is low on every
+hart. Fences already in a queue or in flight are still broadcast and
+completed, so the guard never holds a done back.
+
+A/D updates
+~~~~~~~~~~~
+
+``ac_hold`` goes to every slice. A slice launches an AtomicCompare only in a
+cycle in which the hold is low and raises ``ac_waiting`` while one has passed
+its PMA/PMP check and waits for the hold. ``ac_issued`` of a slice is a flop
+that is high from the cycle after a launch decision until the AtomicCompare's
+last response. The unit accepts or broadcasts a fence only when the hold was
+high in the previous cycle and in this one and no ``ac_issued`` was high in
+the previous cycle, so no launch can slip past the check.
+
+The hold is high except in a turn. A turn is due when any slice raises
+``ac_waiting`` and no presented fence is owed an acceptance. While a turn is
+due, no fence is accepted. The turn starts when no fence is broadcast and not
+done, no fence is being accepted and every queue is empty, or when
+``miss_aged`` is high and the queues cannot drain. The hold is then low for
+at least two cycles and until every ``ac_waiting`` is low. If a fence is
+presented when the turn ends, that fence is owed an acceptance, and the next
+turn waits until a fence has been accepted or none is presented.
+
+The hold covers the whole time from a fence's acceptance to its done, not
+only the time before acceptance. A walk that a fence covers is abandoned when
+the fence reaches its slice, which drops an AtomicCompare not yet launched but
+lets a launched one finish on the bus after the slice has acknowledged. An
+AtomicCompare launched between acceptance and abandonment could therefore
+write the PTE after done. The cost is that an A/D update waits for the fences
+in flight, at most the fence latency, which the answer bound already counts
+once per AtomicCompare. When ``miss_aged`` lets a turn start with fences still
+queued, those fences are broadcast only after the turn's AtomicCompares have
+completed, so none of them can land after a done either.
+
+While the starvation guard is closed, presented fences are owed nothing, so
+turns start as soon as the accepted fences are done.
 
 Latency reports
 ~~~~~~~~~~~~~~~
@@ -224,13 +291,15 @@ Registers
 ---------
 
 ``bsw_regs`` decodes the address and selects the read data in the APB setup
-phase and registers both. ``pready`` is a flop that is set in the cycle after
-a setup phase, so every transfer completes in its first access cycle. An
+phase and registers both. ``pready`` and ``pslverr`` are flops that are
+loaded in the cycle of a setup phase, so every transfer completes in its
+first access cycle. An
 access phase that was not preceded by a setup phase that the block saw (the
 first cycle after reset) waits one cycle while the data is captured.
 
-The event pulses from each slice are registered before they reach the
-counters, so an event in cycle *t* is visible to a read whose setup phase is in
+The five event pulses from each slice (``cnt_l2_hit``, ``cnt_l2_miss``,
+``cnt_walk_read``, ``cnt_ac_issue`` and ``cnt_ac_lost``) are registered before
+they reach the counters, so an event in cycle *t* is visible to a read whose setup phase is in
 cycle *t* + 2 or later. The shootdown latency arrives registered from
 ``bsw_shoot`` and updates SHOOT_LAST and SHOOT_MAX in the next cycle.
 
@@ -251,7 +320,10 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
      - Properties
    * - ``bsw_top_sva``
      - Every ready output low in reset, and every valid output and
-       ``fence_done`` low in reset. Valid and payload held until the
+       ``fence_done`` low in reset. An AtomicCompare's ``awvalid`` rising
+       only after a cycle with ``ac_hold`` low, and ``ac_issued`` high while
+       it is presented and while its B response is due. Valid and payload
+       held until the
        transfer on the request, response, context, fence, AXI and PMA/PMP
        request channels. Each request ID of each port answered exactly once,
        with ``trsp_valid`` raised within ``ANSWER_BOUND`` cycles of
@@ -261,14 +333,21 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
    * - ``bsw_net_sva``
      - Miss and fill channels held until taken, each miss at the slice given
        by the fold, miss IDs naming their own L1, fills at the L1 named by
-       their ID, no miss or fill lost or invented, nothing taken in reset
+       their ID, no miss or fill lost or invented, nothing taken in reset,
+       every miss taken by a slice less than 128 fences behind the last
+       broadcast
    * - ``bsw_shoot_sva``
      - Broadcast messages equal to an independent decode of the accepted
        fences in per-hart order, sequence numbers consecutive from 1, at most
        four fences in flight and four queued per hart, done in global order
        and only after every target's acknowledgment, one done per cycle,
-       ``fence_ready`` low while any starve flag is raised, and each slice's
-       latency report equal to the cycles from acceptance to acknowledgment
+       ``fence_ready`` low in the cycle after a starve flag is raised, each
+       slice's latency report equal to the cycles from acceptance to
+       acknowledgment, no fence accepted while ``ac_issued`` is high or
+       unless ``ac_hold`` was high in that cycle and the one before, no
+       broadcast after a cycle with ``ac_issued`` high or ``miss_aged``
+       high, and no AtomicCompare waiting with ``ac_hold`` high for longer
+       than ``WAIT_BOUND`` cycles
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the
 checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
