@@ -815,7 +815,8 @@ class AcceptanceModel:
                     continue
                 tried.add(variant)
                 for walk in _Explorer(candidates).run(request, variant, self.deny):
-                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset):
+                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset) and \
+                            self._updates_landed(walk, response_cycle):
                         legal.append(walk)
 
         # Add global mappings made under another ASID of the same modes and VMID
@@ -832,7 +833,8 @@ class AcceptanceModel:
             for walk in _Explorer(candidates).run(request, donor, self.deny):
                 if not walk.global_mapping or walk.outcome.fault:
                     continue
-                if not self._legal(walk, fences, hart, request, donor, response_cycle, reset):
+                if not self._legal(walk, fences, hart, request, donor, response_cycle, reset) or \
+                        not self._updates_landed(walk, response_cycle):
                     continue
 
                 # The entry must have been made while the donor was in force after the last covering fence
@@ -910,6 +912,22 @@ class AcceptanceModel:
                 floor[STAGE_S1] = fence.accept_cycle
                 wanted.discard(STAGE_S1)
         return floor
+
+    def _updates_landed(self, walk, response_cycle):
+        """Check that every A/D update of the walk landed on the version it read, before the response.
+
+        An AtomicCompare that lands ends the version it compared with, and the next version
+        holds the swap value. A walk whose update never landed did not give this response.
+        """
+        for address, old, new in walk.updates:
+            use = next((use for use in reversed(walk.uses) if use.address == address and use.value == old), None)
+            if use is None:
+                continue
+            if use.version_end is None or use.version_end > response_cycle:
+                return False
+            if self.memory.read(address, use.version_end) != new:
+                return False
+        return True
 
     @staticmethod
     def _legal(walk, fences, hart, request, context, response_cycle, reset=BEFORE_TIME):

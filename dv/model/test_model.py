@@ -904,14 +904,18 @@ def test_lost_compare_answers_from_the_new_pte():
     fences = FenceHistory()
     model = AcceptanceModel(memory, contexts, fences)
     request = Request(0x4000_1008)
-    assert model.acceptable(0, request, 10, 20) == {Outcome.ok(0x9000_5008)}
+
+    # A response from a PTE without A is legal only once the update has landed
+    assert model.acceptable(0, request, 10, 20) == set()
 
     # Another hart stores a new PTE while the walk runs, and the update lands on the new one
     table.remap(mapping, 30, pa=0x9000_7000)
     memory.write(mapping.pte_addresses[0], memory.read(mapping.pte_addresses[0]) | (1 << 6), 40)
-    assert model.acceptable(0, request, 25, 50) == {Outcome.ok(0x9000_5008), Outcome.ok(0x9000_7008)}
+    assert model.acceptable(0, request, 10, 39) == set()
+    assert model.acceptable(0, request, 25, 50) == {Outcome.ok(0x9000_7008)}
     fences.accept(0, FENCE_SFENCE_VMA, cycle=42)
     fences.done(0, 44)
     assert model.acceptable(0, request, 45, 50) == {Outcome.ok(0x9000_7008)}
     walks = model.walks(0, request, 25, 41)
-    assert any(walk.updates for walk in walks) and any(not walk.updates for walk in walks)
+    assert [walk.updates for walk in walks if walk.updates] == [[(mapping.pte_addresses[0], memory.read(mapping.pte_addresses[0], 35),
+                                                  memory.read(mapping.pte_addresses[0], 45))]]
