@@ -195,6 +195,7 @@ class Walk:
     vs_size: int = None
     gpa: int = None
     implicit_updates: list = field(default_factory=list)
+    update_stages: list = field(default_factory=list)
 
 
 class _Fault(Exception):
@@ -364,6 +365,7 @@ class Translator:
                 if self._denied(host_address, write=True):
                     raise _Fault(Outcome.failed(ACCESS_CAUSE[request.acc]))
                 walk.updates.append((host_address, pte, pte | need))
+                walk.update_stages.append("vs" if virt else "single")
 
             # Form the output address
             if pte & PTE_N:
@@ -449,6 +451,8 @@ class Translator:
                 if self._denied(pte_address, write=True):
                     raise _Fault(Outcome.failed(ACCESS_CAUSE[original_acc]))
                 walk.updates.append((pte_address, pte, pte | need))
+                walk.update_stages.append(
+                    "g-implicit-write" if implicit_write else "g-implicit-read" if implicit else "g-final")
             if pte & PTE_N:
                 span, base, size = 1 << 16, (ppn & ~0xF) << 12, 1
                 walk.uses[-1] = replace(walk.uses[-1], span=span)
@@ -811,7 +815,8 @@ class AcceptanceModel:
                     continue
                 tried.add(variant)
                 for walk in _Explorer(candidates).run(request, variant, self.deny):
-                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset):
+                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset) and \
+                            self._updates_landed(walk, response_cycle):
                         legal.append(walk)
 
         # Add global mappings made under another ASID of the same modes and VMID
@@ -828,7 +833,8 @@ class AcceptanceModel:
             for walk in _Explorer(candidates).run(request, donor, self.deny):
                 if not walk.global_mapping or walk.outcome.fault:
                     continue
-                if not self._legal(walk, fences, hart, request, donor, response_cycle, reset):
+                if not self._legal(walk, fences, hart, request, donor, response_cycle, reset) or \
+                        not self._updates_landed(walk, response_cycle):
                     continue
 
                 # The entry must have been made while the donor was in force after the last covering fence
@@ -906,6 +912,22 @@ class AcceptanceModel:
                 floor[STAGE_S1] = fence.accept_cycle
                 wanted.discard(STAGE_S1)
         return floor
+
+    def _updates_landed(self, walk, response_cycle):
+        """Check that every A/D update of the walk landed on the version it read, before the response.
+
+        An AtomicCompare that lands ends the version it compared with, and the next version
+        holds the swap value. A walk whose update never landed did not give this response.
+        """
+        for address, old, new in walk.updates:
+            use = next((use for use in reversed(walk.uses) if use.address == address and use.value == old), None)
+            if use is None:
+                continue
+            if use.version_end is None or use.version_end > response_cycle:
+                return False
+            if self.memory.read(address, use.version_end) != new:
+                return False
+        return True
 
     @staticmethod
     def _legal(walk, fences, hart, request, context, response_cycle, reset=BEFORE_TIME):
