@@ -311,32 +311,34 @@ module bsw_shoot #(
   // broadcast only after the AtomicCompares of the turn have completed.
   reg shoot_turn_q;
   reg shoot_turn_last_q;
-  reg shoot_owed_q;
+  reg [NUM_HARTS-1:0] shoot_owed_q;
   reg shoot_ac_busy_q;
   wire shoot_ac_wait = |ac_waiting;
   wire shoot_accepted = |(fence_valid & fence_ready);
   wire shoot_fence_open = !shoot_guard && !miss_aged;
   wire shoot_open_clear = (shoot_flight_q == {FLIGHT_W + 1{1'b0}}) && !shoot_accepted &&
       ((&shoot_q_empty) || miss_aged);
-  wire shoot_turn_start = !shoot_turn_q && shoot_ac_wait && !shoot_owed_q && shoot_open_clear;
+  wire shoot_owed = |shoot_owed_q;
+  wire shoot_turn_start = !shoot_turn_q && shoot_ac_wait && !shoot_owed && shoot_open_clear;
   wire shoot_turn_end = shoot_turn_q && shoot_turn_last_q && !shoot_ac_wait;
   wire shoot_turn_next = shoot_turn_start || (shoot_turn_q && !shoot_turn_end);
 
-  // Owe the presented fences one acceptance after each turn, so turns cannot starve them
+  // Owe every fence presented at the end of a turn its acceptance before the next turn, so
+  // turns cannot starve a hart
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shoot_turn_q      <= 1'b0;
       shoot_turn_last_q <= 1'b0;
-      shoot_owed_q      <= 1'b0;
+      shoot_owed_q      <= {NUM_HARTS{1'b0}};
       shoot_ac_busy_q   <= 1'b0;
     end else begin
       shoot_turn_q      <= shoot_turn_next;
       shoot_turn_last_q <= shoot_turn_q;
       shoot_ac_busy_q   <= |ac_issued;
       if (shoot_turn_end) begin
-        shoot_owed_q <= |fence_valid && shoot_fence_open;
-      end else if (shoot_accepted || !(|fence_valid) || !shoot_fence_open) begin
-        shoot_owed_q <= 1'b0;
+        shoot_owed_q <= fence_valid & {NUM_HARTS{shoot_fence_open}};
+      end else begin
+        shoot_owed_q <= shoot_owed_q & fence_valid & ~fence_ready & {NUM_HARTS{shoot_fence_open}};
       end
     end
   end
@@ -351,7 +353,7 @@ module bsw_shoot #(
   // Open each fence port for the next cycle. The hold must be high in this cycle and the
   // next, because ac_issued shows a launch only in the cycle after its decision.
   wire shoot_accept_open = !shoot_turn_q && !shoot_turn_next && !(|ac_issued) &&
-      shoot_fence_open && !(shoot_ac_wait && !shoot_owed_q);
+      shoot_fence_open && !(shoot_ac_wait && !shoot_owed);
   reg [NUM_HARTS-1:0] shoot_room_s0;
   reg [NUM_HARTS-1:0] shoot_ready_q;
 
