@@ -168,10 +168,7 @@ module bsw_top #(
   wire                             top_miss_aged;
 
   // A/D updates against fences
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the top-level checker reads the hold while the slices issue no AtomicCompare
   wire                             top_ac_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [           NUM_SLICES-1:0] top_ac_issued;
   wire [           NUM_SLICES-1:0] top_ac_waiting;
 
@@ -288,6 +285,9 @@ module bsw_top #(
           .fence_valid  (top_fb_valid),
           .fence_msg    (top_fb_msg),
           .fence_ack    (top_slice_ack[g]),
+          .ac_hold      (top_ac_hold),
+          .ac_issued    (top_ac_issued[g]),
+          .ac_waiting   (top_ac_waiting[g]),
           .m_axi_arvalid(m_axi_arvalid[g]),
           .m_axi_arready(m_axi_arready[g]),
           .m_axi_arid   (m_axi_arid[g*BSW_AXI_ID_W+:BSW_AXI_ID_W]),
@@ -332,16 +332,12 @@ module bsw_top #(
           .pmp_rsp_deny (pmp_rsp_deny[g]),
           .cnt_l2_hit   (top_cnt_l2_hit[g]),
           .cnt_l2_miss  (top_cnt_l2_miss[g]),
-          .cnt_walk_read(top_cnt_walk_read[g])
+          .cnt_walk_read(top_cnt_walk_read[g]),
+          .cnt_ac_issue (top_cnt_ac_issue[g]),
+          .cnt_ac_lost  (top_cnt_ac_lost[g])
       );
     end
   endgenerate
-
-  // The slices issue no AtomicCompare yet
-  assign top_ac_issued = {NUM_SLICES{1'b0}};
-  assign top_ac_waiting = {NUM_SLICES{1'b0}};
-  assign top_cnt_ac_issue = {NUM_SLICES{1'b0}};
-  assign top_cnt_ac_lost = {NUM_SLICES{1'b0}};
 
   // Shootdown
   bsw_shoot #(

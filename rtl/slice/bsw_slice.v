@@ -26,6 +26,11 @@ module bsw_slice #(
     input  wire [BSW_FMSG_W-1:0] fence_msg,
     output wire                  fence_ack,
 
+    // AtomicCompare hold for fences
+    input  wire ac_hold,
+    output wire ac_issued,
+    output wire ac_waiting,
+
     // AXI5 manager
     output wire                        m_axi_arvalid,
     input  wire                        m_axi_arready,
@@ -75,76 +80,82 @@ module bsw_slice #(
     // Event counts
     output wire cnt_l2_hit,
     output wire cnt_l2_miss,
-    output wire cnt_walk_read
+    output wire cnt_walk_read,
+    output wire cnt_ac_issue,
+    output wire cnt_ac_lost
 );
 
   `include "bsw_defs.vh"
   `include "bsw_walk.vh"
 
   // Slice fence events
-  wire                         sf_start_valid;
-  wire                         sf_finish_valid;
-  wire [       BSW_FMSG_W-1:0] sf_msg;
-  wire [        BSW_SEQ_W-1:0] sf_seq;
+  wire                               sf_start_valid;
+  wire                               sf_finish_valid;
+  wire [             BSW_FMSG_W-1:0] sf_msg;
+  wire [              BSW_SEQ_W-1:0] sf_seq;
 
   // L2 to MSHR
-  wire                         mshr_look_valid;
-  wire [       BSW_MISS_W-1:0] mshr_look_msg;
-  wire                         mshr_alloc_valid;
-  wire                         mshr_alloc_ready;
-  wire                         mshr_fill_valid;
-  wire                         mshr_fill_ready;
-  wire [       BSW_FILL_W-1:0] mshr_fill_msg;
-  wire [       BSW_MISS_W-1:0] mshr_fill_miss;
-  wire                         mshr_rsp_valid;
-  wire                         mshr_rsp_ready;
-  wire [       BSW_FILL_W-1:0] mshr_rsp_msg;
+  wire                               mshr_look_valid;
+  wire [             BSW_MISS_W-1:0] mshr_look_msg;
+  wire                               mshr_alloc_valid;
+  wire                               mshr_alloc_ready;
+  wire                               mshr_fill_valid;
+  wire                               mshr_fill_ready;
+  wire [             BSW_FILL_W-1:0] mshr_fill_msg;
+  wire [             BSW_MISS_W-1:0] mshr_fill_miss;
+  wire                               mshr_rsp_valid;
+  wire                               mshr_rsp_ready;
+  wire [             BSW_FILL_W-1:0] mshr_rsp_msg;
 
   // MSHR to walk engines
-  wire                         walk_req_valid;
-  wire                         walk_req_ready;
-  wire [       BSW_WREQ_W-1:0] walk_req_msg;
-  wire                         walk_rsp_valid;
-  wire                         walk_rsp_ready;
-  wire [       BSW_WRSP_W-1:0] walk_rsp_msg;
+  wire                               walk_req_valid;
+  wire                               walk_req_ready;
+  wire [             BSW_WREQ_W-1:0] walk_req_msg;
+  wire                               walk_rsp_valid;
+  wire                               walk_rsp_ready;
+  wire [             BSW_WRSP_W-1:0] walk_rsp_msg;
 
   // Walk caches
-  wire                         pwc_lookup_valid;
-  wire [    BSW_PWC_KEY_W-1:0] pwc_lookup_key;
-  wire                         pwc_lookup_hit;
-  wire [      BSW_LEVEL_W-1:0] pwc_lookup_level;
-  wire [        BSW_PPN_W-1:0] pwc_lookup_ppn;
-  wire                         pwc_lookup_global;
-  wire                         pwc_install_valid;
-  wire [    BSW_PWC_KEY_W-1:0] pwc_install_key;
-  wire [      BSW_LEVEL_W-1:0] pwc_install_level;
-  wire [        BSW_PPN_W-1:0] pwc_install_ppn;
-  wire                         pwc_install_global;
-  wire                         pwc_glookup_valid;
-  wire [    BSW_PWC_KEY_W-1:0] pwc_glookup_key;
-  wire                         pwc_gleaf_hit;
-  wire [       BSW_SIZE_W-1:0] pwc_gleaf_size;
-  wire [        BSW_PPN_W-1:0] pwc_gleaf_ppn;
-  wire                         pwc_gnode_hit;
-  wire [      BSW_LEVEL_W-1:0] pwc_gnode_level;
-  wire [        BSW_PPN_W-1:0] pwc_gnode_ppn;
-  wire                         pwc_gleaf_install_valid;
-  wire [    BSW_PWC_KEY_W-1:0] pwc_gleaf_install_key;
-  wire [       BSW_SIZE_W-1:0] pwc_gleaf_install_size;
-  wire [        BSW_PPN_W-1:0] pwc_gleaf_install_ppn;
-  wire                         pwc_gnode_install_valid;
-  wire [    BSW_PWC_KEY_W-1:0] pwc_gnode_install_key;
-  wire [      BSW_LEVEL_W-1:0] pwc_gnode_install_level;
-  wire [        BSW_PPN_W-1:0] pwc_gnode_install_ppn;
+  wire                               pwc_lookup_valid;
+  wire [          BSW_PWC_KEY_W-1:0] pwc_lookup_key;
+  wire                               pwc_lookup_hit;
+  wire [            BSW_LEVEL_W-1:0] pwc_lookup_level;
+  wire [              BSW_PPN_W-1:0] pwc_lookup_ppn;
+  wire                               pwc_lookup_global;
+  wire                               pwc_install_valid;
+  wire [          BSW_PWC_KEY_W-1:0] pwc_install_key;
+  wire [            BSW_LEVEL_W-1:0] pwc_install_level;
+  wire [              BSW_PPN_W-1:0] pwc_install_ppn;
+  wire                               pwc_install_global;
+  wire                               pwc_glookup_valid;
+  wire [          BSW_PWC_KEY_W-1:0] pwc_glookup_key;
+  wire                               pwc_gleaf_hit;
+  wire [             BSW_SIZE_W-1:0] pwc_gleaf_size;
+  wire [              BSW_PPN_W-1:0] pwc_gleaf_ppn;
+  wire                               pwc_gnode_hit;
+  wire [            BSW_LEVEL_W-1:0] pwc_gnode_level;
+  wire [              BSW_PPN_W-1:0] pwc_gnode_ppn;
+  wire                               pwc_gleaf_install_valid;
+  wire [          BSW_PWC_KEY_W-1:0] pwc_gleaf_install_key;
+  wire [             BSW_SIZE_W-1:0] pwc_gleaf_install_size;
+  wire [              BSW_PPN_W-1:0] pwc_gleaf_install_ppn;
+  wire                               pwc_gnode_install_valid;
+  wire [          BSW_PWC_KEY_W-1:0] pwc_gnode_install_key;
+  wire [            BSW_LEVEL_W-1:0] pwc_gnode_install_level;
+  wire [              BSW_PPN_W-1:0] pwc_gnode_install_ppn;
 
   // Walk engines to the memory port
-  wire [         NUM_WALK-1:0] mem_req_valid;
-  wire [         NUM_WALK-1:0] mem_req_ready;
-  wire [NUM_WALK*BSW_PA_W-1:0] mem_req_addr;
-  wire [         NUM_WALK-1:0] mem_req_abandon;
-  wire [         NUM_WALK-1:0] mem_rsp_valid;
-  wire [         NUM_WALK-1:0] mem_rsp_fault;
-  wire [   BSW_AXI_DATA_W-1:0] mem_rsp_data;
+  wire [               NUM_WALK-1:0] mem_req_valid;
+  wire [               NUM_WALK-1:0] mem_req_ready;
+  wire [      NUM_WALK*BSW_PA_W-1:0] mem_req_addr;
+  wire [               NUM_WALK-1:0] mem_req_abandon;
+  wire [               NUM_WALK-1:0] mem_rsp_valid;
+  wire [               NUM_WALK-1:0] mem_rsp_fault;
+  wire [         BSW_AXI_DATA_W-1:0] mem_rsp_data;
+  wire [               NUM_WALK-1:0] mem_req_atomic;
+  wire [               NUM_WALK-1:0] mem_req_set_d;
+  wire [NUM_WALK*BSW_AXI_DATA_W-1:0] mem_req_pte;
+  wire                               walk_ac_lost;
 
   // Second-level TLB and slice fence sequencer
   bsw_l2 #(
@@ -256,10 +267,14 @@ module bsw_slice #(
       .mem_req_valid          (mem_req_valid),
       .mem_req_ready          (mem_req_ready),
       .mem_req_addr           (mem_req_addr),
+      .mem_req_atomic         (mem_req_atomic),
+      .mem_req_set_d          (mem_req_set_d),
+      .mem_req_pte            (mem_req_pte),
       .mem_req_abandon        (mem_req_abandon),
       .mem_rsp_valid          (mem_rsp_valid),
       .mem_rsp_fault          (mem_rsp_fault),
-      .mem_rsp_data           (mem_rsp_data)
+      .mem_rsp_data           (mem_rsp_data),
+      .walk_ac_lost           (walk_ac_lost)
   );
 
   // Walk caches
@@ -308,10 +323,16 @@ module bsw_slice #(
       .mem_req_valid  (mem_req_valid),
       .mem_req_ready  (mem_req_ready),
       .mem_req_addr   (mem_req_addr),
+      .mem_req_atomic (mem_req_atomic),
+      .mem_req_set_d  (mem_req_set_d),
+      .mem_req_pte    (mem_req_pte),
       .mem_req_abandon(mem_req_abandon),
       .mem_rsp_valid  (mem_rsp_valid),
       .mem_rsp_fault  (mem_rsp_fault),
       .mem_rsp_data   (mem_rsp_data),
+      .ac_hold        (ac_hold),
+      .ac_issued      (ac_issued),
+      .ac_waiting     (ac_waiting),
       .pmp_req_valid  (pmp_req_valid),
       .pmp_req_ready  (pmp_req_ready),
       .pmp_req_pa     (pmp_req_pa),
@@ -354,8 +375,11 @@ module bsw_slice #(
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
-      .cnt_walk_read  (cnt_walk_read)
+      .cnt_walk_read  (cnt_walk_read),
+      .cnt_ac_issue   (cnt_ac_issue)
   );
+
+  assign cnt_ac_lost = walk_ac_lost;
 
 endmodule
 
