@@ -509,78 +509,6 @@ class GvmaProtectsTableInFlight(AdTest):
 
 
 @pyuvm.test()
-class RandomAdue(AdTest):
-    """Random traffic with ADUE on in either or both stages, mixed with fences, A/D clearing and context switches."""
-
-    async def scenario(self):
-        rng = random.Random(self.seed * 7 + 3)
-        single = self.single_table(MODE_SV39)
-        single_pages = [single.map(0x4000_0000 + index * 0x1000 + (index // 8) * 0x20_0000, self.data_page(),
-                                   SIZE_4K, r=1, w=rng.random() < 0.8, x=1, u=1, a=rng.random() < 0.3, d=0)
-                        for index in range(32)]
-        image = NestedImage(self)
-        nested_pages = [image.map(0x5000_0000 + index * 0x1000 + (index // 8) * 0x20_0000,
-                                  dict(w=int(rng.random() < 0.8), a=int(rng.random() < 0.3), d=0),
-                                  dict(a=int(rng.random() < 0.5), d=0)) for index in range(32)]
-        for mapping in image.table_mappings():
-            image.gstage.remap(mapping, self.now(), a=0, d=0)
-        vsatp, hgatp = image.atp()
-        other = 1 % self.cfg.num_harts
-        await self.set_context(0, satp=single.atp(4), menvcfg=ADUE_ON)
-        await self.set_context(other, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
-        single_vas = [mapping.va for mapping in single_pages]
-        nested_vas = [vs.va for vs, _ in nested_pages]
-
-        traffic = [self.random_traffic(0, 500, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
-                   self.random_traffic(1, 500, single_vas, accs=(ACC_READ, ACC_WRITE)),
-                   self.random_traffic(2 * other, 500, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
-                   self.random_traffic(2 * other + 1, 500, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
-        actions = 0
-        while any(not task.done() for _, task in traffic):
-            await ClockCycles(self.dut.clk, rng.randint(50, 300))
-            actions += 1
-            choice = rng.randrange(6)
-            if choice == 0:
-                # Clear A and D of a single-stage page and fence it
-                mapping = rng.choice(single_pages)
-                single.remap(mapping, self.now(), a=0, d=0)
-                await self.fence(0, FENCE_SFENCE_VMA, rs1=mapping.va, rs1_x0=False)
-            elif choice == 1:
-                # Clear A and D of a VS leaf and fence it
-                vs, _ = rng.choice(nested_pages)
-                image.guest.remap(vs, self.now(), a=0, d=0)
-                await self.fence(other, FENCE_HFENCE_VVMA, rs1=vs.va, rs1_x0=False, vmid=VMID_GUEST)
-            elif choice == 2:
-                # Clear A and D of a G leaf, or protect or open a guest table page, and fence it
-                if rng.random() < 0.5:
-                    _, g = rng.choice(nested_pages)
-                    image.gstage.remap(g, self.now(), a=0, d=0)
-                    gpa = g.va
-                else:
-                    mapping = rng.choice(image.table_mappings())
-                    image.gstage.remap(mapping, self.now(), w=int(not mapping.flags["w"]))
-                    gpa = mapping.va
-                await self.fence(rng.choice([0, other]), FENCE_HFENCE_GVMA, rs1=gpa >> 2, rs2=VMID_GUEST,
-                                 rs1_x0=False, rs2_x0=False)
-            elif choice == 3:
-                # Switch hardware A/D update in either stage
-                menvcfg = make_envcfg(rng.random() < 0.8, 0)
-                henvcfg = make_envcfg(rng.random() < 0.7, 0)
-                await self.set_context(other, menvcfg=menvcfg, henvcfg=henvcfg)
-                await self.set_context(0, menvcfg=make_envcfg(rng.random() < 0.8, 0))
-            elif choice == 4:
-                # Switch the single-stage ASID
-                await self.set_context(0, satp=single.atp(rng.randint(1, 6)))
-            else:
-                await self.fence(rng.choice([0, other]), rng.choice([FENCE_SFENCE_VMA, FENCE_HFENCE_GVMA]))
-        await self.stop_traffic(traffic)
-        await self.drain()
-        records = self.atomic_records()
-        self.logger.info(f"{actions} actions, {len(records)} AtomicCompares "
-                         f"({sum(1 for record in records if record.lost)} lost)")
-
-
-@pyuvm.test()
 class ResetDuringAtomic(AdTest):
     """Reset while an AtomicCompare is outstanding, then a request in the first cycle after reset."""
 
@@ -588,7 +516,8 @@ class ResetDuringAtomic(AdTest):
         for round_number, stage in enumerate(("waiting for W", "waiting for R and B")):
             table = self.single_table(MODE_SV39)
             mapping = table.map(0x6100_0000, self.data_page(), SIZE_4K, r=1, w=1, a=0, d=0)
-            await self.set_context(0, satp=table.atp(1), menvcfg=ADUE_ON)
+            asid = 1 + round_number
+            await self.set_context(0, satp=table.atp(asid), menvcfg=ADUE_ON)
             memory = self.home_memory(mapping.va)
             memory.min_latency = memory.max_latency = 400
             presented = Event()
@@ -629,10 +558,84 @@ class ResetDuringAtomic(AdTest):
             self.expect(old.response is None, f"the request cut by reset got a response: {old}")
 
             # The update works again after reset
-            await self.set_context(0, satp=table.atp(1), menvcfg=ADUE_ON)
+            await self.set_context(0, satp=table.atp(asid), menvcfg=ADUE_ON)
             item = await self.access(1, mapping.va | 8, ACC_WRITE)
             self.expect_outcome("store after reset", item, Outcome.ok(mapping.pa | 8))
             self.expect_bits("store after reset", mapping.pte_addresses[0], 1, 1)
+
+
+@pyuvm.test()
+class RandomAdue(AdTest):
+    """Random traffic with ADUE on in either or both stages, mixed with fences, A/D clearing and context switches."""
+
+    async def scenario(self):
+        rng = random.Random(self.seed * 7 + 3)
+        single = self.single_table(MODE_SV39)
+        single_pages = [single.map(0x4000_0000 + index * 0x1000 + (index // 8) * 0x20_0000, self.data_page(),
+                                   SIZE_4K, r=1, w=rng.random() < 0.8, x=1, u=1, a=rng.random() < 0.3, d=0)
+                        for index in range(32)]
+        image = NestedImage(self)
+        nested_pages = [image.map(0x5000_0000 + index * 0x1000 + (index // 8) * 0x20_0000,
+                                  dict(w=int(rng.random() < 0.8), a=int(rng.random() < 0.3), d=0),
+                                  dict(a=int(rng.random() < 0.5), d=0)) for index in range(32)]
+        for mapping in image.table_mappings():
+            image.gstage.remap(mapping, self.now(), a=0, d=0)
+        vsatp, hgatp = image.atp()
+        other = 1 % self.cfg.num_harts
+        await self.set_context(0, satp=single.atp(4), menvcfg=ADUE_ON)
+        await self.set_context(other, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
+        single_vas = [mapping.va for mapping in single_pages]
+        nested_vas = [vs.va for vs, _ in nested_pages]
+
+        traffic = [self.random_traffic(0, 500, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
+                   self.random_traffic(1, 500, single_vas, accs=(ACC_READ, ACC_WRITE)),
+                   self.random_traffic(2 * other, 500, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
+                   self.random_traffic(2 * other + 1, 500, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
+        actions = 0
+        while any(not task.done() for _, task in traffic):
+            await ClockCycles(self.dut.clk, rng.randint(50, 300))
+            actions += 1
+            choice = rng.randrange(6)
+            answered = sum(len(sequence.sent) for sequence, _ in traffic)
+            self.logger.info(f"edge {self.edge}: action {actions} kind {choice}, {answered} requests sent")
+            if choice == 0:
+                # Clear A and D of a single-stage page and fence it
+                mapping = rng.choice(single_pages)
+                single.remap(mapping, self.now(), a=0, d=0)
+                await self.fence(0, FENCE_SFENCE_VMA, rs1=mapping.va, rs1_x0=False)
+            elif choice == 1:
+                # Clear A and D of a VS leaf and fence it
+                vs, _ = rng.choice(nested_pages)
+                image.guest.remap(vs, self.now(), a=0, d=0)
+                await self.fence(other, FENCE_HFENCE_VVMA, rs1=vs.va, rs1_x0=False, vmid=VMID_GUEST)
+            elif choice == 2:
+                # Clear A and D of a G leaf, or protect or open a guest table page, and fence it
+                if rng.random() < 0.5:
+                    _, g = rng.choice(nested_pages)
+                    image.gstage.remap(g, self.now(), a=0, d=0)
+                    gpa = g.va
+                else:
+                    mapping = rng.choice(image.table_mappings())
+                    image.gstage.remap(mapping, self.now(), w=int(not mapping.flags["w"]))
+                    gpa = mapping.va
+                await self.fence(rng.choice([0, other]), FENCE_HFENCE_GVMA, rs1=gpa >> 2, rs2=VMID_GUEST,
+                                 rs1_x0=False, rs2_x0=False)
+            elif choice == 3:
+                # Switch hardware A/D update in either stage
+                menvcfg = make_envcfg(rng.random() < 0.8, 0)
+                henvcfg = make_envcfg(rng.random() < 0.7, 0)
+                await self.set_context(other, menvcfg=menvcfg, henvcfg=henvcfg)
+                await self.set_context(0, menvcfg=make_envcfg(rng.random() < 0.8, 0))
+            elif choice == 4:
+                # Switch the single-stage ASID
+                await self.set_context(0, satp=single.atp(rng.randint(1, 6)))
+            else:
+                await self.fence(rng.choice([0, other]), rng.choice([FENCE_SFENCE_VMA, FENCE_HFENCE_GVMA]))
+        await self.stop_traffic(traffic)
+        await self.drain()
+        records = self.atomic_records()
+        self.logger.info(f"{actions} actions, {len(records)} AtomicCompares "
+                         f"({sum(1 for record in records if record.lost)} lost)")
 
 
 def test_top_ad():
