@@ -120,7 +120,7 @@ class NestedTwoStage(ModeTest):
             await self.exercise(f"nested {MODE_NAMES[mode]}", vs_mappings, virt=1, vsum=1)
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class HardwareAccessDirty(TopTest):
     """ADUE set: A and D are set by AtomicCompare on first read and first write."""
 
@@ -185,7 +185,7 @@ class SecondReferenceImages(ImageTest):
     """Images with hardware A/D update off."""
 
 
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class SecondReferenceImagesAdue(ImageTest):
     """Images with hardware A/D update on."""
 
