@@ -404,8 +404,8 @@ AXI5 manager
 ------------
 
 Each slice has one AXI5 manager with a 64-bit data bus and 56-bit addresses.
-It reads page-table entries and, once hardware A/D update is built, updates
-them with AtomicCompare. It never issues any other write.
+It reads page-table entries and, when hardware A/D update is on, updates them
+with AtomicCompare. It never issues any other write.
 
 .. list-table:: AXI5 manager signals (per slice)
    :header-rows: 1
@@ -441,11 +441,18 @@ is used again only after every response of its transaction has returned: the
 R beat of a read, and both the B response and the R beat of an
 AtomicCompare. No two outstanding transactions share an ID, which also meets
 the AXI rule that an atomic transaction's ID is unique among the outstanding
-reads and writes. Responses of different IDs can return in any order.
+reads and writes. Responses of different IDs can return in any order. The
+manager can issue a read on every cycle while IDs are free.
 
-``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside reset.
-When a fence abandons a walk, its outstanding read is orphaned. Its data is
-taken and dropped when it returns, and its ID stays in use until then.
+``m_axi_rready`` and ``m_axi_bready`` are low in reset and in the first cycle
+after it, and high in every later cycle. R and B are never backpressured.
+
+When a fence abandons a walk, its accesses that have not been issued are
+dropped, and its issued accesses are orphaned. An orphaned read or
+AtomicCompare completes normally on the bus. Its responses are taken and
+dropped, and its ID stays in use until the last of them has returned. An
+access counts as issued from the cycle in which its ``arvalid`` or
+``awvalid`` is first high.
 
 Page-table reads
 ~~~~~~~~~~~~~~~~
@@ -486,13 +493,13 @@ AtomicCompare
 
 A hardware A/D update writes the whole PTE with one AtomicCompare whose
 compare value is the PTE as the walk read it and whose swap value is the same
-PTE with A set, and D set for a write. The compare value and the swap value
-together form 16 bytes of outbound data, and "AMBA AXI Protocol
-Specification", section "Atomic transactions", places them in the 16-byte
-aligned window that contains the PTE. The compare value occupies the half that
-``awaddr`` addresses and the swap value occupies the other half. On a 64-bit
-bus this is a burst of two beats, and the compare value is always sent in the
-first beat.
+PTE with A set, and D set for a write. Bits that are already set stay set.
+The compare value and the swap value together form 16 bytes of outbound data,
+and "AMBA AXI Protocol Specification", section "Atomic transactions", places
+them in the 16-byte aligned window that contains the PTE. The compare value
+occupies the half that ``awaddr`` addresses and the swap value occupies the
+other half. On a 64-bit bus this is a burst of two beats, and the compare
+value is always sent in the first beat.
 
 .. list-table:: AW and W of an AtomicCompare of the PTE at address *A*
    :header-rows: 1
@@ -519,14 +526,26 @@ first beat.
    * - W beat 1
      - ``wdata`` swap value, ``wstrb`` ``8'hFF``, ``wlast`` 1
 
+The first W beat is presented in the cycle in which ``awvalid`` is first high,
+never earlier. AW and W each hold their valid and payload until taken, and
+your subordinate can take them in either order. The manager presents one
+AtomicCompare at a time, so the next ``awvalid`` comes only after both W beats
+of the previous one have been taken.
+
 The subordinate returns one B response and one R beat (``rlast`` set), both
-with the AtomicCompare's ID, in either order. The R beat carries the original
-value of the PTE. The update succeeded if every response is OKAY and the
-returned value equals the compare value. The W beats are presented no earlier
-than the cycle in which ``awvalid`` is first high. A SLVERR or DECERR on either
-response makes the walk raise an access fault. A returned value that differs
-from the compare value means the PTE changed after the walk read it. The walk
-then starts again from its root and the swap is not retried.
+with the AtomicCompare's ID, in either order or in the same cycle. The R beat
+carries the original value of the PTE. The update succeeded if every response
+is OKAY and the returned value equals the compare value. A SLVERR or DECERR on
+either response makes the walk raise an access fault. A returned value that
+differs from the compare value means the PTE changed after the walk read it.
+The walk then starts again from its root and the swap is not retried.
+
+A read and an AtomicCompare of one PTE, made by different walks, can be
+outstanding together. Their order at the subordinate is free, and the read
+returns the value from before or after the update.
+
+An AtomicCompare is held back while a fence waits (see `A/D updates and
+fences`_). A held AtomicCompare does not delay the reads of other walks.
 
 PMA/PMP check port
 ------------------
@@ -568,11 +587,14 @@ implicit page-table accesses.
      - 1
      - The access is denied and raises an access fault
 
-A response comes at the earliest in the cycle after its request's transfer and
-can take any number of cycles after that. The block issues the AXI access only
-after an allowed response. A denied access is never issued. The block does not
-check the final physical address of a translation, which the core checks with
-its own PMP.
+Requests are sent in the order in which the walks made their accesses, one per
+cycle at most. A response comes at the earliest in the cycle after its
+request's transfer and can take any number of cycles after that. The block
+issues the AXI access only after an allowed response. A denied access is never
+issued. An access whose walk is abandoned can still be checked and then not
+be issued, so an allowed check need not be followed by an access. The block
+does not check the final physical address of a translation, which the core
+checks with its own PMP.
 
 APB4 registers
 --------------
@@ -801,11 +823,27 @@ makes a translation global.
 
 When the stage's ADUE is set, a leaf that passes the permission check but has
 A clear, or D clear for a write, is updated with an AtomicCompare (see
-`AtomicCompare`_). The permission check always comes first, so a failing
-access never updates the PTE. A write access sets A and D together. In a
-nested walk the VS-stage leaf's update, with the G-stage write check of its
-PTE address, comes before the G-stage translation of the final guest physical
-address, so if both would fault, the fault of the update is reported.
+`AtomicCompare`_). A VS-stage leaf follows ``henvcfg.ADUE``, and a
+single-stage or G-stage leaf follows ``menvcfg.ADUE``. The permission check
+always comes first, so a failing access never updates the PTE. A write access
+sets A and D together. A non-leaf PTE is never updated, and a walk that a
+fence abandons makes no further update.
+
+In a nested walk the G-stage leaves of the implicit accesses follow the same
+rule. The G-stage leaf that maps a VS-stage table page needs A for the read of
+the PTE and gets it before the read. When the VS-stage leaf needs an update,
+its guest physical address is translated again as a U-mode write, so the
+G-stage leaf of its page must have W set and gets A and D before the VS-stage
+leaf is updated. The G-stage leaf of one table page can therefore be updated
+twice in one walk, once for A and once for D. The VS-stage leaf's update, with
+the G-stage write check of its PTE address, comes before the G-stage
+translation of the final guest physical address, so if both would fault, the
+fault of the update is reported. The final G-stage leaf needs A, and D for a
+write.
+
+A compare that loses makes the walk start again at the roots of ``satp`` or
+``vsatp`` and ``hgatp``. The restarted walk reads every level from memory,
+without the walk caches, and judges every PTE again.
 
 Permissions
 ~~~~~~~~~~~
@@ -867,8 +905,8 @@ is a read, and a store or AMO is a write.
 A page fault comes from the single stage or the VS-stage. A guest-page fault
 comes from the G-stage, including the G-stage translation of an implicit
 VS-stage PTE access. An access fault comes from a denied PMA/PMP check or an
-AXI error response on any PTE access or AtomicCompare, and from a Bare address
-above 56 bits. Faults are never cached, so a request that faulted is walked
+AXI error response on any PTE access or AtomicCompare, at either stage, and
+from a Bare address above 56 bits. A lost compare raises no exception. Faults are never cached, so a request that faulted is walked
 again the next time.
 
 For a guest-page fault ``trsp_gpa`` holds the guest physical address whose
@@ -878,7 +916,7 @@ G-stage translation failed:
   offset included;
 * for an implicit VS-stage PTE access, the guest physical address of that PTE,
   with ``trsp_implicit`` set and ``trsp_implicit_write`` set if the access was
-  an A/D update.
+  the write of a VS-stage A/D update.
 
 ``trsp_gpa`` holds bits 49 to 0 of the address. A wider address, which only a
 VS-stage PTE can produce, is reported with its upper bits dropped. The core
@@ -1210,13 +1248,17 @@ answer-bound checkers use. It is far above what the block normally takes.
    * - ``F``
      - Fences that can be accepted and not done, ``4 * NUM_HARTS + 4``
    * - ``C``
-     - AtomicCompares of the request that lost to a concurrent store. The
-       system sets this, not the block.
+     - AtomicCompares of the request's slice that lost to a concurrent store
+       between the request's acceptance and its response. The system sets
+       this, not the block.
 
-A walk makes at most ``R = (n1 + 1) * n2 + n1`` reads (24 for Sv48 over
-Sv48x4) and, with hardware A/D update on, at most ``U = n1 + 2``
-AtomicCompares. A read can wait up to ``Lr`` for an ID held by an orphaned
-read. One walk therefore takes at most::
+One attempt of a walk makes at most ``R = (n1 + 1) * n2 + n1`` reads (24 for
+Sv48 over Sv48x4) and, with hardware A/D update on, at most ``U = n1 + 3``
+AtomicCompares (7 for Sv48 over Sv48x4): one for the G-stage leaf of each
+VS-stage table page, one for the G-stage write check and one for the VS-stage
+leaf of a VS-stage update, and one for the final G-stage leaf. A read can wait
+up to ``Lr`` for an ID held by an orphaned read. One attempt therefore takes
+at most::
 
    Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8)
 
@@ -1227,12 +1269,15 @@ wake-up::
 
    Ttry = (ceil((M - 1) / E) + 1) * Twalk + 64
 
-A request is tried at most ``N = BSW_RETRY_LIMIT + F + C + 1`` times, and its
+A lost compare starts its walk again in the same engine. That adds at most
+``Twalk`` to the walk and to every walk queued behind it in the slice, so each
+of the ``C`` lost compares adds at most ``Twalk`` to the request's wait. A
+request is tried at most ``N = BSW_RETRY_LIMIT + F + 1`` times, and its
 response can wait behind the 15 other responses of its port. A request
 accepted in cycle ``t`` is therefore answered, with ``trsp_valid`` high, by
 cycle::
 
-   t + N * Ttry + 16 * S
+   t + N * Ttry + C * Twalk + 16 * S
 
 A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
 
