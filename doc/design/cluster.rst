@@ -136,6 +136,12 @@ register of their slice and compete from there, so they wait at most
 exactly while its fill skid register is full, in reset and in the first cycle
 after it.
 
+Synthesized alone with ``make synth SYN_TOP=bsw_net`` at full size and timed
+with OpenSTA on the netlist (slow corner, ideal clock, no wires, the port
+budgets of ``syn/constraint.sdc``), the network has 321 ps of setup slack at
+600 MHz in 55,323 cells. Its worst path runs from a miss input through the home
+fold and a slice arbiter into a buffer entry. Both readies are flop outputs.
+
 Miss age
 ~~~~~~~~
 
