@@ -1199,8 +1199,8 @@ cores must drop them. The AXI subordinates and the PMA/PMP checkers are reset
 with the block: they drop every transaction in flight and send no response to
 a request made before reset.
 
-Every ready and valid output is driven from flops with an asynchronous reset,
-and ``rst_n`` reaches no output through logic. The readies therefore rise at
+Every ready and valid output, and ``s_apb_pslverr``, is driven from flops with
+an asynchronous reset, and ``rst_n`` reaches no output through logic. The readies therefore rise at
 the first clock edge after ``rst_n`` is released. In the first cycle after
 reset they are still low, and from the second cycle ``treq_ready``,
 ``ctx_ready`` and ``fence_ready`` are high. A request presented in the first
