@@ -10,6 +10,7 @@ SIZES = ["4K", "64K", "2M", "1G", "512G"]
 FENCE_OPERANDS = ["x0,x0", "x0,rs2", "rs1,x0", "rs1,rs2"]
 LATENCY_BINS = ["2", "3-12", "13-200", ">200"]
 AD_STAGES = ["single", "vs", "g-final", "g-implicit-read", "g-implicit-write"]
+AD_NEVER = [("g-implicit-read", "ad"), ("g-implicit-read", "d"), ("g-implicit-write", "a")]
 AD_RESULTS = ["landed", "lost", "r-first", "b-first", "same-cycle"]
 AD_FAULTS = ["pmp-deny", "slverr-r", "slverr-b", "decerr-r", "decerr-b", "guest-implicit-write"]
 
@@ -51,7 +52,7 @@ def sample_context(info):
 
 @CoverPoint("top.ad.update", xf=lambda info: info["stage"], bins=AD_STAGES)
 @CoverPoint("top.ad.bits", xf=lambda info: info["bits"], bins=["a", "ad", "d"])
-@CoverCross("top.ad.stage_x_bits", items=["top.ad.update", "top.ad.bits"])
+@CoverCross("top.ad.stage_x_bits", items=["top.ad.update", "top.ad.bits"], ign_bins=AD_NEVER)
 def sample_ad_update(info):
     pass
 

@@ -275,6 +275,15 @@ class NestedUpdates(AdTest):
             item = await self.access(1, g.va | 0x30, ACC_WRITE, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} G-stage only store", item, Outcome.ok(g.pa | 0x30))
             self.expect_bits(f"{name} G-stage only store, G leaf", g.pte_addresses[0], 1, 1)
+
+            # The G leaf of a table page that has A but not D gets D alone
+            await self.set_context(0, vsatp=vsatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
+            vs, g = image.map(base + 0x20_0000, dict(a=0, d=0))
+            leaf_table = image.table_leaf(image.leaf_gpa(vs.va))
+            image.gstage.remap(leaf_table, self.now(), a=1, d=0)
+            item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
+            self.expect_outcome(f"{name} load through a clean table page", item, Outcome.ok(g.pa))
+            self.expect_bits(f"{name} load through a clean table page, its G leaf", leaf_table.pte_addresses[0], 1, 1)
             self.logger.info(f"{name}: {len(self.atomic_records())} AtomicCompares so far")
 
 
