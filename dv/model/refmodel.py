@@ -815,8 +815,7 @@ class AcceptanceModel:
                     continue
                 tried.add(variant)
                 for walk in _Explorer(candidates).run(request, variant, self.deny):
-                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset) and \
-                            self._updates_landed(walk, response_cycle):
+                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset):
                         legal.append(walk)
 
         # Add global mappings made under another ASID of the same modes and VMID
@@ -833,8 +832,7 @@ class AcceptanceModel:
             for walk in _Explorer(candidates).run(request, donor, self.deny):
                 if not walk.global_mapping or walk.outcome.fault:
                     continue
-                if not self._legal(walk, fences, hart, request, donor, response_cycle, reset) or \
-                        not self._updates_landed(walk, response_cycle):
+                if not self._legal(walk, fences, hart, request, donor, response_cycle, reset):
                     continue
 
                 # The entry must have been made while the donor was in force after the last covering fence
@@ -929,9 +927,10 @@ class AcceptanceModel:
                 return False
         return True
 
-    @staticmethod
-    def _legal(walk, fences, hart, request, context, response_cycle, reset=BEFORE_TIME):
-        """Check every PTE use against the fences, which are sorted by acceptance cycle."""
+    def _legal(self, walk, fences, hart, request, context, response_cycle, reset=BEFORE_TIME):
+        """Check every PTE use against the fences, which are sorted by acceptance cycle, and every update."""
+        if not self._updates_landed(walk, response_cycle):
+            return False
         accepts = [fence.accept_cycle for fence in fences]
         for use in walk.uses:
             if use.version_start > response_cycle:
