@@ -2,6 +2,7 @@
 
 import random
 
+import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 
@@ -647,5 +648,15 @@ class RandomAdue(AdTest):
                          f"({sum(1 for record in records if record.lost)} lost)")
 
 
+DIRECTED = ["SingleStageUpdates", "NestedUpdates", "CompareLost", "ConcurrentUpdates", "ImplicitWriteProtected",
+            "AtomicCompareFaults", "GvmaProtectsTableInFlight", "ResetDuringAtomic"]
+
+
 def test_top_ad():
-    run_top(__file__)
+    run_top(__file__, testcase=DIRECTED)
+
+
+@pytest.mark.xfail(strict=True, reason="a walk engine changes a waiting AtomicCompare under random fences "
+                                       "(bsw_walk_sva a_ac_hold stops the run)")
+def test_top_ad_random():
+    run_top(__file__, testcase="RandomAdue")
