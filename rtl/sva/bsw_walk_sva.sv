@@ -131,16 +131,31 @@ module bsw_walk_sva #(
         (!mem_req_set_d[e] || ac_pte[BSW_PTE_W_BIT]))
     else $error("bsw_walk: engine %0d compares a PTE that is no leaf or needs no update", e);
 
+    // Keep the last cycle of a waiting request
+    // The past values are held in flops, because Verilator updates a $stable history only when
+    // its operand is evaluated, which a short-circuit condition can skip.
+    logic                      wait_q;
+    logic                      atomic_q;
+    logic                      set_d_q;
+    logic [BSW_AXI_DATA_W-1:0] pte_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q   <= 1'b0;
+        atomic_q <= 1'b0;
+        set_d_q  <= 1'b0;
+        pte_q    <= '0;
+      end else begin
+        wait_q   <= mem_req_valid[e] && !mem_req_ready[e] && !mem_req_abandon[e];
+        atomic_q <= mem_req_atomic[e];
+        set_d_q  <= mem_req_set_d[e];
+        pte_q    <= ac_pte;
+      end
+    end
+
     a_ac_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        mem_req_valid[e] && !mem_req_ready[e] && !mem_req_abandon[e] |=>
-        $stable(
-        mem_req_atomic[e]
-    ) && (!mem_req_atomic[e] || $stable(
-        ac_pte
-    ) && $stable(
-        mem_req_set_d[e]
-    )))
+        wait_q |-> mem_req_atomic[e] == atomic_q &&
+        (!atomic_q || (ac_pte == pte_q && mem_req_set_d[e] == set_d_q)))
     else $error("bsw_walk: engine %0d changed a waiting AtomicCompare", e);
 
     // Track the engine after an abandon and after a lost compare
