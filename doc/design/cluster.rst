@@ -285,6 +285,10 @@ completed, so none of them can land after a done either.
 While the starvation guard is closed, presented fences are owed nothing, so
 turns start as soon as the accepted fences are done.
 
+Synthesized alone with ``make synth SYN_TOP=bsw_shoot`` and timed the same
+way as the network, the unit has 582 ps of setup slack in 19,730 cells. Its
+worst path ends in the broadcast register.
+
 Latency reports
 ~~~~~~~~~~~~~~~
 
