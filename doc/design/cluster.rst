@@ -166,6 +166,12 @@ broadcast still complete, and A/D turns may start with fences in the queues
 Shootdown
 ---------
 
+``bsw_shoot`` takes the fence ports, orders and broadcasts the fences, collects
+the acknowledgments and keeps A/D updates apart from fences. Synthesized alone
+with ``make synth SYN_TOP=bsw_shoot`` and timed the same way as the network,
+it has 582 ps of setup slack in 19,730 cells. Its worst path ends in the
+broadcast register.
+
 Fence ports
 ~~~~~~~~~~~
 
@@ -174,10 +180,9 @@ cycle with whether the queue will have room in the next cycle and whether the
 port may accept then. The port may accept when no L1 raises ``starve``,
 ``miss_aged`` is low, no A/D turn is running or due (see `A/D updates`_), and
 no slice raises ``ac_issued``. The starve flags therefore close the ports one
-cycle after they rise. A fence is decoded into its
-broadcast message when it is accepted, and the message is stored together
-with the hart's ``bcast_en`` bit of that cycle and the 16-bit cycle stamp of
-its acceptance.
+cycle after they rise. A fence is decoded into its broadcast message when it
+is accepted, and the message is stored together with the hart's ``bcast_en``
+bit of that cycle and the 16-bit cycle stamp of its acceptance.
 
 .. list-table:: Fence decode
    :header-rows: 1
@@ -267,9 +272,10 @@ The hold is high except in a turn. A turn is due when any slice raises
 due, no fence is accepted. The turn starts when no fence is broadcast and not
 done, no fence is being accepted and every queue is empty, or when
 ``miss_aged`` is high and the queues cannot drain. The hold is then low for
-at least two cycles and until every ``ac_waiting`` is low. If a fence is
-presented when the turn ends, that fence is owed an acceptance, and the next
-turn waits until a fence has been accepted or none is presented.
+at least two cycles and until every ``ac_waiting`` is low. Every hart that
+presents a fence when the turn ends is owed its acceptance, and the next turn
+waits until each of those fences has been accepted, so a steady stream of A/D
+updates cannot hold a hart's fence back.
 
 The hold covers the whole time from a fence's acceptance to its done, not
 only the time before acceptance. A walk that a fence covers is abandoned when
@@ -284,10 +290,6 @@ completed, so none of them can land after a done either.
 
 While the starvation guard is closed, presented fences are owed nothing, so
 turns start as soon as the accepted fences are done.
-
-Synthesized alone with ``make synth SYN_TOP=bsw_shoot`` and timed the same
-way as the network, the unit has 582 ps of setup slack in 19,730 cells. Its
-worst path ends in the broadcast register.
 
 Latency reports
 ~~~~~~~~~~~~~~~
