@@ -2,7 +2,6 @@
 
 import random
 
-import pytest
 import pyuvm
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 
@@ -656,7 +655,5 @@ def test_top_ad():
     run_top(__file__, testcase=DIRECTED)
 
 
-@pytest.mark.xfail(strict=True, reason="a walk engine changes a waiting AtomicCompare under random fences "
-                                       "(bsw_walk_sva a_ac_hold stops the run)")
 def test_top_ad_random():
     run_top(__file__, testcase="RandomAdue")
