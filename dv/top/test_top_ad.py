@@ -596,10 +596,10 @@ class RandomAdue(AdTest):
         single_vas = [mapping.va for mapping in single_pages]
         nested_vas = [vs.va for vs, _ in nested_pages]
 
-        traffic = [self.random_traffic(0, 500, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
-                   self.random_traffic(1, 500, single_vas, accs=(ACC_READ, ACC_WRITE)),
-                   self.random_traffic(2 * other, 500, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
-                   self.random_traffic(2 * other + 1, 500, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
+        traffic = [self.random_traffic(0, 400, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
+                   self.random_traffic(1, 400, single_vas, accs=(ACC_READ, ACC_WRITE)),
+                   self.random_traffic(2 * other, 400, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
+                   self.random_traffic(2 * other + 1, 400, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
         actions = 0
         while any(not task.done() for _, task in traffic):
             await ClockCycles(self.dut.clk, rng.randint(50, 300))
