@@ -243,7 +243,7 @@ class AxiMemory(uvm_component):
     def sample(self, name):
         return read_int(self.pins[name])
 
-    # ID bookkeeping
+    # Track IDs
 
     def claim_id(self, axi_id, kind, record=None):
         if axi_id in self.busy_ids:
@@ -263,7 +263,7 @@ class AxiMemory(uvm_component):
             del self.busy_ids[axi_id]
         return owner[1]
 
-    # Scheduling
+    # Schedule responses
 
     def schedule(self, axi_id, data, resp, order_tag, channel="r", due=None):
         if due is None:
@@ -281,7 +281,7 @@ class AxiMemory(uvm_component):
     def response_code(self, pa):
         return self.platform.axi_error.get(pa >> 12, RESP_OKAY)
 
-    # Reads
+    # Serve reads
 
     def accept_read(self, ar):
         pa = int(ar.araddr)
@@ -321,7 +321,7 @@ class AxiMemory(uvm_component):
             self.schedule(axi_id, data, resp, order_tag, due=self.edge)
         self.held_reads = keep
 
-    # AtomicCompare
+    # Execute AtomicCompares
 
     def store_before_atomic(self, pa, value):
         """Store value to pa just ahead of the next AtomicCompare to it, as another hart would."""
@@ -447,7 +447,7 @@ class AxiMemory(uvm_component):
         self.schedule(record.axi_id, data, record.resp_r, None, "r", r_due)
         self.schedule(record.axi_id, None, record.resp_b, None, "b", b_due)
 
-    # Response channels
+    # Watch the response channels
 
     def observe_responses(self):
         if self.sample("rvalid"):
@@ -582,14 +582,14 @@ class AtomicFenceCheck:
             if fence.accept_edge is None:
                 continue
 
-            # Nothing outstanding or completing in the acceptance cycle
+            # Forbid an outstanding or completing AtomicCompare at acceptance
             for record in atomics:
                 end = record.end_edge if record.end_edge is not None else 1 << 62
                 if record.present_edge <= fence.accept_edge <= end:
                     errors.append(f"{fence} accepted at edge {fence.accept_edge} while {record} was outstanding "
                                   f"until edge {end}")
 
-            # No AtomicCompare starts between acceptance and done
+            # Forbid a start between acceptance and done
             done = fence.done_edge
             if done is None:
                 done = min((reset for reset in resets if reset > fence.accept_edge), default=1 << 62)

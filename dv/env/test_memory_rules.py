@@ -149,14 +149,14 @@ def test_encoding_errors_are_reported():
     step(memory, 1)
     assert any("awburst" in text and "awcache" in text for text in memory.errors)
 
-    # W ahead of its AW
+    # Present W ahead of its AW
     memory = make_memory()
     memory.aw_ready = memory.w_ready = 1
     present_w(memory, OLD, 0)
     step(memory, 1)
     assert any("before the awvalid" in text for text in memory.errors)
 
-    # A wrong wlast and an ID that a read still holds
+    # Send a wrong wlast on an ID that a read still holds
     memory = make_memory()
     memory.aw_ready = memory.w_ready = 1
     memory.pins["arvalid"].value = memory.pins["arready"].value = 1
@@ -198,12 +198,12 @@ def record(present, end, land=None, pa=PTE_ADDRESS):
 def test_fence_rules():
     check = AtomicFenceCheck(Memory())
 
-    # Accepted while an AtomicCompare was outstanding or in its last cycle
+    # Accept while an AtomicCompare is outstanding or in its last cycle
     assert check.check([record(10, 50)], [fence(5, 30, 60)])
     assert check.check([record(10, 50)], [fence(5, 50, 60)])
     assert not check.check([record(10, 50)], [fence(40, 51, 60)])
 
-    # Started between acceptance and done, also of a fence that a reset ended
+    # Start between acceptance and done, also of a fence that a reset ended
     assert check.check([record(55, 80)], [fence(40, 51, 60)])
     assert not check.check([record(61, 80)], [fence(40, 51, 60)])
     assert check.check([record(55, 80)], [fence(40, 51, None)], resets=[70])

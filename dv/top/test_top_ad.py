@@ -201,7 +201,7 @@ class SingleStageUpdates(AdTest):
             self.expect(len(self.atomic_records()) == count,
                         f"{name}: {len(self.atomic_records()) - count} AtomicCompares on pages already dirty")
 
-            # A page left alone keeps its bits
+            # Check that a page left alone keeps its bits
             self.expect_bits(f"{name} untouched page", fresh[5].pte_addresses[0], 0, 0)
             self.logger.info(f"{name}: {len(self.atomic_records())} AtomicCompares so far")
 
@@ -224,7 +224,7 @@ class NestedUpdates(AdTest):
             await self.set_context(0, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
             await self.fence(0, FENCE_HFENCE_GVMA)
 
-            # A load sets A in both leaves, A in the table pages' G leaves, and D in the leaf table page's G leaf
+            # Load: A in both leaves and in the table pages' G leaves, D in the leaf table page's G leaf
             vs, g = pages[0]
             count = len(self.atomic_records())
             item = await self.access(1, vs.va | 0x20, ACC_READ, virt=1, priv=PRIV_U)
@@ -239,14 +239,14 @@ class NestedUpdates(AdTest):
                     self.expect_bits(f"{name} load, G leaf of table page {mapping.va:#x}", mapping.pte_addresses[0],
                                      1, 0)
 
-            # A store sets A and D in both leaves
+            # Store: A and D in both leaves
             vs, g = pages[1]
             item = await self.access(1, vs.va | 0x28, ACC_WRITE, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} store", item, Outcome.ok(g.pa | 0x28))
             self.expect_bits(f"{name} store, VS leaf", image.leaf_host(vs.va), 1, 1)
             self.expect_bits(f"{name} store, G leaf", g.pte_addresses[0], 1, 1)
 
-            # A fetch, then a store to the page that the fetch left clean
+            # Fetch, then store to the page that the fetch left clean
             vs, g = pages[2]
             item = await self.access(0, vs.va, ACC_EXEC, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} fetch", item, Outcome.ok(g.pa))
@@ -256,27 +256,27 @@ class NestedUpdates(AdTest):
             self.expect_bits(f"{name} store after fetch, VS leaf", image.leaf_host(vs.va), 1, 1)
             self.expect_bits(f"{name} store after fetch, G leaf", g.pte_addresses[0], 1, 1)
 
-            # With henvcfg.ADUE clear the VS leaf faults, while the G-stage is still updated
+            # Clear henvcfg.ADUE, so the VS leaf faults while the G-stage is still updated
             await self.set_context(0, henvcfg=ADUE_OFF)
             vs, g = pages[3]
             item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} load, VS-stage ADUE clear", item, Outcome.failed(CAUSE_LOAD_PAGE))
             self.expect_bits(f"{name} load, VS-stage ADUE clear, VS leaf", image.leaf_host(vs.va), 0, 0)
 
-            # With menvcfg.ADUE clear both stages fault, because the VS bit is ANDed with it
+            # Clear menvcfg.ADUE, which also turns off the VS-stage bit ANDed with it
             await self.set_context(0, menvcfg=ADUE_OFF, henvcfg=ADUE_ON)
             vs, g = pages[4]
             item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} load, menvcfg.ADUE clear", item, Outcome.failed(CAUSE_LOAD_PAGE))
 
-            # G-stage-only translation under menvcfg.ADUE
+            # Translate G-stage only under menvcfg.ADUE
             await self.set_context(0, vsatp=0, menvcfg=ADUE_ON, henvcfg=ADUE_OFF)
             vs, g = pages[5]
             item = await self.access(1, g.va | 0x30, ACC_WRITE, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} G-stage only store", item, Outcome.ok(g.pa | 0x30))
             self.expect_bits(f"{name} G-stage only store, G leaf", g.pte_addresses[0], 1, 1)
 
-            # The G leaf of a table page that has A but not D gets D alone
+            # Set D alone in the G leaf of a table page that has A
             await self.set_context(0, vsatp=vsatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
             vs, g = image.map(base + 0x20_0000, dict(a=0, d=0))
             leaf_table = image.table_leaf(image.leaf_gpa(vs.va))
@@ -356,7 +356,7 @@ class CompareLost(AdTest):
         self.expect_outcome("nested, G leaf invalidated ahead of its AtomicCompare", item,
                             Outcome.failed(GUEST_CAUSE[ACC_READ], g2.va))
 
-        # The counters follow the memory model's count
+        # Compare the counters with the memory model's count
         await self.drain()
         await ClockCycles(self.dut.clk, 4)
         await self.check_atomic_counters(marks)
@@ -408,21 +408,21 @@ class ImplicitWriteProtected(AdTest):
         vsatp, hgatp = image.atp()
         await self.set_context(0, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
 
-        # Every access type takes the guest-page fault of its own type at the VS leaf's address
+        # Fault each access type with its own guest-page cause at the VS leaf's address
         for (vs, g), acc in zip(clean, (ACC_READ, ACC_WRITE, ACC_EXEC)):
             item = await self.access(acc % 2, vs.va | 0x10, acc, virt=1, priv=PRIV_U)
             expected = Outcome.failed(GUEST_CAUSE[acc], image.leaf_gpa(vs.va), 1, 1)
             self.expect_outcome(f"{ACC_NAMES[acc]} needing A", item, expected)
             self.expect_bits(f"{ACC_NAMES[acc]} needing A, VS leaf", image.leaf_host(vs.va), 0, 0)
 
-        # A store that needs only D faults the same way, and a load of the page does not
+        # Fault a store that needs only D the same way, but not a load of the page
         vs, g = accessed
         item = await self.access(1, vs.va, ACC_WRITE, virt=1, priv=PRIV_U)
         self.expect_outcome("store needing D", item, Outcome.failed(GUEST_CAUSE[ACC_WRITE], image.leaf_gpa(vs.va), 1, 1))
         item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
         self.expect_outcome("load of an accessed page", item, Outcome.ok(g.pa))
 
-        # A page already dirty needs no write to the protected table page
+        # Store to a dirty page without writing the protected table page
         vs, g = dirty
         item = await self.access(0, vs.va | 8, ACC_WRITE, virt=1, priv=PRIV_U)
         self.expect_outcome("store to a dirty page", item, Outcome.ok(g.pa | 8))
@@ -457,7 +457,7 @@ class AtomicCompareFaults(AdTest):
                 self.expect((issued == 0) if resp is None else (issued >= 1),
                             f"{label}: {issued} AtomicCompares on the AXI port")
 
-        # The same errors on a nested walk's VS leaf are access faults too, not guest-page faults
+        # Expect an access fault, not a guest-page fault, for the same error on a nested VS leaf
         image = NestedImage(self)
         vs, g = image.map(0x7300_0000, dict(a=0, d=0))
         self.platform.atomic_fault(image.leaf_host(vs.va), RESP_SLVERR, "b")
@@ -505,7 +505,7 @@ class GvmaProtectsTableInFlight(AdTest):
             faults = sum(1 for _, item in pairs if item.response["fault"])
             self.logger.info(f"round {round_number}: {len(pairs)} requests, {faults} implicit-write faults")
 
-            # After done, any page that still needs an update faults
+            # Fault every page that still needs an update after done
             for vs, g in pages:
                 host = image.leaf_host(vs.va)
                 if self.pte(host) & PTE_A:
@@ -566,7 +566,7 @@ class ResetDuringAtomic(AdTest):
                 self.expect_outcome("first-cycle request", item, Outcome.ok(item.va))
             self.expect(old.response is None, f"the request cut by reset got a response: {old}")
 
-            # The update works again after reset
+            # Update the PTE again after reset
             await self.set_context(0, satp=table.atp(asid), menvcfg=ADUE_ON)
             item = await self.access(1, mapping.va | 8, ACC_WRITE)
             self.expect_outcome("store after reset", item, Outcome.ok(mapping.pa | 8))
