@@ -622,7 +622,8 @@ class AtomicFenceCheck:
         last_writable_end = None
         for version in self.memory.versions(guard.gpte_address):
             value = version.value
-            writable = (value & (PTE_V | PTE_W | PTE_U)) == (PTE_V | PTE_W | PTE_U) and pte_ppn(value) == guard.host_page
+            needed = PTE_V | PTE_W | PTE_U
+            writable = (value & needed) == needed and pte_ppn(value) == guard.host_page
             if writable:
                 last_writable_end = version.end
         return last_writable_end

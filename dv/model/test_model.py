@@ -916,6 +916,7 @@ def test_lost_compare_answers_from_the_new_pte():
     fences.accept(0, FENCE_SFENCE_VMA, cycle=42)
     fences.done(0, 44)
     assert model.acceptable(0, request, 45, 50) == {Outcome.ok(0x9000_7008)}
+    address = mapping.pte_addresses[0]
     walks = model.walks(0, request, 25, 41)
-    assert [walk.updates for walk in walks if walk.updates] == [[(mapping.pte_addresses[0], memory.read(mapping.pte_addresses[0], 35),
-                                                  memory.read(mapping.pte_addresses[0], 45))]]
+    assert [walk.updates for walk in walks if walk.updates] == [[(address, memory.read(address, 35),
+                                                                  memory.read(address, 45))]]

@@ -208,7 +208,7 @@ class SingleStageUpdates(AdTest):
 
 @pyuvm.test()
 class NestedUpdates(AdTest):
-    """VS-stage updates under henvcfg.ADUE and G-stage updates under menvcfg.ADUE, for explicit and implicit accesses."""
+    """VS-stage updates under henvcfg.ADUE and G-stage updates under menvcfg.ADUE, explicit and implicit."""
 
     async def scenario(self):
         for vs_mode, g_mode in ((MODE_SV39, MODE_SV39), (MODE_SV48, MODE_SV48)):
@@ -395,7 +395,7 @@ class ConcurrentUpdates(AdTest):
 
 @pyuvm.test()
 class ImplicitWriteProtected(AdTest):
-    """A VS-stage update whose guest table page is read-only in the G-stage raises an implicit-write guest-page fault."""
+    """A VS-stage update into a guest table page that the G-stage makes read-only is an implicit-write fault."""
 
     async def scenario(self):
         image = NestedImage(self)
@@ -418,7 +418,8 @@ class ImplicitWriteProtected(AdTest):
         # Fault a store that needs only D the same way, but not a load of the page
         vs, g = accessed
         item = await self.access(1, vs.va, ACC_WRITE, virt=1, priv=PRIV_U)
-        self.expect_outcome("store needing D", item, Outcome.failed(GUEST_CAUSE[ACC_WRITE], image.leaf_gpa(vs.va), 1, 1))
+        expected = Outcome.failed(GUEST_CAUSE[ACC_WRITE], image.leaf_gpa(vs.va), 1, 1)
+        self.expect_outcome("store needing D", item, expected)
         item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
         self.expect_outcome("load of an accessed page", item, Outcome.ok(g.pa))
 
