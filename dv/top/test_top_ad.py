@@ -575,6 +575,50 @@ class ResetDuringAtomic(AdTest):
 
 
 @pyuvm.test()
+class FenceStormWithUpdates(AdTest):
+    """Fences from both harts back to back while updates wait for their turn: neither side may starve."""
+
+    async def scenario(self):
+        table = self.single_table(MODE_SV39)
+        mappings = [table.map(0x6300_0000 + index * 0x1000 + (index // 16) * 0x20_0000, self.data_page(), SIZE_4K,
+                              r=1, w=1, a=0, d=0) for index in range(48)]
+        other = 1 % self.cfg.num_harts
+        for hart in (0, other):
+            await self.set_context(hart, satp=table.atp(6), menvcfg=ADUE_ON)
+        await self.set_broadcast(1)
+
+        # Queue loads and stores to clean pages on every port
+        pairs = []
+        for index, mapping in enumerate(mappings):
+            for port in range(self.cfg.num_l1):
+                acc = ACC_WRITE if (index + port) % 2 else ACC_READ
+                pairs.append((port, CoreRequest(va=mapping.va | (8 * port), priv=PRIV_S, acc=acc)))
+        for port in range(self.cfg.num_l1):
+            self.send(port, [item for target, item in pairs if target == port])
+
+        # Present fences on both harts without waiting for their done
+        rng = random.Random(self.seed * 11)
+        fences = []
+        for number in range(40):
+            hart = (0, other)[number % 2]
+            kind = rng.choice([FENCE_SFENCE_VMA, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA])
+            mapping = rng.choice(mappings)
+            by_address = kind == FENCE_SFENCE_VMA and rng.random() < 0.5
+            fences.append(await self.fence(hart, kind, rs1=mapping.va, rs1_x0=not by_address, vmid=VMID_GUEST,
+                                           wait=False))
+        for fence in fences:
+            await self.wait_fence(fence, 20000)
+        for _, item in pairs:
+            await self.wait_answer(item, 20000)
+        latency = max(fence.latency for fence in fences)
+        records = self.atomic_records()
+        self.logger.info(f"{len(fences)} fences done, longest {latency} cycles from acceptance, {len(pairs)} requests, "
+                         f"{len(records)} AtomicCompares")
+        for mapping in mappings:
+            self.expect(self.pte(mapping.pte_addresses[0]) & PTE_A, f"A not set at {mapping.va:#x}")
+
+
+@pyuvm.test()
 class RandomAdue(AdTest):
     """Random traffic with ADUE on in either or both stages, mixed with fences, A/D clearing and context switches."""
 
@@ -649,7 +693,7 @@ class RandomAdue(AdTest):
 
 
 DIRECTED = ["SingleStageUpdates", "NestedUpdates", "CompareLost", "ConcurrentUpdates", "ImplicitWriteProtected",
-            "AtomicCompareFaults", "GvmaProtectsTableInFlight", "ResetDuringAtomic"]
+            "AtomicCompareFaults", "GvmaProtectsTableInFlight", "ResetDuringAtomic", "FenceStormWithUpdates"]
 
 
 def test_top_ad():
