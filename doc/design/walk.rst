@@ -557,6 +557,18 @@ cycle after it. Reset empties the ring, the wait and done flags and the
 tracker. The ring addresses, engine registers and tracker owners have no
 reset, because the pointers and flags qualify them.
 
+Limits
+~~~~~~
+
+Only one AtomicCompare is presented on AW and W at a time, and the next one is
+decided only after both W beats of the last have been taken. Several can be
+outstanding on R and B. A finished AtomicCompare that waits for the response
+data bus holds new reads for a cycle or more. Both cost latency only in the
+rare cycles in which updates meet. ``bsw_mem`` synthesizes to 8,381 cells at
+four engines, with +359 ps of setup slack at 600 MHz after synthesis alone
+(slow corner, ideal clock, ``make synth SYN_TOP=bsw_mem`` and OpenSTA). It has
+not been placed.
+
 Checker
 ~~~~~~~
 
