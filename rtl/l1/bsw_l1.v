@@ -103,16 +103,19 @@ module bsw_l1 #(
   reg                     cs_valid_q;
   reg [BSW_CTX_SEL_W-1:0] cs_sel_q;
   reg [     BSW_XLEN-1:0] cs_data_q;
+  reg                     l1_up_q;
 
-  assign ctx_ready = rst_n;
+  assign ctx_ready = l1_up_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      l1_up_q    <= 1'b0;
       cs_valid_q <= 1'b0;
       cs_sel_q   <= {BSW_CTX_SEL_W{1'b0}};
       cs_data_q  <= {BSW_XLEN{1'b0}};
     end else begin
-      cs_valid_q <= ctx_valid;
+      l1_up_q    <= 1'b1;
+      cs_valid_q <= ctx_valid && l1_up_q;
       cs_sel_q   <= ctx_sel;
       cs_data_q  <= ctx_data;
     end
@@ -359,9 +362,9 @@ module bsw_l1 #(
   wire [RSP_CNT_W:0] rsp_reserved = {1'b0, rsp_count} + {{RSP_CNT_W{1'b0}}, l1_answers_s1};
   wire rsp_room = (rsp_reserved < BSW_L1_RSP_DEPTH);
 
-  assign fq_take   = fq_valid;
-  assign fo_take   = !fq_valid && fo_valid && rsp_room;
-  assign req_ready = rst_n && !fq_valid && !fo_valid && rsp_room && sl_replay_empty && !cs_valid_q;
+  assign fq_take = fq_valid;
+  assign fo_take = !fq_valid && fo_valid && rsp_room;
+  assign req_ready = l1_up_q && !fq_valid && !fo_valid && rsp_room && sl_replay_empty && !cs_valid_q;
 
   wire l1_lookup_s0 = req_valid && req_ready;
   wire l1_issue_s0 = fq_take || fo_take || l1_lookup_s0;
