@@ -822,6 +822,21 @@ def both_sizes(scenario):
     return cocotb.test()(run)
 
 
+async def first_cycle_ready(bench):
+    """Check both readies low in the first cycle after reset and high in the second, when a request is taken."""
+    dut = bench.dut
+    await Timer(10, unit="ps")
+    for name in ("req_ready", "ctx_ready"):
+        if value_of(getattr(dut, name)):
+            bench.error(f"{name} high in the first cycle after reset")
+    await FallingEdge(dut.clk)
+    for name in ("req_ready", "ctx_ready"):
+        if not value_of(getattr(dut, name)):
+            bench.error(f"{name} low in the second cycle after reset")
+    await FallingEdge(dut.clk)
+    bench.log.info("readies rose at the first clock edge after reset, request accepted in the second cycle")
+
+
 async def first_cycle_and_hit_latency(dut):
     """A request in the first cycle after reset gets Bare; a hit and a Bare request answer in 2 cycles."""
     bench = await start(dut, 11)
@@ -829,9 +844,7 @@ async def first_cycle_and_hit_latency(dut):
     # the first cycle after reset
     req = Request(1, 0x0000_1234_5678, S, READ, 0)
     bench.drive_request(req)
-    await Timer(10, unit="ps")
-    assert value_of(dut.req_ready) == 1, "request port not ready in the first cycle after reset"
-    await FallingEdge(dut.clk)
+    await first_cycle_ready(bench)
     dut.req_valid.value = 0
     await FallingEdge(dut.clk)
     assert value_of(dut.rsp_valid) == 1, "Bare response not presented two cycles after acceptance"
@@ -1192,9 +1205,7 @@ async def reset_mid_traffic(dut):
     dut.rsp_ready.value = 1
     req = Request(7, 0xABC_DEF0, S, WRITE, 0)
     bench.drive_request(req)
-    await Timer(10, unit="ps")
-    assert value_of(dut.req_ready) == 1, "request port not ready in the first cycle after reset"
-    await FallingEdge(dut.clk)
+    await first_cycle_ready(bench)
     dut.req_valid.value = 0
     await FallingEdge(dut.clk)
     assert value_of(dut.rsp_valid) == 1 and value_of(dut.rsp_pa) == 0xABC_DEF0 and value_of(dut.rsp_id) == 7, \
@@ -1207,6 +1218,70 @@ async def reset_mid_traffic(dut):
         await bench.step()
     await bench.drain()
     bench.finish("reset_mid_traffic")
+
+
+async def clean_entry_store(dut):
+    """A store never uses an entry with D clear: it walks with ADUE set and faults from the entry without it."""
+    bench = await quiet_bench(dut, 111)
+    bench.fill_delay = (4, 4)
+    bench.send_delay = (2, 2)
+    root, table, base, leaf = plain_page(bench)
+    priv = U if leaf.u else S
+
+    async def expect(req, hit, what):
+        misses = bench.stats["misses"]
+        latency = await answer(bench, req)
+        walked = bench.stats["misses"] - misses
+        bench.log.info("%s: latency %s cycles, %d misses sent", what, latency, walked)
+        if hit and (latency != 2 or walked):
+            bench.error(f"{what}: expected a 2-cycle answer from the entry")
+        if not hit and not walked:
+            bench.error(f"{what}: expected a miss to the slice")
+
+    # Make a clean writable page under AS1, install it with a load
+    table.update((base, "4K"), Leaf(**{**leaf.__dict__, "w": 1, "d": 0}), bench.cycle)
+    va = (base << 12) | 0x40
+    await expect(Request(1, va, priv, READ, 0, 1, 1), False, "load to a clean page")
+    await expect(Request(2, va, priv, READ, 0, 1, 1), True, "second load")
+
+    # Store under ADUE walks, and the entry it installs has D set
+    await expect(Request(3, va, priv, WRITE, 0, 1, 1), False, "store to the clean entry, ADUE set")
+    await expect(Request(4, va, priv, WRITE, 0, 1, 1), True, "store after the walk set D")
+
+    # Store with ADUE clear faults from a clean entry
+    other = [k for k in bench.vpn_pool[root] if k[1] == "4K" and k[0] not in (base, SHARED_VPN)][0][0]
+    old = table.keys[(other, "4K")][-1][1]
+    table.update((other, "4K"), Leaf(**{**old.__dict__, "w": 1, "d": 0, "g": 0}), bench.cycle)
+    va = (other << 12) | 0x80
+    priv = U if old.u else S
+    await expect(Request(5, va, priv, READ, 0, 1, 1), False, "load to a second clean page")
+    await bench.write_context(3, 1 << 62)
+    await expect(Request(6, va, priv, WRITE, 0, 1, 1), True, "store to the clean entry, ADUE clear")
+    if bench.stats["faults"] == 0:
+        bench.error("the store with ADUE clear did not fault")
+    await bench.write_context(3, (1 << 62) | (1 << 61))
+
+    # G-stage D clear under a VS-stage page with D set
+    vs_root = VS_SPACES["VS1"][2]
+    vs_table = bench.s1_tables[vs_root]
+    vs_base, _ = [k for k in bench.vpn_pool[vs_root] if k[1] == "4K"][0]
+    vs_leaf = vs_table.keys[(vs_base, "4K")][-1][1]
+    vs_table.update((vs_base, "4K"), Leaf(**{**vs_leaf.__dict__, "w": 1, "d": 1}), bench.cycle)
+    va = (vs_base << 12) | 0xC0
+    vpriv = U if vs_leaf.u else S
+    g_table = bench.g_tables[G_SPACES["G1"][2]]
+    gpa = first_stage_gpa(Request(0, va, vpriv, READ, 1), vs_table.current(vs_base)[1])
+    g_key, g_leaf = g_table.current(gpa)
+    if g_leaf is None:
+        g_key = (gpa & ~511, "2M")
+        g_table.add(g_key[0], Leaf(ppn=0x1234 << 9, size="2M", r=1, w=1, x=1, u=1, d=0))
+    else:
+        g_table.update(g_key, Leaf(**{**g_leaf.__dict__, "r": 1, "w": 1, "u": 1, "d": 0}), bench.cycle)
+    await expect(Request(7, va, vpriv, READ, 1, 1, 1, 1, 1), False, "V=1 load, G-stage D clear")
+    await expect(Request(8, va, vpriv, WRITE, 1, 1, 1, 1, 1), False, "V=1 store to the entry, G-stage D clear")
+    await expect(Request(9, va, vpriv, WRITE, 1, 1, 1, 1, 1), True, "V=1 store after the walk set G-stage D")
+    await bench.drain()
+    bench.finish("clean_entry_store")
 
 
 def sources():
@@ -1228,6 +1303,7 @@ retry_waits_for_fence_test = both_sizes(retry_waits_for_fence)
 starvation_guard_test = both_sizes(starvation_guard)
 random_traffic_test = both_sizes(random_traffic)
 reset_mid_traffic_test = both_sizes(reset_mid_traffic)
+clean_entry_store_test = both_sizes(clean_entry_store)
 
 
 def test_l1_unit():
