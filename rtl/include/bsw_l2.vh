@@ -44,3 +44,6 @@ localparam BSW_L2_FILL_DEPTH = 2;
 localparam BSW_L2_PARK_DEPTH = 4;
 localparam BSW_L2_RSP_DEPTH = 6;
 localparam BSW_L2_HIST = 8;
+
+// Cycles a NAPOT scrub waits for an idle P0 slot before it takes a lookup slot
+localparam BSW_L2_SCRUB_WAIT = 16;

@@ -44,6 +44,8 @@ module bsw_l2 #(
   localparam PARK_IDX_W = 2;
   localparam AGE_W = 4;
   localparam SCRUB_W = 5;
+  localparam WAIT_W = $clog2(BSW_L2_SCRUB_WAIT);
+  localparam integer WAIT_LAST = BSW_L2_SCRUB_WAIT - 1;
   localparam [1:0] RSP_NONE = 2'd0;
   localparam [1:0] RSP_ENTRY = 2'd1;
   localparam [1:0] RSP_FAULT = 2'd2;
@@ -277,6 +279,8 @@ module bsw_l2 #(
   reg pend_issued;
   wire [BSW_VPN_W-1:0] scrub_vpn = {pend_vpn[BSW_VPN_W-1:4], pend_scrubbed[3:0]};
   wire scrubs_done = pend_scrubbed[SCRUB_W-1];
+  reg [WAIT_W-1:0] scrub_wait;
+  reg scrub_due;
 
   // Rows that fills in P1 to P3 will write
   wire [ROW_W:0] p1_write_loc = (p1_op == BSW_L2_OP_INSTALL) ? loc_napot(p1_vpn) : loc_4k(p1_vpn);
@@ -348,8 +352,11 @@ module bsw_l2 #(
   // A parked miss waits for a free MSHR entry, or for the finished count to reach its own
   wire park_wake = park_head_stale ||
                    (!park_head_early && (mshr_alloc_ready || park_ahead[park_head]));
-  wire issue_park = !slot_taken && (park_count != 0) && park_wake && !ram_bubble && rsp_room;
-  wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room;
+  // A scrub that has waited its limit holds lookups back until it issues
+  wire issue_park = !slot_taken && (park_count != 0) && park_wake && !ram_bubble && rsp_room &&
+                    !scrub_due;
+  wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room &&
+                !scrub_due;
   wire issue_new = new_ok && miss_valid;
   wire issue_scrub = !slot_taken && !issue_park && !issue_new && pend_valid && !scrubs_done &&
                      !ram_bubble && !scrub_vpn_busy;
@@ -720,6 +727,20 @@ module bsw_l2 #(
       end
       if (issue_scrub) pend_scrubbed <= pend_scrubbed + 1'b1;
       if (issue_install) pend_issued <= 1'b1;
+    end
+  end
+
+  // Count the cycles a scrub has waited
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait <= {WAIT_W{1'b0}};
+      scrub_due  <= 1'b0;
+    end else if (!pend_valid || scrubs_done || issue_scrub) begin
+      scrub_wait <= {WAIT_W{1'b0}};
+      scrub_due  <= 1'b0;
+    end else if (!scrub_due) begin
+      scrub_wait <= scrub_wait + 1'b1;
+      scrub_due  <= (scrub_wait == WAIT_LAST[WAIT_W-1:0]);
     end
   end
 

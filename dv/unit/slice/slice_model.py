@@ -103,6 +103,10 @@ FMSG = Layout(D["BSW_FMSG_W"], [
 
 MSHR_FIELD_W = D["BSW_WREQ_MSHR_W"]
 SEQ_MOD = 1 << D["BSW_SEQ_W"]
+
+# Cycles from the slice's answer to a miss that walked a 64 KiB page until a miss anywhere in its range
+# hits the L2, when no other walk result or fence reaches the slice meanwhile, whatever the lookup load
+NAPOT_INSTALL_BOUND = 300
 WALK_WINDOW = 300
 
 

@@ -55,6 +55,7 @@ class Walker:
         self.count = NUM_WALK
         self.judge_presented = True
         self.fixed = {}
+        self.walked = []
 
     def ready(self, sf_start, sf_finish):
         return len(self.engines) < self.count and not sf_start and not sf_finish
@@ -66,6 +67,7 @@ class Walker:
         if freed is not None and now > freed:
             self.bench.board._error(f"cycle {now}: walk of vpn {req['vpn']:#x} from root {req['s1_ppn']:#x}, "
                                     f"freed by the fence that finished in cycle {freed}")
+        self.walked.append(req["vpn"])
         delay = self.fixed.get(req["vpn"], self.bench.rng.randint(self.min_delay, self.max_delay))
         self.engines.append(dict(index=index, req=req, end=now + delay, stamp=stamp, abandoned=False))
 
@@ -785,6 +787,58 @@ async def test_napot_scrub_race(dut):
         bench.send_fence()
         await bench.drain()
     bench.finish("napot scrub race")
+
+
+@cocotb.test()
+async def test_napot_install_bound(dut):
+    """A NAPOT fill is installed within its bound while a lookup arrives in every cycle."""
+    bench = SliceBench(dut, 29)
+    await bench.start()
+    bench.fill_ready_rate = 1.0
+    bench.walker.nocache_rate = 0.0
+
+    # Warm four pages that the steady traffic hits
+    hot = [bench.map_page(CTX_A, 0x130000 + ROW_STRIDE * k, SIZE_4K, 0x1900000 + k) for k in range(4)]
+    for page in hot:
+        bench.send_miss(CTX_A, page.vpn)
+        await bench.drain()
+
+    # Walk one page of a NAPOT range under steady hits
+    region = 0x140000
+    bench.map_page(CTX_A, region, SIZE_64K, 0x1A00000)
+    bench.walker.fixed = {region + 1: 20}
+    bench.send_miss(CTX_A, region + 1)
+    leader = bench.misses[-1]["id"]
+    answered_at = None
+    probe_id = None
+    accepted_before = bench.accepted
+    start = bench.cycle
+    for _ in range(sm.NAPOT_INSTALL_BOUND + 400):
+        while len(bench.misses) < 4:
+            bench.send_miss(CTX_A, bench.rng.choice(hot).vpn)
+        await FallingEdge(dut.clk)
+        sent = leader not in [req["id"] for req in bench.misses]
+        if answered_at is None and sent and leader not in bench.board.outstanding:
+            answered_at = bench.cycle
+            bench.log.info(f"NAPOT walk answered in cycle {answered_at}")
+        if answered_at is not None and probe_id is None and \
+                bench.cycle >= answered_at + sm.NAPOT_INSTALL_BOUND:
+            bench.misses[0]["vpn"] = region + 5
+            probe_id = bench.misses[0]["id"]
+            bench.log.info(f"miss to another page of the range sent in cycle {bench.cycle}")
+        if probe_id is not None and probe_id not in [req["id"] for req in bench.misses] and \
+                probe_id not in bench.board.outstanding:
+            break
+    steady = (bench.accepted - accepted_before) / max(1, bench.cycle - start)
+    bench.log.info(f"lookups accepted in {steady:.0%} of cycles while the install waited")
+    await bench.drain()
+
+    assert answered_at is not None, "the NAPOT walk was never answered"
+    assert probe_id is not None, "the second miss to the range was never sent"
+    walks = bench.walker.walked.count(region + 5)
+    assert walks == 0, f"a miss {sm.NAPOT_INSTALL_BOUND} cycles after the NAPOT answer walked again"
+    assert steady > 0.8, f"lookups were accepted in only {steady:.0%} of cycles"
+    bench.finish("napot install bound")
 
 
 @cocotb.test()
