@@ -6,6 +6,10 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
 # Port budgets as fractions of the period
+# Every port of a unit faces a flop or a short wire in its neighbour, so 30 % of the period is left
+# outside for the far side's logic and routing. The minimum input delay is one flop's clock-to-q
+# (about 50 ps at the fast corner), and the minimum output delay is 0 because the receiving flop's
+# hold time is charged to the receiving unit.
 set input_max [expr {0.30 * $clk_period}]
 set input_min [expr {0.03 * $clk_period}]
 set output_max [expr {0.30 * $clk_period}]

@@ -1,0 +1,61 @@
+# Static timing of a synthesized netlist
+
+set platform_dir $::env(PLATFORM_DIR)
+set corner [expr {[info exists ::env(STA_CORNER)] ? $::env(STA_CORNER) : "SS"}]
+set lib_dir $platform_dir/lib/NLDM
+
+# Read the corner's libraries and the RAM macros
+foreach group {AO INVBUF OA SIMPLE} {
+  foreach lib [glob $lib_dir/asap7sc7p5t_${group}_RVT_${corner}_nldm_*.lib*] {
+    read_liberty $lib
+  }
+}
+read_liberty [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_${corner}_nldm_*.lib] 0]
+foreach macro $::env(SYN_MACROS) {
+  read_liberty $lib_dir/$macro.lib
+}
+
+read_verilog $::env(STA_NETLIST)
+link_design $::env(STA_TOP)
+read_sdc $::env(STA_SDC)
+
+# Time data pins only
+# The reset net is not buffered before placement, so its recovery and removal arcs are left out.
+set sta_recovery_removal_checks_enabled 0
+
+# Count the cells between launch and capture
+proc logic_levels {path_end} {
+  set pins [[$path_end path] pins]
+  set levels 0
+  foreach pin $pins {
+    if {![$pin is_top_level_port] && [get_property $pin direction] == "output"} {
+      incr levels
+    }
+  }
+  if {![[lindex $pins 0] is_top_level_port]} {
+    incr levels -1
+  }
+  return $levels
+}
+
+# Print the worst paths, one per endpoint
+proc report_worst {kind count} {
+  set ends [find_timing_paths -path_delay $kind -group_path_count $count -endpoint_path_count 1 \
+    -sort_by_slack]
+  if {[llength $ends] == 0} {
+    puts "sta: $kind no constrained path"
+    return
+  }
+  foreach path_end $ends {
+    set pins [[$path_end path] pins]
+    puts [format "sta: %s slack %.1f ps, %d levels, %s -> %s" $kind [$path_end slack] \
+      [logic_levels $path_end] [get_full_name [lindex $pins 0]] [get_full_name [lindex $pins end]]]
+  }
+  report_checks -path_delay $kind -group_path_count 1 -fields {fanout} -digits 1
+}
+
+puts "sta: [llength [get_cells *]] cells in $::env(STA_TOP), corner $corner"
+report_worst max 20
+report_worst min 5
+report_tns -digits 1
+report_wns -digits 1
