@@ -213,7 +213,7 @@ flowing while up to four misses of the port are outstanding.
 
 ``treq_ready`` can be low in these cases only:
 
-* during reset;
+* during reset and in the first cycle after it;
 * in the cycle after a context write to the port's hart;
 * while a fifth miss waits for one of the four miss slots;
 * while a fill or a fence waits for or uses the L1's compare port;
@@ -225,6 +225,14 @@ response, but the fence latency targets assume that no presented response
 waits more than 16 cycles (see `Answer bound and targets`_). You must not make
 ``trsp_ready`` depend on ``fence_done``, because a fence's done can wait for a
 presented response to be taken.
+
+Each slice looks up one miss per cycle. A 64 KiB NAPOT page that a walk
+brings into a slice is installed there within 300 cycles of the slice's
+answer to the miss that walked it, whatever the lookup load, provided that no
+other walk of that slice ends and no fence reaches it in that time. A miss to
+any page of the range that reaches the slice after that is answered without a
+page-table read. While such an install waits, the slice gives at most one
+lookup cycle in 17 to it.
 
 Context port
 ------------
