@@ -79,8 +79,8 @@ The compare port serves, in this order of priority:
 ``req_ready`` is low during reset, in the cycle after a context write, while
 the fence queue holds a fence, while a buffered fill waits for the compare
 port (a held RETRY does not), while either replay entry is full, and while the
-response buffer has no entry left to reserve. It depends only on flops and
-``rst_n``, so there is no path from ``rsp_ready`` to ``req_ready``.
+response buffer has no entry left to reserve. It depends only on flops, so
+there is no path from ``rsp_ready`` or ``rst_n`` to ``req_ready``.
 
 The response buffer holds three responses. An operation that can answer
 (a lookup or a fill) issues only if the buffered responses plus an answering
@@ -161,7 +161,7 @@ A context write accepted in cycle *t* is held in a staging register in cycle
 accepted in cycle *t* finishes its second stage in *t* + 1 under the old
 shadow and the old context-match flops. No request is accepted in *t* + 1,
 and a request accepted from *t* + 2 on sees the new shadow and the new
-context-match flops. ``ctx_ready`` is ``rst_n``.
+context-match flops. ``ctx_ready`` is the reset flop described in `Reset`_.
 
 .. list-table:: Shadow registers (reset value zero, every mode Bare)
    :header-rows: 1
@@ -318,9 +318,13 @@ Reset
 
 All control flops reset asynchronously: entries invalid, slots, buffers,
 replay entries and queues empty, count and history zero, shadow Bare.
-``req_ready`` and ``ctx_ready`` include ``rst_n``, so they fall with it and
-are high in the first cycle after reset, and a request accepted then gets the
-Bare translation two cycles later.
+
+A flop (``l1_up_q``) is cleared by ``rst_n`` and set at every clock edge.
+``ctx_ready`` is this flop, and ``req_ready`` is its AND with other flops, so
+both fall with ``rst_n``, stay low in the first cycle after reset and rise at
+the first clock edge after the release. A context write presented in the
+first cycle is not taken. A request presented then is accepted in the second
+cycle and gets the Bare translation two cycles later.
 
 Permission check (bsw_chk)
 --------------------------
@@ -350,7 +354,14 @@ is checked only when ``chk_s1_on`` is set and the G-stage only when
 
 The G-stage rules are the same with U required for every access, read
 permission from R or (X and ``mstatus.MXR``), and HLVX needing X. ``chk_qualify``
-is set when there is no denial and no update. The three cause outputs give
+is set when there is no denial and no update.
+
+Every user of a cached translation answers only when ``chk_qualify`` is set:
+the L1 second stage for hits and fills, the L2 in P3 and the MSHR for joined
+misses. An entry whose A bit, or whose D bit for a store, would need an update
+under the ADUE bits in force is therefore a miss (or a page fault for a
+stage-1 A/D bit with ADUE clear), at either stage. An entry with stage-1 or
+G-stage D clear is installed and serves loads, but never serves a store. The three cause outputs give
 the page, guest-page and access-fault codes of the access type.
 
 .. list-table:: Cause outputs
@@ -463,8 +474,14 @@ bench and seed.
    * - ``reset_mid_traffic``
      - Reset with misses, fills and fences in flight, a request in the
        first cycle after reset, then traffic again
+   * - ``clean_entry_store``
+     - A store to an installed entry with D clear walks under ADUE and then
+       hits with D set, faults from the entry in 2 cycles with ADUE clear,
+       and walks for a G-stage D bit that is clear under V=1
 
-All eleven tests pass at both sizes. From a clean build directory the run
+The two reset tests check ``req_ready`` and ``ctx_ready`` low in the first
+cycle after reset and high in the second, when the request is taken. All
+twelve tests pass at both sizes. From a clean build directory the run
 took 78 seconds on a machine with a load of 12 on 8 cores, of which about 20
 seconds are simulation and the rest the Verilator build. Two fence faults in the RTL were checked to make the
 test fail: entries not invalidated by a fence, a V=1 entry matched under its

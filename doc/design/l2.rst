@@ -146,8 +146,12 @@ Pipeline
 
 P0 takes, in this order: the probe of a by-address fence, the install of a
 scrubbed NAPOT entry, the fill at the head of the fill queue, the parked miss
-at the head of the park buffer, a new miss, and a NAPOT scrub. A scrub uses
-only a cycle in which nothing else issues.
+at the head of the park buffer, a new miss, and a NAPOT scrub. A scrub
+normally uses only a cycle in which nothing else issues. Once a scrub has
+waited ``BSW_L2_SCRUB_WAIT`` (16) cycles, a flop (``scrub_due``) holds back
+parked and new misses until it issues, so under steady lookups a scrub takes
+one lookup slot in 17 and the NAPOT install cannot starve. The flop depends
+only on the scrub counter, which keeps ``miss_ready`` a function of flops.
 
 Two rules keep the read-modify-write of a row correct. P0 issues no fill,
 probe or scrub that reads a row which a fill in P1, P2 or P3 will write. P0
@@ -188,6 +192,11 @@ When both arrays hit, the set-associative entry is used.
    * - Otherwise
      - Parked until an MSHR entry is free
 
+The check uses the ADUE bits carried by the miss. A hit whose A bit, or whose
+D bit for a store, would need an update at either stage is therefore never
+answered from the array. It walks, and a joined miss that the walk result does
+not qualify leads a walk of its own.
+
 FILL_SEQ of an L2 answer is the finished count sampled in P1. Each accepted
 miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
 decided. A miss parked only because it was ahead of the slice is counted when
@@ -225,6 +234,13 @@ both entries.
      - Compares the CAM in P1 under the larger of each pair of sizes, picks
        the victim in P2, clears every overlapping entry and writes one entry
        in P3. Only one CAM fill is in P1 to P3.
+
+With no other fill or fence probe in the slice, each scrub issues at most
+17 cycles after the previous one, and the install is in P3 at most
+16 * 17 + 8 cycles after the NAPOT result leaves the fill queue. The
+interface document states the bound seen at the ports as 300 cycles from the
+answer to the walking miss. Each other fill or probe in that time can delay a
+scrub by its own slot, the RAM bubble and the row interlock.
 
 The replaced way is the first overlapping way, else the first invalid way,
 else the way named by a round-robin counter of the bank. The CAM uses the
@@ -380,7 +396,7 @@ has applied the fence named by FILL_SEQ, with the context current then.
 Run it with ``pytest dv/unit/slice/test_slice.py``. The simulation takes about
 6 seconds and the Verilator build, compiled without C++ optimization, about a
 minute. Every case uses its own
-fixed seed, and all 16 pass.
+fixed seed, and all 19 pass.
 
 .. list-table::
    :header-rows: 1
@@ -409,6 +425,9 @@ fixed seed, and all 16 pass.
      - A walk result and a covering fence swept over nine relative cycles
    * - NAPOT scrub, NAPOT scrub race
      - NAPOT fills over 4 KiB entries, and global 4 KiB fills during the scrub
+   * - NAPOT install bound
+     - A NAPOT walk under a hit in every cycle; a miss to another page of the
+       range 300 cycles after the answer must not walk
    * - CAM superpages
      - Several 2 MiB entries, then a 1 GiB page over them
    * - ASID reuse
@@ -425,4 +444,6 @@ flash clear removed, rule-2 check removed in P1 or in P2, row interlock
 removed, RAM bubble removed, NAPOT eviction by a 4 KiB fill removed, CAM
 overlap clear removed, probe clear removed, MSHR abandonment removed,
 rule 3 removed, ahead parking removed, coalescing key without the context,
-hit without the permission check, and the NAPOT scrub guard removed.
+hit without the permission check, and the NAPOT scrub guard removed. The
+NAPOT install bound case fails on the RTL without ``scrub_due``, where the
+second miss walks again.
