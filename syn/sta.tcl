@@ -25,15 +25,18 @@ set sta_recovery_removal_checks_enabled 0
 
 # Count the cells between launch and capture
 proc logic_levels {path_end} {
-  set pins [[$path_end path] pins]
+  set start [get_property $path_end startpoint]
+  set launch ""
+  if {![$start is_top_level_port]} {
+    set launch [get_full_name [$start instance]]
+  }
   set levels 0
-  foreach pin $pins {
-    if {![$pin is_top_level_port] && [get_property $pin direction] == "output"} {
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![$pin is_top_level_port] && [get_property $pin direction] == "output" &&
+        [get_full_name [$pin instance]] != $launch} {
       incr levels
     }
-  }
-  if {![[lindex $pins 0] is_top_level_port]} {
-    incr levels -1
   }
   return $levels
 }
@@ -47,9 +50,9 @@ proc report_worst {kind count} {
     return
   }
   foreach path_end $ends {
-    set pins [[$path_end path] pins]
-    puts [format "sta: %s slack %.1f ps, %d levels, %s -> %s" $kind [$path_end slack] \
-      [logic_levels $path_end] [get_full_name [lindex $pins 0]] [get_full_name [lindex $pins end]]]
+    puts [format "sta: %s slack %.1f ps, %d levels, %s -> %s" $kind [get_property $path_end slack] \
+      [logic_levels $path_end] [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
   }
   report_checks -path_delay $kind -group_path_count 1 -fields {fanout} -digits 1
 }
