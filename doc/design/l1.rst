@@ -509,11 +509,12 @@ Known limitations
 
 * The test has no implicit-access guest-page faults from the model slice. The
   L1 passes their GPA and flags through unchanged.
-* Only synthesis timing has been run. A 48-entry L1 synthesized alone in the
-  ASAP7 flow (``make synth SYN_TOP=bsw_l1`` with a file list of the L1
-  sources) has 59,018 cells and 8,965 square microns. At the slow corner with
-  an ideal clock and no wire delay, its worst setup slack at 600 MHz is 324 ps,
-  on the path from ``fill_msg`` (after the 30 % input delay) through the fill
-  judgement into ``fb_r1_cover``. The worst path between flops has 586 ps of
-  slack and runs through the victim choice into the valid flops. Placement
-  and routing have not been run.
+* Only synthesis timing has been run. These are post-synthesis figures from
+  OpenSTA (``syn/sta.tcl``) with an ideal clock and no wire delay, at the
+  slow corner and 600 MHz. ``make synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"``
+  gives 59,065 cells and a worst setup slack of 325 ps, on the 17-level path
+  from ``fill_msg`` (after the 30 % input delay) through the fill judgement
+  into ``fb_r1_cover``. At 32 entries (``SYN_PARAMS="ENTRIES 32"``) it gives
+  47,284 cells and 274 ps on the 18-level path into ``fb_r2_cover``. The
+  flop that drives ``req_ready`` and ``ctx_ready`` after reset adds no level
+  to either path. Placement and routing have not been run.

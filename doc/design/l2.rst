@@ -378,6 +378,21 @@ Checkers
      - No walk request is accepted in a finish cycle, results name an entry
        with a walk, the free pointer names one free entry
 
+Timing
+------
+
+The slice was synthesized at full size with the bank words in
+``fakeram7_64x256`` macros (``make synth SYN_TOP=bsw_slice``) and timed with
+OpenSTA (``syn/sta.tcl``) at the slow corner, 600 MHz, ideal clock and no wire
+delay. These are post-synthesis figures. It has 262,108 cells and a worst
+setup slack of 223 ps, on the 18-level path from the fence queue read pointer
+through the probe arbitration and ``new_ok`` to ``miss_ready`` (after the 30 %
+output delay). ``scrub_due`` is a flop, so the scrub priority adds one AND
+input to that path. The deepest MSHR path (21 levels, from ``eng_mask``
+through the waiter check to ``free_ptr``) has 420 ps of slack. Placement and
+routing have not been run, and these two paths are the first to check after
+placement.
+
 Slice pipeline testbench
 ------------------------
 
