@@ -4,7 +4,23 @@
 module bsw_l1_sva #(
     parameter ENTRIES = 32,
     parameter HART_INDEX = 0,
-    parameter ANSWER_BOUND = 20000
+    // Cluster sizes and environment limits of the answer bound, at the full
+    // configuration and the limits of the top-level checker
+    parameter NUM_HARTS = 8,
+    parameter NUM_WALK = 4,
+    parameter LAT_READ = 120,
+    parameter LAT_ATOMIC = 120,
+    parameter LAT_PMP = 8,
+    parameter CORE_STALL = 16,
+    parameter FENCE_LATENCY = 128,
+    parameter LOST_COMPARES = 0,
+    // The interface bound counts to trsp_valid. The ID stays open here until the
+    // response is taken, so one more core stall is added.
+    parameter ANSWER_BOUND =
+        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + LOST_COMPARES + 1) *
+        (((8 * NUM_HARTS - 1 + NUM_WALK - 1) / NUM_WALK + 1) *
+         (24 * (LAT_PMP + 2 * LAT_READ + 8) + 6 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
+         64) + 17 * CORE_STALL
 ) (
     input wire                    clk,
     input wire                    rst_n,
