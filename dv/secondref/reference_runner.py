@@ -1,4 +1,4 @@
-"""QEMU second-reference runner"""
+"""Second-reference runner on Spike and QEMU"""
 
 import logging
 import os
@@ -16,25 +16,35 @@ from model.memory import pattern_word  # noqa: E402
 from model.pagetable import PTE_A, PTE_D, PTE_N, pte_ppn  # noqa: E402
 from model.refmodel import ACC_EXEC, ACC_WRITE, GUEST_CAUSES, predict, translate  # noqa: E402
 
-log = logging.getLogger("qemu_runner")
+log = logging.getLogger("reference_runner")
 
 COMPILER = "riscv64-unknown-elf-gcc"
-EMULATOR = "qemu-system-riscv64"
+QEMU = "qemu-system-riscv64"
+SPIKE = "spike"
+DTC = "dtc"
 RECORD_END = 0
 RECORD_COPY = 1
 RECORD_PATTERN = 2
 RECORD_ZERO = 3
 PMP_NAPOT_DENY = 0x18
 QEMU_CPU = "rv64,sv39=on,sv48=on,svnapot=on,svpbmt=on,svade=on,svadu=on,h=on,c=off"
+SPIKE_ISA = "rv64imah_zicsr_svnapot_svpbmt_svadu"
 ILLEGAL_INSTRUCTION = 2
 IMPLICIT_READ = 0x3000
 IMPLICIT_WRITE = 0x3020
 GPA_PORT_MASK = (1 << 50) - 1
-QEMU_TIMEOUT = 60
+RUN_TIMEOUT = 60
+TOOLS = {"qemu": (COMPILER, QEMU), "spike": (COMPILER, SPIKE, DTC)}
 
 
-def missing_tools():
-    return [tool for tool in (COMPILER, EMULATOR) if shutil.which(tool) is None]
+def reference_of(scenario):
+    """Spike runs the single-stage images, QEMU the two-stage and G-stage ones."""
+    return "spike" if scenario.gstage is None and not scenario.virt else "qemu"
+
+
+def missing_tools(reference=None):
+    names = TOOLS[reference] if reference else sorted(set(TOOLS["qemu"] + TOOLS["spike"]))
+    return [tool for tool in names if shutil.which(tool) is None]
 
 
 def _runs(items):
@@ -99,34 +109,39 @@ def image_source(scenario):
     return "\n".join(lines)
 
 
-def build_program(scenario, folder):
+def build_program(scenario, folder, reference="qemu"):
     """Write the image source into folder and link it with the runner; return the ELF path."""
     folder.mkdir(parents=True, exist_ok=True)
     image = folder / f"{scenario.name}_image.S"
     image.write_text(image_source(scenario))
-    elf = folder / f"{scenario.name}.elf"
+    elf = folder / f"{scenario.name}_{reference}.elf"
     command = [COMPILER, "-march=rv64ima_zicsr_h", "-mabi=lp64", "-mcmodel=medany", "-nostdlib",
                "-nostartfiles", "-static", "-T", str(HERE / "link.ld"), str(HERE / "start.S"),
                str(image), "-o", str(elf)]
+    if reference == "spike":
+        command.insert(1, "-DSECONDREF_SPIKE")
     log.info("building %s", elf.name)
     subprocess.run(command, check=True, capture_output=True, text=True)
     return elf
 
 
-def run_program(elf):
-    """Run the ELF on QEMU's virt machine.
+def run_program(elf, reference="qemu"):
+    """Run the ELF on QEMU's virt machine or on Spike, each with 128 MiB of RAM at 0x8000_0000.
 
     Return [(status, value, mtval2, mtinst)] per load and {pa: value} of the page-table words.
     """
-    command = [EMULATOR, "-machine", "virt", "-cpu", QEMU_CPU, "-m", "128M", "-bios", "none",
-               "-kernel", str(elf), "-display", "none", "-serial", "stdio", "-monitor", "none",
-               "-no-reboot"]
+    if reference == "spike":
+        command = [SPIKE, f"--isa={SPIKE_ISA}", "-m128", str(elf)]
+    else:
+        command = [QEMU, "-machine", "virt", "-cpu", QEMU_CPU, "-m", "128M", "-bios", "none",
+                   "-kernel", str(elf), "-display", "none", "-serial", "stdio", "-monitor", "none",
+                   "-no-reboot"]
     log.info("running %s", " ".join(command))
-    finished = subprocess.run(command, capture_output=True, text=True, timeout=QEMU_TIMEOUT,
+    finished = subprocess.run(command, capture_output=True, text=True, timeout=RUN_TIMEOUT,
                               stdin=subprocess.DEVNULL)
     lines = finished.stdout.splitlines()
     if "SECONDREF BEGIN" not in lines or "SECONDREF END" not in lines:
-        raise RuntimeError(f"QEMU gave no complete report (exit {finished.returncode}):\n"
+        raise RuntimeError(f"{reference} gave no complete report (exit {finished.returncode}):\n"
                            f"{finished.stdout}\n{finished.stderr}")
     if "SECONDREF BAD RECORD" in lines:
         raise RuntimeError("the runner met an image record it does not know")
@@ -139,7 +154,7 @@ def run_program(elf):
         elif len(fields) == 3 and fields[0] == "M":
             words[int(fields[1], 16)] = int(fields[2], 16)
         else:
-            raise RuntimeError(f"unparsed QEMU report line: {line!r}")
+            raise RuntimeError(f"unparsed {reference} report line: {line!r}")
     return results, words
 
 
@@ -151,7 +166,7 @@ def describe(result):
 
 
 def matches(request, outcome, result):
-    """Return True if QEMU's report for one load agrees with the model's outcome."""
+    """Return True if the reference's report for one load agrees with the model's outcome."""
     status, value, tval2, tinst = result
     if not outcome.fault:
         if request.acc == ACC_WRITE:
@@ -204,7 +219,7 @@ DEVIATION_HLV_ENVCFG = "QEMU applies menvcfg instead of henvcfg to the VS stage 
 
 @dataclass
 class Mismatch:
-    """One load or page-table word on which QEMU and the model disagree."""
+    """One load or page-table word on which the reference and the model disagree."""
 
     text: str
     deviation: str = None
@@ -233,18 +248,23 @@ def _bad_napot(pte):
     return bool(pte & PTE_N) and (pte_ppn(pte) & 0xF) != 0x8
 
 
-def compare(scenario, folder=None):
-    """Build, run and compare one scenario; return the list of Mismatch records."""
+def compare(scenario, folder=None, reference=None):
+    """Build, run and compare one scenario; return the list of Mismatch records.
+
+    The known deviations are QEMU's, so a difference seen on Spike is never attributed to one.
+    """
+    reference = reference or reference_of(scenario)
     folder = folder or Path(os.environ.get("BSW_SECONDREF_DIR", build_root() / "secondref"))
-    results, words = run_program(build_program(scenario, folder))
+    results, words = run_program(build_program(scenario, folder, reference), reference)
     if len(results) != len(scenario.accesses):
-        return [Mismatch(f"QEMU reported {len(results)} loads, the scenario has {len(scenario.accesses)}")]
+        return [Mismatch(f"{reference} reported {len(results)} loads, the scenario has {len(scenario.accesses)}")]
+    known = reference == "qemu"
     mismatches = []
     for label, request, outcome, result in zip(scenario.labels, scenario.accesses, scenario.expected, results):
         if not matches(request, outcome, result):
-            deviation = load_deviation(scenario, request, outcome, result)
-            mismatches.append(Mismatch(f"{label} va={request.va:#x}: model {outcome}, QEMU {describe(result)}",
-                                       deviation))
+            deviation = load_deviation(scenario, request, outcome, result) if known else None
+            mismatches.append(Mismatch(f"{label} va={request.va:#x}: model {outcome}, {reference} "
+                                       f"{describe(result)}", deviation))
 
     # Compare the A/D bits that both set in the tables
     expected, owners, refused = final_tables(scenario)
@@ -257,12 +277,13 @@ def compare(scenario, folder=None):
         owner = owners.get(pa)
         label = scenario.labels[owner] if owner is not None else "unused"
         deviation = None
-        if pa in words and words[pa] & ~(PTE_A | PTE_D) == expected[pa] & ~(PTE_A | PTE_D):
+        if known and pa in words and words[pa] & ~(PTE_A | PTE_D) == expected[pa] & ~(PTE_A | PTE_D):
             if _bad_napot(expected[pa]):
                 deviation = DEVIATION_NAPOT_UPDATE
             elif pa in refused:
                 deviation = DEVIATION_IMPLICIT_WRITE
             elif alternative.get(pa) == words[pa]:
                 deviation = DEVIATION_HLV_ENVCFG
-        mismatches.append(Mismatch(f"{label} pte {pa:#x}: model {expected[pa]:#x}, QEMU {seen}", deviation))
+        mismatches.append(Mismatch(f"{label} pte {pa:#x}: model {expected[pa]:#x}, {reference} {seen}",
+                                   deviation))
     return mismatches

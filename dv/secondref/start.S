@@ -186,7 +186,7 @@ trap_entry:
     call    next_access
     mret
 
-# Report every result on the UART and stop QEMU
+# Report every result on the UART and stop the simulator
 finish:
     la      a0, banner
     call    put_string
@@ -233,9 +233,15 @@ finish:
     j       3b
 5:  la      a0, trailer
     call    put_string
+#ifdef SECONDREF_SPIKE
+    la      t0, tohost
+    li      t1, 1
+    sd      t1, 0(t0)
+#else
     li      t0, TEST_DEVICE
     li      t1, TEST_PASS
     sw      t1, 0(t0)
+#endif
 6:  wfi
     j       6b
 
@@ -322,6 +328,18 @@ trailer:
     .asciz "SECONDREF END\n"
 bad_record:
     .asciz "SECONDREF BAD RECORD\n"
+
+#ifdef SECONDREF_SPIKE
+# Spike's host interface finds these two words by name and stops on a write of 1
+    .section .data.tohost, "aw"
+    .balign 64
+    .globl tohost
+tohost:
+    .dword 0
+    .globl fromhost
+fromhost:
+    .dword 0
+#endif
 
     .section .bss
     .balign 16

@@ -1,4 +1,4 @@
-"""QEMU second-reference comparison"""
+"""Second-reference comparison on Spike and QEMU"""
 
 import functools
 import logging
@@ -14,9 +14,9 @@ from model.pagetable import MODE_SV39, MODE_SV48  # noqa: E402
 from model.scenario import (  # noqa: E402
     nested_scenarios, random_nested_scenario, random_single_stage_scenario, secondref_scenarios,
 )
-from qemu_runner import (  # noqa: E402
+from reference_runner import (  # noqa: E402
     DEVIATION_HLV_ENVCFG, DEVIATION_HLVX_CAUSE, DEVIATION_IMPLICIT_WRITE, DEVIATION_NAPOT_UPDATE, compare,
-    missing_tools,
+    missing_tools, reference_of,
 )
 
 log = logging.getLogger("test_secondref")
@@ -36,7 +36,7 @@ DEVIATIONS = (DEVIATION_IMPLICIT_WRITE, DEVIATION_NAPOT_UPDATE, DEVIATION_HLVX_C
 
 @functools.lru_cache(maxsize=None)
 def mismatches_of(name):
-    missing = missing_tools()
+    missing = missing_tools(reference_of(SCENARIOS[name]))
     if missing:
         pytest.fail(f"second reference cannot run, missing: {', '.join(missing)}")
     return tuple(compare(SCENARIOS[name]))
@@ -50,7 +50,8 @@ def test_tools_present():
 @pytest.mark.parametrize("name", sorted(SCENARIOS))
 def test_secondref(name):
     scenario = SCENARIOS[name]
-    log.info("%s: %d loads, %d faults expected", name, len(scenario.accesses),
+    reference = reference_of(scenario)
+    log.info("%s on %s: %d loads, %d faults expected", name, reference, len(scenario.accesses),
              sum(outcome.fault for outcome in scenario.expected))
     mismatches = mismatches_of(name)
     for mismatch in mismatches:
@@ -59,9 +60,9 @@ def test_secondref(name):
         else:
             log.error("%s: %s", name, mismatch.text)
     unknown = [mismatch for mismatch in mismatches if not mismatch.deviation]
-    log.info("%s: %d mismatches with QEMU, %d of them known deviations", name, len(mismatches),
+    log.info("%s: %d mismatches with %s, %d of them known deviations", name, len(mismatches), reference,
              len(mismatches) - len(unknown))
-    assert not unknown, f"{len(unknown)} loads or table words differ from QEMU"
+    assert not unknown, f"{len(unknown)} loads or table words differ from {reference}"
 
 
 def deviations(reason):
