@@ -48,6 +48,7 @@ class SharedSpaceModel(AcceptanceModel):
     def __init__(self, memory, contexts, fences, spaces, deny=None):
         super().__init__(memory, contexts, fences, deny)
         self.spaces = spaces
+        self.shared_accepts = 0
 
     def walks(self, hart, request, accept_cycle, response_cycle):
         return (super().walks(hart, request, accept_cycle, response_cycle)
@@ -58,6 +59,7 @@ class SharedSpaceModel(AcceptanceModel):
         outcomes = {walk.outcome for walk in super().walks(hart, request, accept_cycle, response_cycle)}
         if observed not in outcomes:
             outcomes |= {walk.outcome for walk in self.shared_walks(hart, request, accept_cycle, response_cycle)}
+            self.shared_accepts += int(observed in outcomes)
         return observed in outcomes, outcomes
 
     def shared_walks(self, hart, request, accept_cycle, response_cycle):
