@@ -30,6 +30,9 @@ CLUSTER_CHECKERS = [
 ]
 
 READY_OUTPUTS = ["treq_ready", "ctx_ready", "fence_ready", "m_axi_rready", "m_axi_bready", "s_apb_pready"]
+FLOP_READIES = ["treq_ready", "ctx_ready", "fence_ready", "m_axi_rready", "m_axi_bready"]
+FIRST_VA = 0x1234_5678
+PA_BITS = 56
 VALID_OUTPUTS = ["trsp_valid", "fence_done", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "pmp_req_valid"]
 QUIET_INPUTS = [
     "treq_valid", "trsp_ready", "ctx_valid", "fence_valid", "m_axi_arready", "m_axi_rvalid", "m_axi_awready",
@@ -59,9 +62,8 @@ async def apb_read(dut, address):
     raise AssertionError(f"APB read of 0x{address:03x} got no pready within 4 cycles")
 
 
-@cocotb.test()
-async def smoke_reset_and_id(dut):
-    """Hold reset, check that nothing is accepted or driven, then read ID and CONFIG."""
+async def hold_reset(dut):
+    """Start the clock under reset and check that nothing is accepted or driven."""
     for name in QUIET_INPUTS:
         getattr(dut, name).value = 0
     # Give reset a falling edge before the first clock edge. The flops reset on that edge,
@@ -81,6 +83,11 @@ async def smoke_reset_and_id(dut):
             assert value == 0, f"{name} is 0x{value:x} in reset cycle {cycle}"
     dut._log.info("every ready and valid output stayed low in reset")
 
+
+@cocotb.test()
+async def smoke_reset_and_id(dut):
+    """Hold reset, then read ID and CONFIG."""
+    await hold_reset(dut)
     await Timer(1, unit="ns")
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
@@ -94,6 +101,49 @@ async def smoke_reset_and_id(dut):
     dut._log.info("CONFIG reads 0x%08x, pslverr %d", data, error)
     expected = (size["NUM_WALK"] << 16) | (size["NUM_SLICES"] << 8) | size["NUM_HARTS"]
     assert error == 0 and data == expected, f"CONFIG read 0x{data:08x}, expected 0x{expected:08x}"
+
+
+# Expected to fail until every ready output is driven from a flop
+@cocotb.test(expect_fail=True)
+async def first_cycle_after_reset(dut):
+    """Present a request in the first cycle after reset and expect it taken in the second."""
+    await hold_reset(dut)
+
+    # Release reset and present a request on port 0 in the first cycle
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 1
+    dut.treq_va.value = FIRST_VA
+    dut.treq_priv.value = 1
+    dut.treq_valid.value = 1
+    dut.trsp_ready.value = (1 << len(dut.trsp_ready)) - 1
+    await ReadOnly()
+    for name in FLOP_READIES:
+        value = int(getattr(dut, name).value)
+        assert value == 0, f"{name} is 0x{value:x} in the first cycle after reset"
+    dut._log.info("every ready is still low in the first cycle after reset")
+
+    # Check that every ready is up in the second cycle, which takes the request
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    for name in FLOP_READIES:
+        handle = getattr(dut, name)
+        value = int(handle.value)
+        assert value == (1 << len(handle)) - 1, f"{name} is 0x{value:x} in the second cycle after reset"
+    dut._log.info("every ready is high in the second cycle, the first-cycle request is taken there")
+    await RisingEdge(dut.clk)
+    dut.treq_valid.value = 0
+
+    # Expect the Bare translation two cycles after acceptance
+    await ReadOnly()
+    assert int(dut.trsp_valid.value) & 1 == 0, "response presented one cycle after acceptance"
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.trsp_valid.value) & 1, "no response two cycles after acceptance"
+    pa = int(dut.trsp_pa.value) & ((1 << PA_BITS) - 1)
+    fault = int(dut.trsp_fault.value) & 1
+    dut._log.info("first-cycle request answered with pa 0x%x, fault %d", pa, fault)
+    assert not fault and pa == FIRST_VA & ((1 << PA_BITS) - 1), \
+        f"first-cycle request got pa 0x{pa:x} fault {fault}, expected the Bare translation"
 
 
 def test_top_smoke():
