@@ -67,7 +67,7 @@ class RegisterMap(TopTest):
         await self.reg_write(REG_SPACE, expect[REG_SPACE])
 
         # unmapped and unaligned addresses
-        for address in (0x010, 0x0FC, REG_SLICE_BASE + 0x14, REG_SLICE_BASE + cfg.num_slices * REG_SLICE_STRIDE,
+        for address in (0x010, 0x0FC, REG_SLICE_BASE + 0x1C, REG_SLICE_BASE + cfg.num_slices * REG_SLICE_STRIDE,
                         REG_ID + 2):
             seen = await self.reg_read(address, error_expected=True)
             self.expect(seen == 0, f"unmapped address {address:#x} reads {seen:#x}")
