@@ -250,7 +250,7 @@ class NapotLookupRate(PerfTest):
         self.logger.info(f"L2 lookup rate: {napot_rate:.3f} per cycle per slice on NAPOT pages, "
                          f"{small_rate:.3f} on 4 KiB pages")
 
-        # A NAPOT page that is walked again after the warm-up was not installed, or was dropped
+        # Fail on any NAPOT page walked again after the warm-up, whose install never landed
         self.expect(not napot_walked, f"{len(napot_walked)} NAPOT pages were walked again after "
                                       f"{RATE_WARM_CYCLES} cycles of traffic ({sum(napot_walked.values())} leaf "
                                       f"reads), so their L2 installs did not happen")

@@ -94,7 +94,7 @@ class SharedGlobalTraffic(SpaceTest):
                 self.logger.info(f"round {round_number}: hart {hart} remaps global page {mapping.va:#x}")
                 await self.fence(hart, FENCE_SFENCE_VMA, rs1=mapping.va, rs1_x0=False)
 
-            # Reuse an ASID for the same table, so global entries of the old one stay valid
+            # Move the hart to a new ASID over the same table, whose global entries still match
             elif action == 1:
                 asids[hart] = asids[hart] + harts
                 self.logger.info(f"round {round_number}: hart {hart} switches to ASID {asids[hart]}")
