@@ -14,13 +14,15 @@ module bsw_l1_sva #(
     parameter CORE_STALL = 16,
     parameter FENCE_LATENCY = 128,
     parameter LOST_COMPARES = 0,
+    // One walk attempt of Sv48 over Sv48x4, 24 reads and 7 AtomicCompares
+    parameter WALK_BOUND =
+        24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8),
     // The interface bound counts to trsp_valid. The ID stays open here until the
     // response is taken, so one more core stall is added.
     parameter ANSWER_BOUND =
-        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + LOST_COMPARES + 1) *
-        (((8 * NUM_HARTS - 1 + NUM_WALK - 1) / NUM_WALK + 1) *
-         (24 * (LAT_PMP + 2 * LAT_READ + 8) + 6 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
-         64) + 17 * CORE_STALL
+        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + 1) *
+        (((8 * NUM_HARTS - 1 + NUM_WALK - 1) / NUM_WALK + 1) * WALK_BOUND + 64) +
+        LOST_COMPARES * WALK_BOUND + 17 * CORE_STALL
 ) (
     input wire                    clk,
     input wire                    rst_n,
