@@ -1,0 +1,37 @@
+[tasks]
+match
+fence
+stale
+once
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_verilog -formal bsw_formal_anyconst.v
+match: read_slang -D BSW_CHECK_MATCH --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+stale: read_slang -D BSW_CHECK_STALE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+once: read_slang -D BSW_CHECK_ONCE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+  bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
+  bsw_formal_l1.sv bsw_formal_bind_l1.sv
+prep -top bsw_l1
+memory_map
+opt -fast
+
+[files]
+../rtl/include/bsw_defs.vh
+../rtl/include/bsw_l1.vh
+../rtl/common/bsw_fifo.v
+../rtl/chk/bsw_chk.v
+../rtl/l1/bsw_l1_cover.v
+../rtl/l1/bsw_l1_array.v
+../rtl/l1/bsw_l1_fence.v
+../rtl/l1/bsw_l1_slots.v
+../rtl/l1/bsw_l1.v
+../rtl/formal/bsw_formal_anyconst.v
+../rtl/formal/bsw_formal_l1.sv
+../rtl/formal/bsw_formal_bind_l1.sv

@@ -1,0 +1,355 @@
+// L1 TLB formal checks
+`default_nettype none
+
+module bsw_formal_l1 #(
+    parameter ENTRIES = 2,
+    parameter L1_INDEX = 0,
+    parameter FILL_LATENCY = 4,
+    parameter STALL_LIMIT = 2,
+    parameter FENCE_LIMIT = 8,
+    parameter ANSWER_BOUND = 64
+) (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    req_valid,
+    input wire                    req_ready,
+    input wire [BSW_REQ_ID_W-1:0] req_id,
+    input wire [    BSW_VA_W-1:0] req_va,
+    input wire [  BSW_PRIV_W-1:0] req_priv,
+    input wire [   BSW_ACC_W-1:0] req_acc,
+    input wire                    req_virt,
+    input wire                    rsp_valid,
+    input wire                    rsp_ready,
+    input wire [BSW_REQ_ID_W-1:0] rsp_id,
+    input wire                    miss_valid,
+    input wire                    miss_ready,
+    input wire [  BSW_MISS_W-1:0] miss_msg,
+    input wire                    fill_valid,
+    input wire [  BSW_FILL_W-1:0] fill_msg,
+    input wire                    fence_valid,
+    input wire [  BSW_FMSG_W-1:0] fence_msg,
+    input wire                    fence_ack,
+    input wire                    starve,
+    input wire                    fq_take,
+    input wire                    fq_applied,
+    input wire [  BSW_FMSG_W-1:0] fq_msg,
+    input wire                    aq_done,
+    input wire [             2:0] aq_count,
+    input wire                    rsp_push,
+    input wire [             1:0] rsp_count,
+    input wire [     ENTRIES-1:0] ent_valid,
+    input wire [     ENTRIES-1:0] ent_write,
+    input wire [   BSW_VPN_W-1:0] ent_vpn      [0:ENTRIES-1],
+    input wire [BSW_L1_IGN_W-1:0] ent_ign      [0:ENTRIES-1],
+    input wire [BSW_L1_IGN_W-1:0] ent_vs_ign   [0:ENTRIES-1],
+    input wire [     ENTRIES-1:0] ent_virt,
+    input wire [  BSW_VMID_W-1:0] ent_vmid     [0:ENTRIES-1],
+    input wire [  BSW_ASID_W-1:0] ent_asid     [0:ENTRIES-1],
+    input wire [     ENTRIES-1:0] ent_g,
+    input wire [  BSW_MODE_W-1:0] ent_s1_mode  [0:ENTRIES-1],
+    input wire [  BSW_MODE_W-1:0] ent_s2_mode  [0:ENTRIES-1]
+);
+
+  `include "bsw_defs.vh"
+  `include "bsw_l1.vh"
+
+  localparam NSLOT = BSW_L1_SLOTS;
+
+  integer i;
+  integer j;
+
+  // Hold reset in the first cycle
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Compare a VPN under an ignore mask
+  function automatic vpn_hit(input [BSW_VPN_W-1:0] a, input [BSW_VPN_W-1:0] b,
+                             input [BSW_L1_IGN_W-1:0] ign);
+    vpn_hit = (a[37:27] == b[37:27]) && (ign[3] || (a[26:18] == b[26:18])) &&
+        (ign[2] || (a[17:9] == b[17:9])) && (ign[1] || (a[8:4] == b[8:4])) &&
+        (ign[0] || (a[3:0] == b[3:0]));
+  endfunction
+
+  // Decide whether an applied fence covers an entry
+  function automatic fence_covers(input [BSW_FMSG_W-1:0] f, input integer e);
+    reg asid_ok;
+    reg addr_ok;
+    begin
+      asid_ok = !f[BSW_FMSG_USE_ASID_BIT] ||
+          (!ent_g[e] && (ent_asid[e] == f[BSW_FMSG_ASID_LSB+:BSW_ASID_W]));
+      addr_ok = !f[BSW_FMSG_USE_ADDR_BIT] || vpn_hit(
+          f[BSW_FMSG_VPN_LSB+:BSW_VPN_W],
+          ent_vpn[e],
+          ent_virt[e] ? (ent_ign[e] | ent_vs_ign[e]) : ent_ign[e]
+      );
+      if (!f[BSW_FMSG_VIRT_BIT]) begin
+        fence_covers = !ent_virt[e] && addr_ok && asid_ok;
+      end else if (f[BSW_FMSG_GSTAGE_BIT]) begin
+        fence_covers = ent_virt[e] &&
+            (f[BSW_FMSG_ALL_VMID_BIT] || (ent_vmid[e] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]));
+      end else begin
+        fence_covers = ent_virt[e] && (ent_vmid[e] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]) &&
+            addr_ok && asid_ok;
+      end
+    end
+  endfunction
+
+  // Environment: the core
+  reg                    req_wait_q;
+  reg [BSW_REQ_ID_W-1:0] req_id_q;
+  reg [    BSW_VA_W-1:0] req_va_q;
+  reg [  BSW_PRIV_W-1:0] req_priv_q;
+  reg [   BSW_ACC_W-1:0] req_acc_q;
+  reg                    req_virt_q;
+  reg [             3:0] rsp_stall_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q  <= 1'b0;
+      rsp_stall_q <= 4'd0;
+    end else begin
+      req_wait_q  <= req_valid && !req_ready;
+      rsp_stall_q <= (rsp_valid && !rsp_ready) ? rsp_stall_q + 4'd1 : 4'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    req_id_q   <= req_id;
+    req_va_q   <= req_va;
+    req_priv_q <= req_priv;
+    req_acc_q  <= req_acc;
+    req_virt_q <= req_virt;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (req_wait_q) begin
+        assume (req_valid && (req_id == req_id_q) && (req_va == req_va_q) &&
+                (req_priv == req_priv_q) && (req_acc == req_acc_q) && (req_virt == req_virt_q));
+      end
+      assume (req_priv != 2'd2);
+      assume (req_acc != 2'd3);
+    end
+  end
+
+  // Environment: the shootdown unit
+  // Sequence numbers advance by one per fence, and at most four fences are unacknowledged.
+  reg [BSW_SEQ_W-1:0] fence_seq_q;
+  reg [          2:0] fence_open_q;
+  reg [          3:0] fence_starved_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_seq_q     <= {BSW_SEQ_W{1'b0}};
+      fence_open_q    <= 3'd0;
+      fence_starved_q <= 4'd0;
+    end else begin
+      if (fence_valid) fence_seq_q <= fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+      fence_open_q <= fence_open_q + {2'd0, fence_valid} - {2'd0, fence_ack};
+      if (!starve) begin
+        fence_starved_q <= 4'd0;
+      end else if (fence_valid) begin
+        fence_starved_q <= fence_starved_q + 4'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && fence_valid) begin
+      assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq_q + 1'b1);
+      assume (fence_open_q < 3'd4);
+`ifdef BSW_CHECK_BOUND
+      assume (fence_starved_q < FENCE_LIMIT);
+`endif
+    end
+  end
+
+  // Environment: the slice
+  // Every miss sent gets exactly one fill within FILL_LATENCY cycles. Its count lies between the
+  // count of the miss and the last fence sent to this L1.
+  reg [         NSLOT-1:0] slot_open_q;
+  reg [     BSW_SEQ_W-1:0] slot_seq_q     [0:NSLOT-1];
+  reg [               3:0] slot_age_q     [0:NSLOT-1];
+  reg [               3:0] miss_stall_q;
+
+  wire                     miss_fire = miss_valid && miss_ready;
+  wire [    BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
+  wire [    BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
+  wire [   BSW_L1_IDX_W-1:0] fill_l1 = fill_msg[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
+  wire [     BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire [     BSW_SEQ_W-1:0] fill_lead = fill_seq - slot_seq_q[fill_slot];
+  wire [     BSW_SEQ_W-1:0] fence_lead = fence_seq_q - slot_seq_q[fill_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open_q  <= {NSLOT{1'b0}};
+      miss_stall_q <= 4'd0;
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        slot_seq_q[i] <= {BSW_SEQ_W{1'b0}};
+        slot_age_q[i] <= 4'd0;
+      end
+    end else begin
+      miss_stall_q <= (miss_valid && !miss_ready) ? miss_stall_q + 4'd1 : 4'd0;
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (fill_valid && (fill_slot == i)) begin
+          slot_open_q[i] <= 1'b0;
+        end else if (miss_fire && (miss_slot == i)) begin
+          slot_open_q[i] <= 1'b1;
+          slot_seq_q[i]  <= miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+          slot_age_q[i]  <= 4'd0;
+        end else if (slot_open_q[i]) begin
+          slot_age_q[i] <= slot_age_q[i] + 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (fill_valid) begin
+        assume (slot_open_q[fill_slot]);
+        assume (fill_l1 == L1_INDEX);
+        assume (fill_lead <= fence_lead);
+        assume (fence_lead < 8'd128);
+      end
+`ifdef BSW_CHECK_BOUND
+      for (j = 0; j < NSLOT; j = j + 1) begin
+        if (slot_open_q[j] && (slot_age_q[j] >= FILL_LATENCY)) begin
+          assume (fill_valid && (fill_slot == j));
+        end
+      end
+      if (miss_stall_q >= STALL_LIMIT) assume (miss_ready);
+      if (rsp_stall_q >= STALL_LIMIT) assume (rsp_ready);
+`endif
+    end
+  end
+
+  // Covered entries are gone when the fence is acknowledged
+  reg [ENTRIES-1:0] cover_now;
+  reg [ENTRIES-1:0] cover_young_q;
+  reg [ENTRIES-1:0] cover_old_q;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      cover_now[i] = fq_take && fq_applied && ent_valid[i] && fence_covers(fq_msg, i);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_young_q <= {ENTRIES{1'b0}};
+      cover_old_q   <= {ENTRIES{1'b0}};
+    end else begin
+      cover_young_q <= cover_now;
+      cover_old_q   <= (cover_old_q | cover_young_q) & ent_valid & ~ent_write;
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_FENCE
+    if (rst_n) begin
+      assert (!fence_ack || ((cover_old_q & ent_valid) == {ENTRIES{1'b0}}));
+    end
+`endif
+  end
+
+  // No response computed before a fence is presented after its acknowledgment
+  // The fence with an arbitrary sequence number is watched. Its place in the acknowledgment queue
+  // and the responses buffered ahead of it are counted down until its acknowledgment. The
+  // sequence number is a free constant, so every fence is covered.
+  wire [31:0] watch_seq_free;
+  wire [BSW_SEQ_W-1:0] watch_seq = watch_seq_free[BSW_SEQ_W-1:0];
+
+  bsw_formal_anyconst u_watch_seq (.value(watch_seq_free));
+
+  reg       watch_armed_q;
+  reg       watch_acked_q;
+  reg [2:0] watch_ahead_q;
+  reg [2:0] watch_old_q;
+
+  wire      rsp_pop = rsp_valid && rsp_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_armed_q <= 1'b0;
+      watch_acked_q <= 1'b0;
+      watch_ahead_q <= 3'd0;
+      watch_old_q   <= 3'd0;
+    end else begin
+      watch_acked_q <= 1'b0;
+      if (!watch_armed_q) begin
+        if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
+          watch_armed_q <= 1'b1;
+          watch_ahead_q <= aq_count - {2'd0, aq_done};
+          watch_old_q   <= {1'b0, rsp_count} + {2'd0, rsp_push} - {2'd0, rsp_pop};
+        end
+      end else begin
+        if (rsp_pop && (watch_old_q != 3'd0)) watch_old_q <= watch_old_q - 3'd1;
+        if (aq_done) begin
+          if (watch_ahead_q == 3'd0) begin
+            watch_armed_q <= 1'b0;
+            watch_acked_q <= 1'b1;
+          end else begin
+            watch_ahead_q <= watch_ahead_q - 3'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_STALE
+    if (rst_n) begin
+      assert (!watch_acked_q || (watch_old_q == 3'd0));
+    end
+`endif
+  end
+
+  // Every request is answered exactly once
+  // One request ID is watched from acceptance to response.
+  wire [31:0] watch_id_free;
+  wire [BSW_REQ_ID_W-1:0] watch_id = watch_id_free[BSW_REQ_ID_W-1:0];
+
+  bsw_formal_anyconst u_watch_id (.value(watch_id_free));
+
+  reg        id_open_q;
+  reg [ 7:0] id_age_q;
+
+  wire req_fire = req_valid && req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_open_q <= 1'b0;
+      id_age_q  <= 8'd0;
+    end else begin
+      if (req_fire && (req_id == watch_id)) begin
+        id_open_q <= 1'b1;
+        id_age_q  <= 8'd0;
+      end else if (rsp_pop && (rsp_id == watch_id)) begin
+        id_open_q <= 1'b0;
+      end else if (id_open_q && (id_age_q != 8'hff)) begin
+        id_age_q <= id_age_q + 8'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (req_valid && (req_id == watch_id) && id_open_q) assume (rsp_pop && (rsp_id == watch_id));
+`ifdef BSW_CHECK_ONCE
+      assert (!(rsp_valid && (rsp_id == watch_id)) || id_open_q);
+`endif
+`ifdef BSW_CHECK_BOUND
+      assert (!id_open_q || (id_age_q < ANSWER_BOUND));
+`endif
+    end
+  end
+
+endmodule
+
+`default_nettype wire
