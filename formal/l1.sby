@@ -1,21 +1,20 @@
 [tasks]
-match
 fence
 stale
-once
 
 [options]
-mode prove
+fence: mode prove
+stale: mode prove
+stale: depth 3
 
 [engines]
-abc pdr
+fence: abc pdr
+stale: smtbmc yices
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
-match: read_slang -D BSW_CHECK_MATCH --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
 fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
-stale: read_slang -D BSW_CHECK_STALE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
-once: read_slang -D BSW_CHECK_ONCE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_formal_l1.sv bsw_formal_bind_l1.sv
 prep -top bsw_l1

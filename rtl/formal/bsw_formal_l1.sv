@@ -37,6 +37,16 @@ module bsw_formal_l1 #(
     input wire [             2:0] aq_count,
     input wire                    rsp_push,
     input wire [             1:0] rsp_count,
+    input wire [             1:0] rsp_rd_ptr,
+    input wire [             1:0] rsp_wr_ptr,
+    input wire [   BSW_SEQ_W-1:0] rsp_push_total,
+    input wire [   BSW_SEQ_W-1:0] rsp_pop_total,
+    input wire [             2:0] fq_count,
+    input wire [             1:0] fq_rd_ptr,
+    input wire [             1:0] fq_wr_ptr,
+    input wire [             1:0] aq_rd_ptr,
+    input wire [             1:0] aq_wr_ptr,
+    input wire [   BSW_SEQ_W-1:0] aq_target    [0:3],
     input wire [     ENTRIES-1:0] ent_valid,
     input wire [     ENTRIES-1:0] ent_write,
     input wire [   BSW_VPN_W-1:0] ent_vpn      [0:ENTRIES-1],
@@ -306,6 +316,53 @@ module bsw_formal_l1 #(
 `ifdef BSW_CHECK_STALE
     if (rst_n) begin
       assert (!watch_acked_q || (watch_old_q == 3'd0));
+    end
+`endif
+  end
+
+  // Queue and counter lemmas that make the fence checks inductive
+  reg [BSW_SEQ_W-1:0] target_ahead[0:3];
+  reg [BSW_SEQ_W-1:0] target_step [0:3];
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      target_ahead[i] = aq_target[aq_rd_ptr+i[1:0]] - rsp_pop_total;
+      target_step[i]  = aq_target[aq_rd_ptr+i[1:0]+2'd1] - aq_target[aq_rd_ptr+i[1:0]];
+    end
+  end
+
+  wire [3:0] fence_held = {1'b0, fq_count} + {1'b0, aq_count} + {3'd0, fence_ack};
+
+  always @(*) begin
+`ifdef BSW_CHECK_LEMMA
+    if (rst_n) begin
+      assert (rsp_count <= 2'd3 && rsp_rd_ptr <= 2'd2 && rsp_wr_ptr <= 2'd2);
+      assert (rsp_wr_ptr == ((rsp_rd_ptr + rsp_count >= 3'd3) ?
+              rsp_rd_ptr + rsp_count - 2'd3 : rsp_rd_ptr + rsp_count));
+      assert (rsp_push_total - rsp_pop_total == {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count});
+      assert (fq_wr_ptr == fq_rd_ptr + fq_count[1:0]);
+      assert (aq_wr_ptr == aq_rd_ptr + aq_count[1:0]);
+      assert (fq_count <= 3'd4 && aq_count <= 3'd4);
+      assert ({1'b0, fence_open_q} == fence_held);
+      assert (fence_held <= 4'd4);
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < aq_count) begin
+          assert (!target_ahead[i][BSW_SEQ_W-1] ?
+                  (target_ahead[i] <= {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count}) :
+                  ((i < 3) && (target_ahead[i] >= 8'hfd + i[BSW_SEQ_W-1:0])));
+          if (i + 1 < aq_count) assert (!target_step[i][BSW_SEQ_W-1]);
+        end
+      end
+      if (watch_armed_q) begin
+        assert (watch_ahead_q < aq_count);
+        assert (watch_old_q <= {1'b0, rsp_count});
+        if (watch_old_q != 3'd0) begin
+          assert (target_ahead[watch_ahead_q] == {{(BSW_SEQ_W - 3) {1'b0}}, watch_old_q});
+        end else begin
+          assert (target_ahead[watch_ahead_q][BSW_SEQ_W-1] || (target_ahead[watch_ahead_q] == 0));
+        end
+      end
+      if (watch_acked_q) assert (watch_old_q == 3'd0);
     end
 `endif
   end
