@@ -1,19 +1,24 @@
 [tasks]
 fence
 stale
+once
 
 [options]
 fence: mode prove
 stale: mode prove
 stale: depth 3
+once: mode prove
+once: depth 4
 
 [engines]
 fence: abc pdr
 stale: smtbmc yices
+once: smtbmc yices
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
 fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
 stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_formal_l1.sv bsw_formal_bind_l1.sv

@@ -3,6 +3,7 @@
 
 module bsw_formal_l1 #(
     parameter ENTRIES = 2,
+    parameter NSLOT = 4,
     parameter L1_INDEX = 0,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = 2,
@@ -47,6 +48,16 @@ module bsw_formal_l1 #(
     input wire [             1:0] aq_rd_ptr,
     input wire [             1:0] aq_wr_ptr,
     input wire [   BSW_SEQ_W-1:0] aq_target    [0:3],
+    input wire [BSW_L1_RSP_W-1:0] rsp_entry    [0:2],
+    input wire [             1:0] kind_s1,
+    input wire [ BSW_L1_RQ_W-1:0] req_s1,
+    input wire [  BSW_SLOT_W-1:0] slot_s1,
+    input wire [     NSLOT-1:0] sl_busy,
+    input wire [     NSLOT-1:0] sl_sent,
+    input wire [ BSW_L1_RQ_W-1:0] sl_req       [0:NSLOT-1],
+    input wire [     NSLOT-1:0] fb_valid,
+    input wire [             1:0] rp_valid,
+    input wire [ BSW_L1_RQ_W-1:0] rp_req       [0:1],
     input wire [     ENTRIES-1:0] ent_valid,
     input wire [     ENTRIES-1:0] ent_write,
     input wire [   BSW_VPN_W-1:0] ent_vpn      [0:ENTRIES-1],
@@ -62,8 +73,6 @@ module bsw_formal_l1 #(
 
   `include "bsw_defs.vh"
   `include "bsw_l1.vh"
-
-  localparam NSLOT = BSW_L1_SLOTS;
 
   integer i;
   integer j;
@@ -405,6 +414,55 @@ module bsw_formal_l1 #(
       assert (!id_open_q || (id_age_q < ANSWER_BOUND));
 `endif
     end
+  end
+
+  // Count the copies of the watched request in the L1
+  reg [3:0] id_copies;
+  reg [1:0] rsp_slot;
+
+  always @(*) begin
+    id_copies = 4'd0;
+    if ((kind_s1 == BSW_L1_OP_LOOKUP) && (req_s1[BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+      id_copies = id_copies + 4'd1;
+    end
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      if (sl_busy[i] && (sl_req[i][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+        id_copies = id_copies + 4'd1;
+      end
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      if (rp_valid[i] && (rp_req[i][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+        id_copies = id_copies + 4'd1;
+      end
+    end
+    for (i = 0; i < 3; i = i + 1) begin
+      rsp_slot = ({1'b0, rsp_rd_ptr} + i[2:0] >= 3'd3) ? rsp_rd_ptr + i[1:0] - 2'd3 :
+          rsp_rd_ptr + i[1:0];
+      if ((i < rsp_count) && (rsp_entry[rsp_slot][BSW_L1_RSP_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+        id_copies = id_copies + 4'd1;
+      end
+    end
+  end
+
+  // Request lemmas that make the answer check inductive
+  wire answers_s1 = (kind_s1 == BSW_L1_OP_LOOKUP) || (kind_s1 == BSW_L1_OP_FILL);
+
+  always @(*) begin
+`ifdef BSW_CHECK_REQ_LEMMA
+    if (rst_n) begin
+      assert (id_copies == {3'd0, id_open_q});
+      assert ({1'b0, rsp_count} + {2'd0, answers_s1} <= 3'd3);
+      assert (!rp_valid[1] || rp_valid[0]);
+      assert (!(rp_valid[0] && (kind_s1 == BSW_L1_OP_LOOKUP)) || !rp_valid[1]);
+      assert ((kind_s1 != BSW_L1_OP_FILL) || sl_busy[slot_s1]);
+      assert ((fb_valid & ~sl_busy) == {NSLOT{1'b0}});
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        assert ({1'b0, miss_valid && (miss_slot == i)} + {1'b0, slot_open_q[i]} +
+                {1'b0, fb_valid[i]} + {1'b0, (kind_s1 == BSW_L1_OP_FILL) && (slot_s1 == i)} ==
+                {1'b0, sl_busy[i] && sl_sent[i]});
+      end
+    end
+`endif
   end
 
 endmodule
