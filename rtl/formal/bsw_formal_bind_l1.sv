@@ -25,7 +25,6 @@ bind bsw_l1 bsw_formal_l1 #(
     .fence_valid  (fence_valid),
     .fence_msg    (fence_msg),
     .fence_ack    (fence_ack),
-    .starve       (starve),
     .fq_take      (fq_take),
     .fq_applied   (fq_applied),
     .fq_msg       (fq_msg),

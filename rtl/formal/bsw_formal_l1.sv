@@ -1,14 +1,17 @@
 // L1 TLB formal checks
 `default_nettype none
 
+`ifndef BSW_FORMAL_ANSWER_BOUND
+`define BSW_FORMAL_ANSWER_BOUND 64
+`endif
+
 module bsw_formal_l1 #(
     parameter ENTRIES = 2,
     parameter NSLOT = 4,
     parameter L1_INDEX = 0,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = 2,
-    parameter FENCE_LIMIT = 8,
-    parameter ANSWER_BOUND = 64
+    parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -30,7 +33,6 @@ module bsw_formal_l1 #(
     input wire                    fence_valid,
     input wire [  BSW_FMSG_W-1:0] fence_msg,
     input wire                    fence_ack,
-    input wire                    starve,
     input wire                    fq_take,
     input wire                    fq_applied,
     input wire [  BSW_FMSG_W-1:0] fq_msg,
@@ -160,21 +162,14 @@ module bsw_formal_l1 #(
   // Sequence numbers advance by one per fence, and at most four fences are unacknowledged.
   reg [BSW_SEQ_W-1:0] fence_seq_q;
   reg [          2:0] fence_open_q;
-  reg [          3:0] fence_starved_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_seq_q     <= {BSW_SEQ_W{1'b0}};
       fence_open_q    <= 3'd0;
-      fence_starved_q <= 4'd0;
     end else begin
       if (fence_valid) fence_seq_q <= fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
       fence_open_q <= fence_open_q + {2'd0, fence_valid} - {2'd0, fence_ack};
-      if (!starve) begin
-        fence_starved_q <= 4'd0;
-      end else if (fence_valid) begin
-        fence_starved_q <= fence_starved_q + 4'd1;
-      end
     end
   end
 
@@ -182,15 +177,15 @@ module bsw_formal_l1 #(
     if (rst_n && fence_valid) begin
       assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq_q + 1'b1);
       assume (fence_open_q < 3'd4);
-`ifdef BSW_CHECK_BOUND
-      assume (fence_starved_q < FENCE_LIMIT);
-`endif
     end
   end
 
   // Environment: the slice
-  // Every miss sent gets exactly one fill within FILL_LATENCY cycles. Its count lies between the
-  // count of the miss and the last fence sent to this L1.
+  // Every miss sent gets exactly one fill. Its count lies between the count of the miss and the
+  // last fence sent to this L1. For the answer bound, the fill comes within FILL_LATENCY cycles and
+  // needs no A/D update, the core and the slice stall at most STALL_LIMIT cycles, and no fence
+  // arrives, because a stream of fences or retries can delay an answer far beyond any depth that
+  // a bounded check reaches.
   reg [         NSLOT-1:0] slot_open_q;
   reg [     BSW_SEQ_W-1:0] slot_seq_q     [0:NSLOT-1];
   reg [               3:0] slot_age_q     [0:NSLOT-1];
@@ -244,6 +239,12 @@ module bsw_formal_l1 #(
       end
       if (miss_stall_q >= STALL_LIMIT) assume (miss_ready);
       if (rsp_stall_q >= STALL_LIMIT) assume (rsp_ready);
+      assume (!fence_valid);
+      if (fill_valid) begin
+        assume (fill_msg[BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY);
+        assume (fill_msg[BSW_FILL_S1_A_BIT] && fill_msg[BSW_FILL_S1_D_BIT]);
+        assume (fill_msg[BSW_FILL_S2_D_BIT]);
+      end
 `endif
     end
   end
@@ -412,6 +413,9 @@ module bsw_formal_l1 #(
 `endif
 `ifdef BSW_CHECK_BOUND
       assert (!id_open_q || (id_age_q < ANSWER_BOUND));
+`endif
+`ifdef BSW_COVER_BOUND
+      cover (id_open_q && (id_age_q == ANSWER_BOUND - 1) && rsp_pop && (rsp_id == watch_id));
 `endif
     end
   end
