@@ -181,8 +181,9 @@ module bsw_formal_l1 #(
   end
 
   // Environment: the slice
-  // Every miss sent gets exactly one fill. Its count lies between the count of the miss and the
-  // last fence sent to this L1. For the answer bound, the fill comes within FILL_LATENCY cycles and
+  // Every miss sent gets exactly one fill. Its count lies between the count of the miss and four
+  // fences past the last fence sent to this L1, because a slice can apply the fences in the
+  // broadcast pipeline before this L1 does. For the answer bound, the fill comes within FILL_LATENCY cycles and
   // needs no A/D update, the core and the slice stall at most STALL_LIMIT cycles, and no fence
   // arrives, because a stream of fences or retries can delay an answer far beyond any depth that
   // a bounded check reaches.
@@ -228,8 +229,8 @@ module bsw_formal_l1 #(
       if (fill_valid) begin
         assume (slot_open_q[fill_slot]);
         assume (fill_l1 == L1_INDEX);
-        assume (fill_lead <= fence_lead);
-        assume (fence_lead < 8'd128);
+        assume ({1'b0, fill_lead} <= {1'b0, fence_lead} + 9'd4);
+        assume (fence_lead < 8'd124);
       end
 `ifdef BSW_CHECK_BOUND
       for (j = 0; j < NSLOT; j = j + 1) begin

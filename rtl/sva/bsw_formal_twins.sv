@@ -1,0 +1,88 @@
+// Formal twin check bindings
+`default_nettype none
+
+bind bsw_l1_array bsw_formal_twin_l1_array #(
+    .ENTRIES(ENTRIES)
+) u_twin_l1_array (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cmp_issue   (cmp_issue),
+    .cmp_op      (cmp_op),
+    .cmp_fill_ign(cmp_fill_ign),
+    .wr_en       (wr_en),
+    .wr_ign      (wr_ign),
+    .wr_vs_ign   (wr_vs_ign),
+    .op_s1       (l1_op_s1),
+    .match_s1    (l1_match_s1),
+    .victim_s1   (l1_victim_s1),
+    .install_s1  (l1_install_s1),
+    .ent_valid   (ent_valid),
+    .ent_vpn     (ent_vpn),
+    .ent_ign     (ent_ign),
+    .ent_virt    (ent_virt),
+    .ent_vmid    (ent_vmid),
+    .ent_asid    (ent_asid),
+    .ent_g       (ent_g),
+    .ent_s1_mode (ent_s1_mode),
+    .ent_s2_mode (ent_s2_mode)
+);
+
+bind bsw_l1 bsw_formal_twin_l1_env #(
+    .L1_INDEX(L1_INDEX)
+) u_twin_l1_env (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .miss_valid (miss_valid),
+    .miss_ready (miss_ready),
+    .miss_msg   (miss_msg),
+    .fill_valid (fill_valid),
+    .fill_msg   (fill_msg),
+    .fence_valid(fence_valid),
+    .fence_msg  (fence_msg),
+    .fence_ack  (fence_ack)
+);
+
+bind bsw_l2_cam bsw_formal_twin_l2_cam #(
+    .L2_CAM(L2_CAM)
+) u_twin_l2_cam (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cam_valid_p1 (cam_valid_p1),
+    .cam_op_p1    (cam_op_p1),
+    .cam_commit_p3(cam_commit_p3),
+    .cam_valid    (cam_valid),
+    .cam_tag      (cam_tag),
+    .cam_data     (cam_data)
+);
+
+bind bsw_pwc_node bsw_formal_twin_pwc_node #(
+    .PWC_ENTRIES(PWC_ENTRIES)
+) u_twin_pwc_node (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .pwc_valid  (pwc_valid),
+    .pwc_global (pwc_global),
+    .pwc_virt   (pwc_virt),
+    .pwc_vpn    (pwc_vpn),
+    .pwc_vmid   (pwc_vmid),
+    .pwc_asid   (pwc_asid),
+    .pwc_s1_mode(pwc_s1_mode),
+    .pwc_s2_mode(pwc_s2_mode),
+    .pwc_space  (pwc_space),
+    .pwc_level  (pwc_level)
+);
+
+bind bsw_pwc_leaf bsw_formal_twin_pwc_leaf #(
+    .PWC_ENTRIES(PWC_ENTRIES)
+) u_twin_pwc_leaf (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .leaf_valid(leaf_valid),
+    .leaf_page (leaf_page),
+    .leaf_size (leaf_size),
+    .leaf_vmid (leaf_vmid),
+    .leaf_mode (leaf_mode),
+    .leaf_space(leaf_space)
+);
+
+`default_nettype wire
