@@ -97,6 +97,14 @@ mutants:
 	$(PYTHON) dv/mutants/runner.py --table dv/mutants/table.tsv \
 		--units "$(MUTANT_UNITS)" --work $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT)
 
+# Prove the formal properties with SymbiYosys. A failed, undecided or timed-out proof fails.
+FORMAL_TIMEOUT ?= 240
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	formal/run_formal.sh $(BUILD)/formal $(FORMAL_TIMEOUT)
+
 # Synthesis and layout in the OpenROAD flow (outside CI)
 SYN_TOP ?= bsw_top
 SYN_PARAMS ?=

@@ -2,6 +2,7 @@
 fence
 stale
 once
+bound
 
 [options]
 fence: mode prove
@@ -9,17 +10,21 @@ stale: mode prove
 stale: depth 3
 once: mode prove
 once: depth 4
+bound: mode bmc
+bound: depth 18
 
 [engines]
 fence: abc pdr
 stale: smtbmc yices
 once: smtbmc yices
+bound: abc bmc3
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
-fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
-once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
-stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=2 --top bsw_l1 \
+fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_formal_l1.sv bsw_formal_bind_l1.sv
 prep -top bsw_l1

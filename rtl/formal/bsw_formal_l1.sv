@@ -4,13 +4,16 @@
 `ifndef BSW_FORMAL_ANSWER_BOUND
 `define BSW_FORMAL_ANSWER_BOUND 64
 `endif
+`ifndef BSW_FORMAL_STALL_LIMIT
+`define BSW_FORMAL_STALL_LIMIT 2
+`endif
 
 module bsw_formal_l1 #(
     parameter ENTRIES = 2,
     parameter NSLOT = 4,
     parameter L1_INDEX = 0,
     parameter FILL_LATENCY = 4,
-    parameter STALL_LIMIT = 2,
+    parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
     parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
 ) (
     input wire                    clk,

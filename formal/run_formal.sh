@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Run the formal proofs
+set -u -o pipefail
+
+work=${1:?usage: run_formal.sh WORK_DIR [TIMEOUT_SECONDS]}
+limit=${2:-240}
+here=$(cd "$(dirname "$0")" && pwd)
+jobs=${BSW_JOBS:-2}
+
+# Proofs as sby file and task
+proofs=(
+  "l1_array.sby match"
+  "l2_cam.sby match"
+  "pwc.sby node"
+  "pwc.sby gnode"
+  "pwc.sby leaf"
+  "l1.sby fence"
+  "l1.sby stale"
+  "l1.sby once"
+  "l1.sby bound"
+)
+
+mkdir -p "$work"
+rm -f "$work/summary.txt"
+
+# Run one proof and report its status
+run_one() {
+  local file=$1 task=$2
+  local dir="$work/${file%.sby}_$task"
+  local start=$SECONDS
+  (cd "$here" && timeout "$limit" sby -f "$file" "$task" -d "$dir") > "$dir.log" 2>&1
+  local rc=$?
+  local status
+  status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
+  if [ "$rc" -eq 124 ]; then
+    status="TIMEOUT"
+  fi
+  echo "formal: ${file%.sby} $task ${status:-ERROR} in $((SECONDS - start)) s" | tee -a "$work/summary.txt"
+  [ "$status" = "PASS" ]
+}
+
+export -f run_one
+export work limit here
+
+echo "formal: ${#proofs[@]} proofs, $jobs at a time, $limit s limit each"
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+rc=$?
+if [ "$rc" -ne 0 ] || [ "$(grep -c ' PASS ' "$work/summary.txt")" -ne "${#proofs[@]}" ]; then
+  echo "formal: FAILED (logs in $work)" >&2
+  exit 1
+fi
+echo "formal: all ${#proofs[@]} proofs passed"
