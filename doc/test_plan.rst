@@ -215,6 +215,269 @@ its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
 ``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
 build for information only.
 
+Formal proofs
+-------------
+
+The three invariants of the requirements are proved with SymbiYosys on the
+units that hold the state they are about. Each proof reads the sources of one
+unit and binds a checker from ``rtl/formal`` to it, so every other unit is
+replaced by free inputs that the checker constrains with assumptions. A
+checker states each property as an immediate assertion of one expression over
+registered state, using small monitor flops of its own. The checkers are read
+only by SymbiYosys and are in no file list, so synthesis and the simulation
+builds never see them. One request ID and one fence sequence number are
+watched in the L1 proofs. Both are free constants chosen by the prover, so a
+proof covers every ID and every fence. ``rst_n`` is low in the first cycle
+and free afterwards, so every proof also covers a reset at any time.
+
+You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
+which runs the SymbiYosys tasks of ``formal/*.sby`` two at a time
+(``BSW_JOBS``) with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
+default). The target fails if any task fails, is undecided or runs out of
+time. Each task runs in ``formal/<file>_<task>`` under the build folder, and
+its log is next to that folder.
+
+.. list-table:: Proved properties
+   :header-rows: 1
+   :widths: 30 16 12 14 28
+
+   * - Property
+     - Unit and size
+     - Task
+     - Engine
+     - Proof
+   * - At a lookup in the second stage, at most one valid entry matches the
+       VPN and context of the lookup. No two valid entries can match one
+       lookup, except in the cycle in which a fill's second stage clears the
+       older one.
+     - ``bsw_l1_array``, 4 entries
+     - ``l1_array match``
+     - smtbmc, yices
+     - k-induction, depth 4
+   * - No two valid entries can match one lookup, and no lookup hits two
+       entries.
+     - ``bsw_l2_cam``, 4 entries
+     - ``l2_cam match``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - No two valid entries of one level can match one lookup.
+     - ``bsw_pwc_node``, 4 entries, VS-stage and G-stage forms
+     - ``pwc node``, ``pwc gnode``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - No two valid entries can match one lookup.
+     - ``bsw_pwc_leaf``, 4 entries
+     - ``pwc leaf``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - When a fence is acknowledged, no entry that it covered when it took
+       the compare port is still valid, unless the entry was written again.
+     - ``bsw_l1``, 4 entries
+     - ``l1 fence``
+     - abc pdr
+     - Unbounded
+   * - No response that was buffered or in the second stage when a fence
+       took the compare port is presented after the fence is acknowledged.
+     - ``bsw_l1``, 4 entries
+     - ``l1 stale``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - A response is presented only for an ID that was accepted and has not
+       been answered, so no request is answered twice and no answer appears
+       without a request.
+     - ``bsw_l1``, 4 entries
+     - ``l1 once``
+     - smtbmc, yices
+     - k-induction, depth 4
+   * - No request waits 12 cycles for its response, in the restricted
+       environment described below.
+     - ``bsw_l1``, 4 entries
+     - ``l1 bound``
+     - abc bmc3
+     - Bounded, depth 18
+
+Several proofs need strengthening invariants, which are asserted and proved
+in the same task. The CAM and walk-cache proofs add that the fill or install
+in flight has marked every valid entry that it overlaps. The stale-response
+proof adds the pointer and count relations of the response buffer and the
+acknowledgment queue, and that the queued targets never decrease. The
+exactly-once proof adds that the watched request is held in exactly one place
+(second stage, slot, replay entry or response buffer) while it is open and
+nowhere otherwise, and that every busy, sent slot is in exactly one phase
+(miss register, at the slice, fill buffer, second stage).
+
+The answer bound is a bounded check only. Its environment returns every fill
+by the fifth cycle after the miss is taken, as an entry with A and D set or
+as a fault, never as a retry. The core and the slice never stall, and no
+fence arrives. At depth 18 it covers the requests accepted in the first four
+cycles after reset, that is up to three requests and their misses. A fence
+stream or repeated retries can delay an answer far beyond any depth a bounded
+check reaches, so in simulation the bound is left to ``a_answer_bound``.
+
+Environment
+~~~~~~~~~~~
+
+The assumptions below stand in for the units that are not in a proof. Each is
+also asserted in simulation, where the real units drive the signals, so a
+unit that breaks one makes every top-level test fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - Inputs
+     - Assumption
+     - Simulation check
+   * - L1 request port
+     - A request is held stable until it is accepted. Privilege 2 and access
+       type 3 are never used. The watched ID is not presented again until
+       its response is taken, at the latest in the same cycle.
+     - ``a_hold_req``, ``a_id_unique``
+   * - L1 fence port
+     - Sequence numbers advance by one for each fence, and at most four
+       fences are unacknowledged.
+     - ``a_env_fence_seq``
+   * - L1 fill port
+     - A fill comes only for a slot whose miss was taken and not yet
+       answered, with this L1's index. Its count lies between the count of
+       the miss and four fences past the last fence sent to this L1, because
+       a slice can apply the fences of the broadcast pipeline first.
+     - ``a_env_fill_open``, ``a_env_fill_count``
+   * - L1 array port
+     - An entry is written only with a fill on the compare port, compared
+       under the fill's own page size, and the VS-stage size is at least the
+       entry size.
+     - ``a_array_write_fill``
+   * - L2 CAM port
+     - At most one CAM fill is in P1 to P3, and a commit comes only from the
+       CAM fill in P3.
+     - ``a_cam_one_fill``, ``a_cam_commit_p3``
+   * - Walk-cache ports
+     - None. Every input is free.
+     - None needed
+
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+Every proved property has a concurrent SVA twin that runs in Verilator. The
+new twins are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
+``rtl/sva/bsw_formal_twins.sv``, which ``rtl/bsw_sva.f`` lists, so they run
+in every top-level test. The unit testbenches of the L1 and the slice name
+their checkers one by one and do not bind them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Twin
+   * - Single match in the L1 array
+     - ``a_single_match`` in ``bsw_l1_sva``, ``a_array_no_overlap``
+   * - Single match in the L2 CAM
+     - ``a_cam_single`` in ``bsw_l2_sva``, ``a_cam_no_overlap``
+   * - Single match in the walk caches
+     - ``a_node_no_overlap``, ``a_leaf_no_overlap``
+   * - Covered entries cleared at the acknowledgment
+     - ``a_fence_clears`` in ``bsw_l1_sva``
+   * - No stale response after the acknowledgment
+     - ``a_no_stale_response`` in ``bsw_l1_sva``
+   * - Each request answered once
+     - ``a_answer_once`` and ``a_id_unique`` in ``bsw_l1_sva``
+   * - Answer bound
+     - ``a_answer_bound`` in ``bsw_l1_sva`` (20,000 cycles)
+
+Results
+~~~~~~~
+
+Every task passes. The run times below were measured by ``make formal``
+with two tasks at a time, on a machine with a load average of about 20 on 8
+cores. The whole target took 2 minutes 56 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Task
+     - Time
+   * - ``l1_array match``
+     - 15 s
+   * - ``l2_cam match``
+     - 23 s
+   * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
+     - 17 s, 19 s, 19 s
+   * - ``l1 fence``
+     - 65 s
+   * - ``l1 stale``
+     - 74 s
+   * - ``l1 once``
+     - 66 s
+   * - ``l1 bound``
+     - 50 s
+
+To check that the proofs can fail, each was run once against a deliberate
+fault applied to a copy of its unit. The faults are test faults only and are
+not in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Fault
+     - Task
+     - Result
+   * - A fill clears no overlapping entry
+     - ``l1_array match``
+     - Not proved
+   * - The fill overlap compare keeps the ASID of a global entry
+     - ``l1_array match``
+     - Counterexample
+   * - A CAM commit clears no overlapping entry
+     - ``l2_cam match``
+     - Not proved
+   * - An install that overlaps the one being written is kept
+     - ``pwc node``
+     - Not proved
+   * - An install clears no overlapping leaf entry
+     - ``pwc leaf``
+     - Not proved
+   * - A fence clears no entry
+     - ``l1 fence``
+     - Counterexample
+   * - A V=1 entry is fenced under its own size, not its VS-stage size
+     - ``l1 fence``
+     - Undecided in 300 s
+   * - A fence's acknowledgment target leaves out the response pushed in
+       the cycle the fence takes the port
+     - ``l1 stale``
+     - Not proved
+   * - A replayed miss stays in the replay entry after it moves to a slot
+     - ``l1 once``
+     - Not proved
+
+"Not proved" means that induction failed while the base case within the
+proof depth passed. Like a counterexample or a time-out, it fails the
+target.
+
+Not proved
+~~~~~~~~~~
+
+* No proof runs on ``bsw_top_formal`` (two L1s, two slices, one walker).
+  A bounded check of the L1 alone slows down sharply past about 18 cycles,
+  and one walk at the top level takes longer than that, so each invariant is
+  proved on the units that hold its state. The AXI and PMA/PMP ports are
+  therefore not abstracted in any proof.
+* The fence invariant is proved in the L1 only. The slice side (L2 entries,
+  walk caches and the kill of walks that began before the fence) is checked
+  in simulation only.
+* The fill judgement of the L1 (a fill that predates a covering fence is
+  dropped or not installed) is not proved. It is checked by the scoreboard.
+* The single-match invariant is not proved for the L2 set-associative
+  banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
+  checked by ``a_sa_single`` in simulation.
+* Exactly-once answers are proved in the L1 only, not in the MSHR or the
+  network.
+* The answer bound is bounded and holds in the restricted environment above.
+
 Planned
 -------
 
@@ -248,10 +511,10 @@ The items below are not tested yet.
        and the cover points above. The cover points are recorded per test
        case but are not merged or checked against a goal, and line and
        branch coverage is not collected.
-   * - Formal target
-     - SymbiYosys proofs at small sizes of ordering, exclusive ownership,
-       nothing lost or duplicated and progress within a bound, each property
-       also written as concurrent SVA and run in Verilator.
+   * - Formal proofs at the top level
+     - The invariants at two L1s, two slices and one walker on
+       ``bsw_top_formal``, with the AXI and PMA/PMP ports abstracted, and
+       the items under "Not proved" in `Formal proofs`_.
    * - Mutant rows of the other units
      - The table ``dv/mutants/table.tsv`` holds 30 one-line RTL faults. CI
        runs the 14 rows of ``bsw_chk``, ``bsw_l1``, ``bsw_l2`` and

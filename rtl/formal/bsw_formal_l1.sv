@@ -52,28 +52,28 @@ module bsw_formal_l1 #(
     input wire [             1:0] fq_wr_ptr,
     input wire [             1:0] aq_rd_ptr,
     input wire [             1:0] aq_wr_ptr,
-    input wire [   BSW_SEQ_W-1:0] aq_target    [0:3],
-    input wire [BSW_L1_RSP_W-1:0] rsp_entry    [0:2],
+    input wire [   BSW_SEQ_W-1:0] aq_target     [        0:3],
+    input wire [BSW_L1_RSP_W-1:0] rsp_entry     [        0:2],
     input wire [             1:0] kind_s1,
     input wire [ BSW_L1_RQ_W-1:0] req_s1,
     input wire [  BSW_SLOT_W-1:0] slot_s1,
-    input wire [     NSLOT-1:0] sl_busy,
-    input wire [     NSLOT-1:0] sl_sent,
-    input wire [ BSW_L1_RQ_W-1:0] sl_req       [0:NSLOT-1],
-    input wire [     NSLOT-1:0] fb_valid,
+    input wire [       NSLOT-1:0] sl_busy,
+    input wire [       NSLOT-1:0] sl_sent,
+    input wire [ BSW_L1_RQ_W-1:0] sl_req        [  0:NSLOT-1],
+    input wire [       NSLOT-1:0] fb_valid,
     input wire [             1:0] rp_valid,
-    input wire [ BSW_L1_RQ_W-1:0] rp_req       [0:1],
+    input wire [ BSW_L1_RQ_W-1:0] rp_req        [        0:1],
     input wire [     ENTRIES-1:0] ent_valid,
     input wire [     ENTRIES-1:0] ent_write,
-    input wire [   BSW_VPN_W-1:0] ent_vpn      [0:ENTRIES-1],
-    input wire [BSW_L1_IGN_W-1:0] ent_ign      [0:ENTRIES-1],
-    input wire [BSW_L1_IGN_W-1:0] ent_vs_ign   [0:ENTRIES-1],
+    input wire [   BSW_VPN_W-1:0] ent_vpn       [0:ENTRIES-1],
+    input wire [BSW_L1_IGN_W-1:0] ent_ign       [0:ENTRIES-1],
+    input wire [BSW_L1_IGN_W-1:0] ent_vs_ign    [0:ENTRIES-1],
     input wire [     ENTRIES-1:0] ent_virt,
-    input wire [  BSW_VMID_W-1:0] ent_vmid     [0:ENTRIES-1],
-    input wire [  BSW_ASID_W-1:0] ent_asid     [0:ENTRIES-1],
+    input wire [  BSW_VMID_W-1:0] ent_vmid      [0:ENTRIES-1],
+    input wire [  BSW_ASID_W-1:0] ent_asid      [0:ENTRIES-1],
     input wire [     ENTRIES-1:0] ent_g,
-    input wire [  BSW_MODE_W-1:0] ent_s1_mode  [0:ENTRIES-1],
-    input wire [  BSW_MODE_W-1:0] ent_s2_mode  [0:ENTRIES-1]
+    input wire [  BSW_MODE_W-1:0] ent_s1_mode   [0:ENTRIES-1],
+    input wire [  BSW_MODE_W-1:0] ent_s2_mode   [0:ENTRIES-1]
 );
 
   `include "bsw_defs.vh"
@@ -168,8 +168,8 @@ module bsw_formal_l1 #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fence_seq_q     <= {BSW_SEQ_W{1'b0}};
-      fence_open_q    <= 3'd0;
+      fence_seq_q  <= {BSW_SEQ_W{1'b0}};
+      fence_open_q <= 3'd0;
     end else begin
       if (fence_valid) fence_seq_q <= fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
       fence_open_q <= fence_open_q + {2'd0, fence_valid} - {2'd0, fence_ack};
@@ -185,23 +185,23 @@ module bsw_formal_l1 #(
 
   // Environment: the slice
   // Every miss sent gets exactly one fill. Its count lies between the count of the miss and four
-  // fences past the last fence sent to this L1, because a slice can apply the fences in the
-  // broadcast pipeline before this L1 does. For the answer bound, the fill comes within FILL_LATENCY cycles and
-  // needs no A/D update, the core and the slice stall at most STALL_LIMIT cycles, and no fence
-  // arrives, because a stream of fences or retries can delay an answer far beyond any depth that
-  // a bounded check reaches.
-  reg [         NSLOT-1:0] slot_open_q;
-  reg [     BSW_SEQ_W-1:0] slot_seq_q     [0:NSLOT-1];
-  reg [               3:0] slot_age_q     [0:NSLOT-1];
-  reg [               3:0] miss_stall_q;
+  // fences past the last fence sent to this L1, because a slice can apply the fences of the
+  // broadcast pipeline before this L1 does. For the answer bound, the fill comes within
+  // FILL_LATENCY cycles and needs no A/D update, the core and the slice stall at most
+  // STALL_LIMIT cycles, and no fence arrives. A stream of fences or retries can delay an answer
+  // far beyond any depth that a bounded check reaches.
+  reg  [       NSLOT-1:0] slot_open_q;
+  reg  [   BSW_SEQ_W-1:0] slot_seq_q                                                   [0:NSLOT-1];
+  reg  [             3:0] slot_age_q                                                   [0:NSLOT-1];
+  reg  [             3:0] miss_stall_q;
 
-  wire                     miss_fire = miss_valid && miss_ready;
-  wire [    BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
-  wire [    BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
-  wire [   BSW_L1_IDX_W-1:0] fill_l1 = fill_msg[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
-  wire [     BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
-  wire [     BSW_SEQ_W-1:0] fill_lead = fill_seq - slot_seq_q[fill_slot];
-  wire [     BSW_SEQ_W-1:0] fence_lead = fence_seq_q - slot_seq_q[fill_slot];
+  wire                    miss_fire = miss_valid && miss_ready;
+  wire [  BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
+  wire [  BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
+  wire [BSW_L1_IDX_W-1:0] fill_l1 = fill_msg[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
+  wire [   BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire [   BSW_SEQ_W-1:0] fill_lead = fill_seq - slot_seq_q[fill_slot];
+  wire [   BSW_SEQ_W-1:0] fence_lead = fence_seq_q - slot_seq_q[fill_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,12 +291,12 @@ module bsw_formal_l1 #(
 
   bsw_formal_anyconst u_watch_seq (.value(watch_seq_free));
 
-  reg       watch_armed_q;
-  reg       watch_acked_q;
-  reg [2:0] watch_ahead_q;
-  reg [2:0] watch_old_q;
+  reg        watch_armed_q;
+  reg        watch_acked_q;
+  reg  [2:0] watch_ahead_q;
+  reg  [2:0] watch_old_q;
 
-  wire      rsp_pop = rsp_valid && rsp_ready;
+  wire       rsp_pop = rsp_valid && rsp_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,9 +389,9 @@ module bsw_formal_l1 #(
   bsw_formal_anyconst u_watch_id (.value(watch_id_free));
 
   reg        id_open_q;
-  reg [ 7:0] id_age_q;
+  reg  [7:0] id_age_q;
 
-  wire req_fire = req_valid && req_ready;
+  wire       req_fire = req_valid && req_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,14 +25,14 @@ module bsw_formal_l1_array #(
     input wire [     ENTRIES-1:0] victim_s1,
     input wire                    install_s1,
     input wire [     ENTRIES-1:0] ent_valid,
-    input wire [   BSW_VPN_W-1:0] ent_vpn      [0:ENTRIES-1],
-    input wire [BSW_L1_IGN_W-1:0] ent_ign      [0:ENTRIES-1],
+    input wire [   BSW_VPN_W-1:0] ent_vpn       [0:ENTRIES-1],
+    input wire [BSW_L1_IGN_W-1:0] ent_ign       [0:ENTRIES-1],
     input wire [     ENTRIES-1:0] ent_virt,
-    input wire [  BSW_VMID_W-1:0] ent_vmid     [0:ENTRIES-1],
-    input wire [  BSW_ASID_W-1:0] ent_asid     [0:ENTRIES-1],
+    input wire [  BSW_VMID_W-1:0] ent_vmid      [0:ENTRIES-1],
+    input wire [  BSW_ASID_W-1:0] ent_asid      [0:ENTRIES-1],
     input wire [     ENTRIES-1:0] ent_g,
-    input wire [  BSW_MODE_W-1:0] ent_s1_mode  [0:ENTRIES-1],
-    input wire [  BSW_MODE_W-1:0] ent_s2_mode  [0:ENTRIES-1]
+    input wire [  BSW_MODE_W-1:0] ent_s1_mode   [0:ENTRIES-1],
+    input wire [  BSW_MODE_W-1:0] ent_s2_mode   [0:ENTRIES-1]
 );
 
   `include "bsw_defs.vh"
@@ -98,15 +98,18 @@ module bsw_formal_l1_array #(
 
   // Find the entries that match the lookup in the second stage
   reg [ENTRIES-1:0] lookup_hit;
+  reg               ctx_v0;
+  reg               ctx_v1;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      lookup_hit[i] = ent_valid[i] && vpn_hit(key_vpn_q, ent_vpn[i], ent_ign[i]) && (s1_virt ?
-          (ent_virt[i] && (ent_vmid[i] == key_hgatp_vmid_q) &&
-           (ent_s1_mode[i] == key_vsatp_mode_q) && (ent_s2_mode[i] == key_hgatp_mode_q) &&
-           (ent_g[i] || (ent_asid[i] == key_vsatp_asid_q))) :
-          (!ent_virt[i] && (ent_s1_mode[i] == key_satp_mode_q) &&
-           (ent_s2_mode[i] == BSW_MODE_BARE) && (ent_g[i] || (ent_asid[i] == key_satp_asid_q))));
+      ctx_v0 = !ent_virt[i] && (ent_s1_mode[i] == key_satp_mode_q) &&
+          (ent_s2_mode[i] == BSW_MODE_BARE) && (ent_g[i] || (ent_asid[i] == key_satp_asid_q));
+      ctx_v1 = ent_virt[i] && (ent_vmid[i] == key_hgatp_vmid_q) &&
+          (ent_s1_mode[i] == key_vsatp_mode_q) && (ent_s2_mode[i] == key_hgatp_mode_q) &&
+          (ent_g[i] || (ent_asid[i] == key_vsatp_asid_q));
+      lookup_hit[i] = ent_valid[i] && vpn_hit(key_vpn_q, ent_vpn[i], ent_ign[i]) &&
+          (s1_virt ? ctx_v1 : ctx_v0);
     end
   end
 

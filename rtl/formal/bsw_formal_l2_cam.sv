@@ -4,18 +4,18 @@
 module bsw_formal_l2_cam #(
     parameter L2_CAM = 4
 ) (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         cam_valid_p1,
-    input wire [                  2:0] cam_op_p1,
-    input wire                         cam_commit_p3,
-    input wire [           L2_CAM-1:0] cam_hits_p2,
-    input wire [           L2_CAM-1:0] cam_valid,
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            cam_valid_p1,
+    input wire [                     2:0] cam_op_p1,
+    input wire                            cam_commit_p3,
+    input wire [              L2_CAM-1:0] cam_hits_p2,
+    input wire [              L2_CAM-1:0] cam_valid,
     input wire [L2_CAM*(BSW_VPN_W-9)-1:0] cam_tag,
-    input wire [   L2_CAM*BSW_L2E_W-1:0] cam_data,
-    input wire [           L2_CAM-1:0] fill_overlap,
-    input wire [      BSW_VPN_W-9-1:0] fill_tag,
-    input wire [        BSW_L2E_W-1:0] fill_data
+    input wire [    L2_CAM*BSW_L2E_W-1:0] cam_data,
+    input wire [              L2_CAM-1:0] fill_overlap,
+    input wire [         BSW_VPN_W-9-1:0] fill_tag,
+    input wire [           BSW_L2E_W-1:0] fill_data
 );
 
   `include "bsw_defs.vh"
@@ -45,11 +45,12 @@ module bsw_formal_l2_cam #(
   endfunction
 
   // Decide whether two entries can match one lookup
-  function automatic overlap(input [TAG_W-1:0] ta, input [BSW_L2E_W-1:0] da,
-                             input [TAG_W-1:0] tb, input [BSW_L2E_W-1:0] db);
+  function automatic overlap(input [TAG_W-1:0] ta, input [BSW_L2E_W-1:0] da, input [TAG_W-1:0] tb,
+                             input [BSW_L2E_W-1:0] db);
     reg [TAG_W-1:0] mask;
     begin
-      mask = size_mask(da[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]) | size_mask(db[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]);
+      mask = size_mask(da[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]) |
+          size_mask(db[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]);
       overlap = (da[BSW_L2E_VIRT_BIT] == db[BSW_L2E_VIRT_BIT]) &&
           (da[BSW_L2E_SPACE_LSB+:BSW_SPACE_W] == db[BSW_L2E_SPACE_LSB+:BSW_SPACE_W]) &&
           (da[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W] == db[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W]) &&
@@ -62,8 +63,8 @@ module bsw_formal_l2_cam #(
   endfunction
 
   // Environment: one CAM fill in P1 to P3, committed only from P3
-  reg fill_p2_q;
-  reg fill_p3_q;
+  reg  fill_p2_q;
+  reg  fill_p3_q;
 
   wire fill_p1 = cam_valid_p1 && (cam_op_p1 == BSW_L2_OP_CAMFILL);
 
@@ -106,9 +107,8 @@ module bsw_formal_l2_cam #(
 `ifdef BSW_CHECK_STRENGTHEN
     if (rst_n && (fill_p2_q || fill_p3_q)) begin
       for (i = 0; i < L2_CAM; i = i + 1) begin
-        assert (!(cam_valid[i] && overlap(
-            cam_tag[i*TAG_W+:TAG_W], cam_data[i*BSW_L2E_W+:BSW_L2E_W], fill_tag, fill_data
-        )) || fill_overlap[i]);
+        assert (!(cam_valid[i] && overlap(cam_tag[i*TAG_W+:TAG_W], cam_data[i*BSW_L2E_W+:BSW_L2E_W],
+                                          fill_tag, fill_data)) || fill_overlap[i]);
       end
     end
 `endif

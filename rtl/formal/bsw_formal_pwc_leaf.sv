@@ -7,11 +7,11 @@ module bsw_formal_pwc_leaf #(
     input wire                     clk,
     input wire                     rst_n,
     input wire [  PWC_ENTRIES-1:0] leaf_valid,
-    input wire [    BSW_VPN_W-1:0] leaf_page   [0:PWC_ENTRIES-1],
-    input wire [   BSW_SIZE_W-1:0] leaf_size   [0:PWC_ENTRIES-1],
-    input wire [   BSW_VMID_W-1:0] leaf_vmid   [0:PWC_ENTRIES-1],
-    input wire [   BSW_MODE_W-1:0] leaf_mode   [0:PWC_ENTRIES-1],
-    input wire [  BSW_SPACE_W-1:0] leaf_space  [0:PWC_ENTRIES-1],
+    input wire [    BSW_VPN_W-1:0] leaf_page [0:PWC_ENTRIES-1],
+    input wire [   BSW_SIZE_W-1:0] leaf_size [0:PWC_ENTRIES-1],
+    input wire [   BSW_VMID_W-1:0] leaf_vmid [0:PWC_ENTRIES-1],
+    input wire [   BSW_MODE_W-1:0] leaf_mode [0:PWC_ENTRIES-1],
+    input wire [  BSW_SPACE_W-1:0] leaf_space[0:PWC_ENTRIES-1],
     input wire                     wr_valid,
     input wire [BSW_PWC_KEY_W-1:0] wr_key,
     input wire [   BSW_SIZE_W-1:0] wr_size,
@@ -62,9 +62,8 @@ module bsw_formal_pwc_leaf #(
     if (rst_n) begin
       for (i = 0; i < PWC_ENTRIES; i = i + 1) begin
         for (j = i + 1; j < PWC_ENTRIES; j = j + 1) begin
-          assert (!(leaf_valid[i] && leaf_valid[j] &&
-                    overlap(i, leaf_page[j], leaf_size[j], leaf_vmid[j], leaf_mode[j],
-                            leaf_space[j])));
+          assert (!(leaf_valid[i] && leaf_valid[j] && overlap(
+                    i, leaf_page[j], leaf_size[j], leaf_vmid[j], leaf_mode[j], leaf_space[j])));
         end
         if (wr_valid && leaf_valid[i] && overlap(
                 i,

@@ -9,13 +9,13 @@ module bsw_formal_pwc_node #(
     input wire [  PWC_ENTRIES-1:0] pwc_valid,
     input wire [  PWC_ENTRIES-1:0] pwc_global,
     input wire [  PWC_ENTRIES-1:0] pwc_virt,
-    input wire [    BSW_VPN_W-1:0] pwc_vpn     [0:PWC_ENTRIES-1],
-    input wire [   BSW_VMID_W-1:0] pwc_vmid    [0:PWC_ENTRIES-1],
-    input wire [   BSW_ASID_W-1:0] pwc_asid    [0:PWC_ENTRIES-1],
-    input wire [   BSW_MODE_W-1:0] pwc_s1_mode [0:PWC_ENTRIES-1],
-    input wire [   BSW_MODE_W-1:0] pwc_s2_mode [0:PWC_ENTRIES-1],
-    input wire [  BSW_SPACE_W-1:0] pwc_space   [0:PWC_ENTRIES-1],
-    input wire [  BSW_LEVEL_W-1:0] pwc_level   [0:PWC_ENTRIES-1],
+    input wire [    BSW_VPN_W-1:0] pwc_vpn    [0:PWC_ENTRIES-1],
+    input wire [   BSW_VMID_W-1:0] pwc_vmid   [0:PWC_ENTRIES-1],
+    input wire [   BSW_ASID_W-1:0] pwc_asid   [0:PWC_ENTRIES-1],
+    input wire [   BSW_MODE_W-1:0] pwc_s1_mode[0:PWC_ENTRIES-1],
+    input wire [   BSW_MODE_W-1:0] pwc_s2_mode[0:PWC_ENTRIES-1],
+    input wire [  BSW_SPACE_W-1:0] pwc_space  [0:PWC_ENTRIES-1],
+    input wire [  BSW_LEVEL_W-1:0] pwc_level  [0:PWC_ENTRIES-1],
     input wire                     wr_valid,
     input wire [BSW_PWC_KEY_W-1:0] wr_key,
     input wire [  BSW_LEVEL_W-1:0] wr_level,
@@ -54,9 +54,8 @@ module bsw_formal_pwc_node #(
                              input [BSW_LEVEL_W-1:0] level, input is_global);
     overlap = (pwc_level[e] == level) &&
         (((pwc_vpn[e] ^ key[BSW_PWC_VPN_LSB+:BSW_VPN_W]) & prefix_mask(level)) == 0) &&
-        (pwc_virt[e] == key[BSW_PWC_VIRT_BIT]) &&
-        (pwc_vmid[e] == key[BSW_PWC_VMID_LSB+:BSW_VMID_W]) &&
-        (pwc_s1_mode[e] == key[BSW_PWC_S1_MODE_LSB+:BSW_MODE_W]) &&
+        (pwc_virt[e] == key[BSW_PWC_VIRT_BIT]) && (pwc_vmid[e] == key[BSW_PWC_VMID_LSB+:BSW_VMID_W])
+        && (pwc_s1_mode[e] == key[BSW_PWC_S1_MODE_LSB+:BSW_MODE_W]) &&
         (pwc_s2_mode[e] == key[BSW_PWC_S2_MODE_LSB+:BSW_MODE_W]) &&
         (pwc_space[e] == key[BSW_PWC_SPACE_LSB+:BSW_SPACE_W]) &&
         (pwc_global[e] || is_global || (pwc_asid[e] == key[BSW_PWC_ASID_LSB+:BSW_ASID_W]));

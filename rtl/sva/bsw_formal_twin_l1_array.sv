@@ -17,14 +17,14 @@ module bsw_formal_twin_l1_array #(
     input wire [     ENTRIES-1:0] victim_s1,
     input wire                    install_s1,
     input wire [     ENTRIES-1:0] ent_valid,
-    input wire [   BSW_VPN_W-1:0] ent_vpn      [0:ENTRIES-1],
-    input wire [BSW_L1_IGN_W-1:0] ent_ign      [0:ENTRIES-1],
+    input wire [   BSW_VPN_W-1:0] ent_vpn     [0:ENTRIES-1],
+    input wire [BSW_L1_IGN_W-1:0] ent_ign     [0:ENTRIES-1],
     input wire [     ENTRIES-1:0] ent_virt,
-    input wire [  BSW_VMID_W-1:0] ent_vmid     [0:ENTRIES-1],
-    input wire [  BSW_ASID_W-1:0] ent_asid     [0:ENTRIES-1],
+    input wire [  BSW_VMID_W-1:0] ent_vmid    [0:ENTRIES-1],
+    input wire [  BSW_ASID_W-1:0] ent_asid    [0:ENTRIES-1],
     input wire [     ENTRIES-1:0] ent_g,
-    input wire [  BSW_MODE_W-1:0] ent_s1_mode  [0:ENTRIES-1],
-    input wire [  BSW_MODE_W-1:0] ent_s2_mode  [0:ENTRIES-1]
+    input wire [  BSW_MODE_W-1:0] ent_s1_mode [0:ENTRIES-1],
+    input wire [  BSW_MODE_W-1:0] ent_s2_mode [0:ENTRIES-1]
 );
 
   `include "bsw_defs.vh"
@@ -49,9 +49,10 @@ module bsw_formal_twin_l1_array #(
             (ent_s1_mode[a] == ent_s1_mode[b]) && (ent_s2_mode[a] == ent_s2_mode[b]) &&
             (!ent_virt[a] || (ent_vmid[a] == ent_vmid[b])) &&
             (ent_g[a] || ent_g[b] || (ent_asid[a] == ent_asid[b])) &&
-            vpn_hit(ent_vpn[a], ent_vpn[b], ent_ign[a] | ent_ign[b]) &&
-            !((op_s1 == BSW_L1_OP_FILL) && install_s1 &&
-              ((victim_s1[a] && match_s1[b]) || (victim_s1[b] && match_s1[a])))) begin
+            vpn_hit(
+                ent_vpn[a], ent_vpn[b], ent_ign[a] | ent_ign[b]
+            ) && !((op_s1 == BSW_L1_OP_FILL) && install_s1 &&
+                   ((victim_s1[a] && match_s1[b]) || (victim_s1[b] && match_s1[a])))) begin
           overlap_bad = 1'b1;
         end
       end

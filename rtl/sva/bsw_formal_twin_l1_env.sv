@@ -21,10 +21,10 @@ module bsw_formal_twin_l1_env #(
   localparam NSLOT = 1 << BSW_SLOT_W;
 
   // Track misses, fills and fences
-  logic [    NSLOT-1:0] slot_open;
-  logic [BSW_SEQ_W-1:0] slot_seq  [NSLOT];
+  logic [NSLOT-1:0] slot_open;
+  logic [BSW_SEQ_W-1:0] slot_seq[NSLOT];
   logic [BSW_SEQ_W-1:0] fence_seq;
-  int                   fence_open;
+  int fence_open;
 
   wire [BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
   wire [BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];

@@ -11,7 +11,7 @@ module bsw_formal_twin_l2_cam #(
     input wire                            cam_commit_p3,
     input wire [              L2_CAM-1:0] cam_valid,
     input wire [L2_CAM*(BSW_VPN_W-9)-1:0] cam_tag,
-    input wire [   L2_CAM*BSW_L2E_W-1:0]  cam_data
+    input wire [    L2_CAM*BSW_L2E_W-1:0] cam_data
 );
 
   `include "bsw_defs.vh"
@@ -35,8 +35,13 @@ module bsw_formal_twin_l2_cam #(
       for (int b = a + 1; b < L2_CAM; b++) begin
         automatic logic [BSW_L2E_W-1:0] da = cam_data[a*BSW_L2E_W+:BSW_L2E_W];
         automatic logic [BSW_L2E_W-1:0] db = cam_data[b*BSW_L2E_W+:BSW_L2E_W];
-        automatic logic [TAG_W-1:0] mask = size_mask(da[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]) |
-            size_mask(db[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]);
+        automatic
+        logic [TAG_W-1:0]
+        mask = size_mask(
+            da[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]
+        ) | size_mask(
+            db[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]
+        );
         if (cam_valid[a] && cam_valid[b] && (da[BSW_L2E_VIRT_BIT] == db[BSW_L2E_VIRT_BIT]) &&
             (da[BSW_L2E_SPACE_LSB+:BSW_SPACE_W] == db[BSW_L2E_SPACE_LSB+:BSW_SPACE_W]) &&
             (da[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W] == db[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W]) &&

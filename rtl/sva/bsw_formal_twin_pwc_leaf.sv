@@ -7,11 +7,11 @@ module bsw_formal_twin_pwc_leaf #(
     input wire                   clk,
     input wire                   rst_n,
     input wire [PWC_ENTRIES-1:0] leaf_valid,
-    input wire [  BSW_VPN_W-1:0] leaf_page  [0:PWC_ENTRIES-1],
-    input wire [ BSW_SIZE_W-1:0] leaf_size  [0:PWC_ENTRIES-1],
-    input wire [ BSW_VMID_W-1:0] leaf_vmid  [0:PWC_ENTRIES-1],
-    input wire [ BSW_MODE_W-1:0] leaf_mode  [0:PWC_ENTRIES-1],
-    input wire [BSW_SPACE_W-1:0] leaf_space [0:PWC_ENTRIES-1]
+    input wire [  BSW_VPN_W-1:0] leaf_page [0:PWC_ENTRIES-1],
+    input wire [ BSW_SIZE_W-1:0] leaf_size [0:PWC_ENTRIES-1],
+    input wire [ BSW_VMID_W-1:0] leaf_vmid [0:PWC_ENTRIES-1],
+    input wire [ BSW_MODE_W-1:0] leaf_mode [0:PWC_ENTRIES-1],
+    input wire [BSW_SPACE_W-1:0] leaf_space[0:PWC_ENTRIES-1]
 );
 
   `include "bsw_defs.vh"
@@ -37,8 +37,11 @@ module bsw_formal_twin_pwc_leaf #(
       for (int b = a + 1; b < PWC_ENTRIES; b++) begin
         if (leaf_valid[a] && leaf_valid[b] && (leaf_vmid[a] == leaf_vmid[b]) &&
             (leaf_mode[a] == leaf_mode[b]) && (leaf_space[a] == leaf_space[b]) &&
-            (((leaf_page[a] ^ leaf_page[b]) & page_mask(leaf_size[a]) & page_mask(leaf_size[b])) ==
-             '0)) begin
+            (((leaf_page[a] ^ leaf_page[b]) & page_mask(
+                leaf_size[a]
+            ) & page_mask(
+                leaf_size[b]
+            )) == '0)) begin
           overlap_bad = 1'b1;
         end
       end

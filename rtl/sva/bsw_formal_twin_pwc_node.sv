@@ -9,13 +9,13 @@ module bsw_formal_twin_pwc_node #(
     input wire [PWC_ENTRIES-1:0] pwc_valid,
     input wire [PWC_ENTRIES-1:0] pwc_global,
     input wire [PWC_ENTRIES-1:0] pwc_virt,
-    input wire [  BSW_VPN_W-1:0] pwc_vpn     [0:PWC_ENTRIES-1],
-    input wire [ BSW_VMID_W-1:0] pwc_vmid    [0:PWC_ENTRIES-1],
-    input wire [ BSW_ASID_W-1:0] pwc_asid    [0:PWC_ENTRIES-1],
-    input wire [ BSW_MODE_W-1:0] pwc_s1_mode [0:PWC_ENTRIES-1],
-    input wire [ BSW_MODE_W-1:0] pwc_s2_mode [0:PWC_ENTRIES-1],
-    input wire [BSW_SPACE_W-1:0] pwc_space   [0:PWC_ENTRIES-1],
-    input wire [BSW_LEVEL_W-1:0] pwc_level   [0:PWC_ENTRIES-1]
+    input wire [  BSW_VPN_W-1:0] pwc_vpn    [0:PWC_ENTRIES-1],
+    input wire [ BSW_VMID_W-1:0] pwc_vmid   [0:PWC_ENTRIES-1],
+    input wire [ BSW_ASID_W-1:0] pwc_asid   [0:PWC_ENTRIES-1],
+    input wire [ BSW_MODE_W-1:0] pwc_s1_mode[0:PWC_ENTRIES-1],
+    input wire [ BSW_MODE_W-1:0] pwc_s2_mode[0:PWC_ENTRIES-1],
+    input wire [BSW_SPACE_W-1:0] pwc_space  [0:PWC_ENTRIES-1],
+    input wire [BSW_LEVEL_W-1:0] pwc_level  [0:PWC_ENTRIES-1]
 );
 
   `include "bsw_defs.vh"
@@ -38,11 +38,12 @@ module bsw_formal_twin_pwc_node #(
     for (int a = 0; a < PWC_ENTRIES; a++) begin
       for (int b = a + 1; b < PWC_ENTRIES; b++) begin
         if (pwc_valid[a] && pwc_valid[b] && (pwc_level[a] == pwc_level[b]) &&
-            (((pwc_vpn[a] ^ pwc_vpn[b]) & prefix_mask(pwc_level[a])) == '0) &&
-            (pwc_virt[a] == pwc_virt[b]) && (pwc_vmid[a] == pwc_vmid[b]) &&
-            (pwc_s1_mode[a] == pwc_s1_mode[b]) && (pwc_s2_mode[a] == pwc_s2_mode[b]) &&
-            (pwc_space[a] == pwc_space[b]) &&
-            (pwc_global[a] || pwc_global[b] || (pwc_asid[a] == pwc_asid[b]))) begin
+            (((pwc_vpn[a] ^ pwc_vpn[b]) & prefix_mask(
+                pwc_level[a]
+            )) == '0) && (pwc_virt[a] == pwc_virt[b]) && (pwc_vmid[a] == pwc_vmid[b]) &&
+                (pwc_s1_mode[a] == pwc_s1_mode[b]) && (pwc_s2_mode[a] == pwc_s2_mode[b]) &&
+                (pwc_space[a] == pwc_space[b]) &&
+                (pwc_global[a] || pwc_global[b] || (pwc_asid[a] == pwc_asid[b]))) begin
           overlap_bad = 1'b1;
         end
       end
