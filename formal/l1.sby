@@ -2,6 +2,7 @@
 fence
 stale
 once
+fill
 bound
 
 [options]
@@ -10,6 +11,8 @@ stale: mode prove
 stale: depth 3
 once: mode prove
 once: depth 4
+fill: mode prove
+fill: depth 3
 bound: mode bmc
 bound: depth 18
 
@@ -17,12 +20,14 @@ bound: depth 18
 fence: abc pdr
 stale: smtbmc yices
 once: smtbmc yices
+fill: smtbmc bitwuzla
 bound: abc bmc3
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
 fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+fill: read_slang -D BSW_CHECK_FILL -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \

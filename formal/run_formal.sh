@@ -17,6 +17,7 @@ proofs=(
   "l1.sby fence"
   "l1.sby stale"
   "l1.sby once"
+  "l1.sby fill"
   "l1.sby bound"
 )
 

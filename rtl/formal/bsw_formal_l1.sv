@@ -16,64 +16,77 @@ module bsw_formal_l1 #(
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
     parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
 ) (
-    input wire                    clk,
-    input wire                    rst_n,
-    input wire                    req_valid,
-    input wire                    req_ready,
-    input wire [BSW_REQ_ID_W-1:0] req_id,
-    input wire [    BSW_VA_W-1:0] req_va,
-    input wire [  BSW_PRIV_W-1:0] req_priv,
-    input wire [   BSW_ACC_W-1:0] req_acc,
-    input wire                    req_virt,
-    input wire                    rsp_valid,
-    input wire                    rsp_ready,
-    input wire [BSW_REQ_ID_W-1:0] rsp_id,
-    input wire                    miss_valid,
-    input wire                    miss_ready,
-    input wire [  BSW_MISS_W-1:0] miss_msg,
-    input wire                    fill_valid,
-    input wire [  BSW_FILL_W-1:0] fill_msg,
-    input wire                    fence_valid,
-    input wire [  BSW_FMSG_W-1:0] fence_msg,
-    input wire                    fence_ack,
-    input wire                    fq_take,
-    input wire                    fq_applied,
-    input wire [  BSW_FMSG_W-1:0] fq_msg,
-    input wire                    aq_done,
-    input wire [             2:0] aq_count,
-    input wire                    rsp_push,
-    input wire [             1:0] rsp_count,
-    input wire [             1:0] rsp_rd_ptr,
-    input wire [             1:0] rsp_wr_ptr,
-    input wire [   BSW_SEQ_W-1:0] rsp_push_total,
-    input wire [   BSW_SEQ_W-1:0] rsp_pop_total,
-    input wire [             2:0] fq_count,
-    input wire [             1:0] fq_rd_ptr,
-    input wire [             1:0] fq_wr_ptr,
-    input wire [             1:0] aq_rd_ptr,
-    input wire [             1:0] aq_wr_ptr,
-    input wire [   BSW_SEQ_W-1:0] aq_target     [        0:3],
-    input wire [BSW_L1_RSP_W-1:0] rsp_entry     [        0:2],
-    input wire [             1:0] kind_s1,
-    input wire [ BSW_L1_RQ_W-1:0] req_s1,
-    input wire [  BSW_SLOT_W-1:0] slot_s1,
-    input wire [       NSLOT-1:0] sl_busy,
-    input wire [       NSLOT-1:0] sl_sent,
-    input wire [ BSW_L1_RQ_W-1:0] sl_req        [  0:NSLOT-1],
-    input wire [       NSLOT-1:0] fb_valid,
-    input wire [             1:0] rp_valid,
-    input wire [ BSW_L1_RQ_W-1:0] rp_req        [        0:1],
-    input wire [     ENTRIES-1:0] ent_valid,
-    input wire [     ENTRIES-1:0] ent_write,
-    input wire [   BSW_VPN_W-1:0] ent_vpn       [0:ENTRIES-1],
-    input wire [BSW_L1_IGN_W-1:0] ent_ign       [0:ENTRIES-1],
-    input wire [BSW_L1_IGN_W-1:0] ent_vs_ign    [0:ENTRIES-1],
-    input wire [     ENTRIES-1:0] ent_virt,
-    input wire [  BSW_VMID_W-1:0] ent_vmid      [0:ENTRIES-1],
-    input wire [  BSW_ASID_W-1:0] ent_asid      [0:ENTRIES-1],
-    input wire [     ENTRIES-1:0] ent_g,
-    input wire [  BSW_MODE_W-1:0] ent_s1_mode   [0:ENTRIES-1],
-    input wire [  BSW_MODE_W-1:0] ent_s2_mode   [0:ENTRIES-1]
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire                                    req_valid,
+    input wire                                    req_ready,
+    input wire [                BSW_REQ_ID_W-1:0] req_id,
+    input wire [                    BSW_VA_W-1:0] req_va,
+    input wire [                  BSW_PRIV_W-1:0] req_priv,
+    input wire [                   BSW_ACC_W-1:0] req_acc,
+    input wire                                    req_virt,
+    input wire                                    rsp_valid,
+    input wire                                    rsp_ready,
+    input wire [                BSW_REQ_ID_W-1:0] rsp_id,
+    input wire                                    miss_valid,
+    input wire                                    miss_ready,
+    input wire [                  BSW_MISS_W-1:0] miss_msg,
+    input wire                                    fill_valid,
+    input wire [                  BSW_FILL_W-1:0] fill_msg,
+    input wire                                    fence_valid,
+    input wire [                  BSW_FMSG_W-1:0] fence_msg,
+    input wire                                    fence_ack,
+    input wire                                    fq_take,
+    input wire                                    fq_applied,
+    input wire [                  BSW_FMSG_W-1:0] fq_msg,
+    input wire                                    aq_done,
+    input wire [                             2:0] aq_count,
+    input wire                                    rsp_push,
+    input wire [                             1:0] rsp_count,
+    input wire [                             1:0] rsp_rd_ptr,
+    input wire [                             1:0] rsp_wr_ptr,
+    input wire [                   BSW_SEQ_W-1:0] rsp_push_total,
+    input wire [                   BSW_SEQ_W-1:0] rsp_pop_total,
+    input wire [                             2:0] fq_count,
+    input wire [                             1:0] fq_rd_ptr,
+    input wire [                             1:0] fq_wr_ptr,
+    input wire [                             1:0] aq_rd_ptr,
+    input wire [                             1:0] aq_wr_ptr,
+    input wire [                   BSW_SEQ_W-1:0] aq_target     [        0:3],
+    input wire [                BSW_L1_RSP_W-1:0] rsp_entry     [        0:2],
+    input wire [                             1:0] kind_s1,
+    input wire [                 BSW_L1_RQ_W-1:0] req_s1,
+    input wire [                  BSW_SLOT_W-1:0] slot_s1,
+    input wire [                       NSLOT-1:0] sl_busy,
+    input wire [                       NSLOT-1:0] sl_sent,
+    input wire [                 BSW_L1_RQ_W-1:0] sl_req        [  0:NSLOT-1],
+    input wire [                       NSLOT-1:0] fb_valid,
+    input wire [                             1:0] rp_valid,
+    input wire                                    fo_take,
+    input wire [                  BSW_SLOT_W-1:0] fo_slot,
+    input wire [                  BSW_FILL_W-1:0] fo_msg,
+    input wire [                 BSW_L1_RQ_W-1:0] fo_req,
+    input wire [                 BSW_L1_CX_W-1:0] fo_ctx,
+    input wire [                   BSW_SEQ_W-1:0] fc_count,
+    input wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist,
+    input wire [                  BSW_FILL_W-1:0] fb_msg        [  0:NSLOT-1],
+    input wire [                 BSW_L1_CX_W-1:0] sl_ctx        [  0:NSLOT-1],
+    input wire [                       NSLOT-1:0] fb_r1_cover,
+    input wire [                       NSLOT-1:0] fb_r1_gap,
+    input wire [                       NSLOT-1:0] rs_answer,
+    input wire [                  BSW_FMSG_W-1:0] fq_entry      [        0:3],
+    input wire [                 BSW_L1_RQ_W-1:0] rp_req        [        0:1],
+    input wire [                     ENTRIES-1:0] ent_valid,
+    input wire [                     ENTRIES-1:0] ent_write,
+    input wire [                   BSW_VPN_W-1:0] ent_vpn       [0:ENTRIES-1],
+    input wire [                BSW_L1_IGN_W-1:0] ent_ign       [0:ENTRIES-1],
+    input wire [                BSW_L1_IGN_W-1:0] ent_vs_ign    [0:ENTRIES-1],
+    input wire [                     ENTRIES-1:0] ent_virt,
+    input wire [                  BSW_VMID_W-1:0] ent_vmid      [0:ENTRIES-1],
+    input wire [                  BSW_ASID_W-1:0] ent_asid      [0:ENTRIES-1],
+    input wire [                     ENTRIES-1:0] ent_g,
+    input wire [                  BSW_MODE_W-1:0] ent_s1_mode   [0:ENTRIES-1],
+    input wire [                  BSW_MODE_W-1:0] ent_s2_mode   [0:ENTRIES-1]
 );
 
   `include "bsw_defs.vh"
@@ -377,6 +390,146 @@ module bsw_formal_l1 #(
         end
       end
       if (watch_acked_q) assert (watch_old_q == 3'd0);
+    end
+`endif
+  end
+
+  // No fill older than an applied fence that covers it is answered or installed
+  // The watched fence is recorded when it takes the compare port. A fill whose count is older
+  // than the fence and that the fence covers must be dropped from then on, because its walk may
+  // have read the page tables before the fence.
+  function automatic [BSW_L1_IGN_W-1:0] size_ign(input [BSW_SIZE_W-1:0] size);
+    case (size)
+      BSW_SIZE_64K: size_ign = BSW_L1_IGN_64K;
+      BSW_SIZE_2M: size_ign = BSW_L1_IGN_2M;
+      BSW_SIZE_1G: size_ign = BSW_L1_IGN_1G;
+      BSW_SIZE_512G: size_ign = BSW_L1_IGN_512G;
+      default: size_ign = BSW_L1_IGN_4K;
+    endcase
+  endfunction
+
+  // Decide whether a fence covers the translation of a fill
+  function automatic fill_covered(input [BSW_FMSG_W-1:0] f, input [BSW_FILL_W-1:0] fill,
+                                  input [BSW_L1_RQ_W-1:0] req, input [BSW_L1_CX_W-1:0] ctx);
+    reg fault;
+    reg virt;
+    reg gbit;
+    reg [BSW_L1_IGN_W-1:0] ign;
+    reg asid_ok;
+    reg addr_ok;
+    begin
+      fault = (fill[BSW_FILL_KIND_LSB+:2] != BSW_FILL_ENTRY);
+      virt = req[BSW_L1_RQ_VIRT_BIT];
+      gbit = fill[BSW_FILL_S1_G_BIT] || (ctx[BSW_L1_CX_S1_MODE_LSB+:BSW_MODE_W] == BSW_MODE_BARE);
+      ign = fault ? BSW_L1_IGN_512G : (virt ? (size_ign(fill[BSW_FILL_SIZE_LSB+:BSW_SIZE_W]) |
+                                               size_ign(fill[BSW_FILL_VS_SIZE_LSB+:BSW_SIZE_W])) :
+                                       size_ign(fill[BSW_FILL_SIZE_LSB+:BSW_SIZE_W]));
+      asid_ok = !f[BSW_FMSG_USE_ASID_BIT] ||
+          (!gbit && (ctx[BSW_L1_CX_ASID_LSB+:BSW_ASID_W] == f[BSW_FMSG_ASID_LSB+:BSW_ASID_W]));
+      addr_ok = !f[BSW_FMSG_USE_ADDR_BIT] || vpn_hit(
+          f[BSW_FMSG_VPN_LSB+:BSW_VPN_W], req[BSW_L1_RQ_VA_LSB+BSW_PAGE_SHIFT+:BSW_VPN_W], ign);
+      if (!f[BSW_FMSG_VIRT_BIT]) begin
+        fill_covered = !virt && addr_ok && asid_ok;
+      end else if (f[BSW_FMSG_GSTAGE_BIT]) begin
+        fill_covered = virt && (f[BSW_FMSG_ALL_VMID_BIT] ||
+            (ctx[BSW_L1_CX_VMID_LSB+:BSW_VMID_W] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]));
+      end else begin
+        fill_covered = virt &&
+            (ctx[BSW_L1_CX_VMID_LSB+:BSW_VMID_W] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]) &&
+            addr_ok && asid_ok;
+      end
+    end
+  endfunction
+
+  // Decide whether a count is older than the watched fence
+  // Counts compare modulo 256 from the L1 count, and one more than 127 behind is taken as ahead,
+  // as in the fill judgement.
+  function automatic older_than_watch(input [BSW_SEQ_W-1:0] count);
+    reg [BSW_SEQ_W-1:0] behind;
+    begin
+      behind = fc_count - count;
+      older_than_watch = !behind[BSW_SEQ_W-1] && (behind > fc_count - watch_seq);
+    end
+  endfunction
+
+  // A slot that answers itself after a resend uses only the context, never a PTE, so only fills
+  // from the slice are judged.
+  reg                  fence_taken_q;
+  reg [BSW_FMSG_W-1:0] fence_msg_q;
+  reg                  stale_fill_q;
+  reg [     NSLOT-1:0] from_slice_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_slice_q <= {NSLOT{1'b0}};
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (fill_valid && (fill_slot == i)) begin
+          from_slice_q[i] <= 1'b1;
+        end else if (rs_answer[i]) begin
+          from_slice_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_taken_q <= 1'b0;
+      fence_msg_q   <= {BSW_FMSG_W{1'b0}};
+      stale_fill_q  <= 1'b0;
+    end else begin
+      if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
+        fence_taken_q <= fq_applied;
+        fence_msg_q   <= fq_msg;
+      end else if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq + 8'd128)) begin
+        fence_taken_q <= 1'b0;
+      end
+      stale_fill_q <= fo_take && from_slice_q[fo_slot] && fence_taken_q && older_than_watch(
+          fo_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W]
+      ) && fill_covered(
+          fence_msg_q, fo_msg, fo_req, fo_ctx
+      );
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_FILL
+    if (rst_n) begin
+      assert (!(stale_fill_q && (kind_s1 == BSW_L1_OP_FILL)));
+    end
+`endif
+  end
+
+  // History and fill-buffer lemmas that make the fill check inductive
+  wire [BSW_SEQ_W-1:0] watch_depth = fc_count - watch_seq;
+
+  always @(*) begin
+`ifdef BSW_CHECK_FILL_LEMMA
+    if (rst_n) begin
+      assert (fence_seq_q == fc_count + {{(BSW_SEQ_W - 3) {1'b0}}, fq_count});
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < fq_count) begin
+          assert (fq_entry[fq_rd_ptr+i[1:0]][BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] ==
+                  fc_count + i[BSW_SEQ_W-1:0] + 1'b1);
+        end
+      end
+    end
+    if (rst_n && fence_taken_q) begin
+      assert (!watch_depth[BSW_SEQ_W-1]);
+      if (watch_depth < BSW_FENCE_HIST) begin
+        assert (fc_hist[watch_depth[2:0]*BSW_L1_HIST_W+:BSW_L1_HIST_W] == {1'b1, fence_msg_q});
+      end
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (fb_valid[i] && from_slice_q[i] && older_than_watch(
+                fb_msg[i][BSW_FILL_SEQ_LSB+:BSW_SEQ_W]
+            ) && fill_covered(
+                fence_msg_q, fb_msg[i], sl_req[i], sl_ctx[i]
+            )) begin
+          assert (fb_r1_cover[i] || fb_r1_gap[i] ||
+                  (fb_msg[i][BSW_FILL_KIND_LSB+:2] == BSW_FILL_RETRY));
+        end
+      end
     end
 `endif
   end
