@@ -282,6 +282,14 @@ its log is next to that folder.
      - ``l1 stale``
      - smtbmc, yices
      - k-induction, depth 3
+   * - Once a fence has taken the compare port, no fill from the slice whose
+       count is older than the fence and whose translation the fence covers
+       is answered or installed. Counts are compared as in the fill
+       judgement, so a count more than 127 behind the L1 is taken as ahead.
+     - ``bsw_l1``, 4 entries
+     - ``l1 fill``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
    * - A response is presented only for an ID that was accepted and has not
        been answered, so no request is answered twice and no answer appears
        without a request.
@@ -300,7 +308,12 @@ Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
 in flight has marked every valid entry that it overlaps. The stale-response
 proof adds the pointer and count relations of the response buffer and the
-acknowledgment queue, and that the queued targets never decrease. The
+acknowledgment queue, and that the queued targets never decrease. The fill
+proof adds that the fence queue holds consecutive sequence numbers, that the
+filter history holds the watched fence at its place, and that every buffered
+fill that the watched fence covers is already marked for dropping. A slot
+that answers itself after a resend is left out of the fill proof, because
+that answer (a Bare translation or an address fault) reads no PTE. The
 exactly-once proof adds that the watched request is held in exactly one place
 (second stage, slot, replay entry or response buffer) while it is open and
 nowhere otherwise, and that every busy, sent slot is in exactly one phase
@@ -379,6 +392,8 @@ their checkers one by one and do not bind them.
      - ``a_node_no_overlap``, ``a_leaf_no_overlap``
    * - Covered entries cleared at the acknowledgment
      - ``a_fence_clears`` in ``bsw_l1_sva``
+   * - No stale fill answered or installed
+     - ``a_fill_not_stale``
    * - No stale response after the acknowledgment
      - ``a_no_stale_response`` in ``bsw_l1_sva``
    * - Each request answered once
@@ -390,8 +405,8 @@ Results
 ~~~~~~~
 
 Every task passes. The run times below were measured by ``make formal``
-with two tasks at a time, on a machine with a load average of about 20 on 8
-cores. The whole target took 2 minutes 56 seconds.
+with two tasks at a time, on a machine with a load average of about 16 on 8
+cores. The whole target took 4 minutes 32 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -400,19 +415,21 @@ cores. The whole target took 2 minutes 56 seconds.
    * - Task
      - Time
    * - ``l1_array match``
-     - 15 s
+     - 13 s
    * - ``l2_cam match``
-     - 23 s
+     - 20 s
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
-     - 17 s, 19 s, 19 s
+     - 17 s each
    * - ``l1 fence``
-     - 65 s
+     - 86 s
    * - ``l1 stale``
-     - 74 s
+     - 122 s
    * - ``l1 once``
-     - 66 s
+     - 109 s
+   * - ``l1 fill``
+     - 87 s
    * - ``l1 bound``
-     - 50 s
+     - 39 s
 
 To check that the proofs can fail, each was run once against a deliberate
 fault applied to a copy of its unit. The faults are test faults only and are
@@ -453,6 +470,9 @@ not in the design.
    * - A replayed miss stays in the replay entry after it moves to a slot
      - ``l1 once``
      - Not proved
+   * - A buffered fill is not judged again when a covering fence is applied
+     - ``l1 fill``
+     - Not proved
 
 "Not proved" means that induction failed while the base case within the
 proof depth passed. Like a counterexample or a time-out, it fails the
@@ -469,8 +489,9 @@ Not proved
 * The fence invariant is proved in the L1 only. The slice side (L2 entries,
   walk caches and the kill of walks that began before the fence) is checked
   in simulation only.
-* The fill judgement of the L1 (a fill that predates a covering fence is
-  dropped or not installed) is not proved. It is checked by the scoreboard.
+* The fill proof covers the drop of a fill older than a covering fence
+  (rule 1 of the fill judgement). That a covered fill of a request accepted
+  before the fence is answered but not installed (rule 2) is not proved.
 * The single-match invariant is not proved for the L2 set-associative
   banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
   checked by ``a_sa_single`` in simulation.
