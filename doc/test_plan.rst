@@ -325,14 +325,17 @@ as a fault, never as a retry. The core and the slice never stall, and no
 fence arrives. At depth 18 it covers the requests accepted in the first four
 cycles after reset, that is up to three requests and their misses. A fence
 stream or repeated retries can delay an answer far beyond any depth a bounded
-check reaches, so in simulation the bound is left to ``a_answer_bound``.
+check reaches, so the bound as a whole is checked only in simulation, by
+``a_answer_bound``.
 
 Environment
 ~~~~~~~~~~~
 
 The assumptions below stand in for the units that are not in a proof. Each is
 also asserted in simulation, where the real units drive the signals, so a
-unit that breaks one makes every top-level test fail.
+unit that breaks one fails the top-level tests that reach the case. The
+request rules are those of the interface specification, and the testbench
+core obeys them.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +345,9 @@ unit that breaks one makes every top-level test fail.
      - Assumption
      - Simulation check
    * - L1 request port
-     - A request is held stable until it is accepted. Privilege 2 and access
-       type 3 are never used. The watched ID is not presented again until
-       its response is taken, at the latest in the same cycle.
+     - A request is held stable until it is accepted, and privilege 2 and
+       access type 3 are never used. The watched ID is not presented again
+       until its response is taken, at the latest in the same cycle.
      - ``a_hold_req``, ``a_id_unique``
    * - L1 fence port
      - Sequence numbers advance by one for each fence, and at most four
@@ -444,19 +447,19 @@ not in the design.
      - Result
    * - A fill clears no overlapping entry
      - ``l1_array match``
-     - Not proved
+     - Induction fails
    * - The fill overlap compare keeps the ASID of a global entry
      - ``l1_array match``
      - Counterexample
    * - A CAM commit clears no overlapping entry
      - ``l2_cam match``
-     - Not proved
+     - Induction fails
    * - An install that overlaps the one being written is kept
      - ``pwc node``
-     - Not proved
+     - Induction fails
    * - An install clears no overlapping leaf entry
      - ``pwc leaf``
-     - Not proved
+     - Induction fails
    * - A fence clears no entry
      - ``l1 fence``
      - Counterexample
@@ -466,20 +469,20 @@ not in the design.
    * - A fence's acknowledgment target leaves out the response pushed in
        the cycle the fence takes the port
      - ``l1 stale``
-     - Not proved
+     - Induction fails
    * - A replayed miss stays in the replay entry after it moves to a slot
      - ``l1 once``
-     - Not proved
+     - Induction fails
    * - A buffered fill is not judged again when a covering fence is applied
      - ``l1 fill``
-     - Not proved
+     - Induction fails
 
-"Not proved" means that induction failed while the base case within the
-proof depth passed. Like a counterexample or a time-out, it fails the
-target.
+"Induction fails" means that the base case within the proof depth passed
+but the induction step did not. Like a counterexample or a time-out, it
+fails the target.
 
-Not proved
-~~~~~~~~~~
+Limitations
+~~~~~~~~~~~
 
 * No proof runs on ``bsw_top_formal`` (two L1s, two slices, one walker).
   A bounded check of the L1 alone slows down sharply past about 18 cycles,
@@ -535,7 +538,7 @@ The items below are not tested yet.
    * - Formal proofs at the top level
      - The invariants at two L1s, two slices and one walker on
        ``bsw_top_formal``, with the AXI and PMA/PMP ports abstracted, and
-       the items under "Not proved" in `Formal proofs`_.
+       the items under "Limitations" in `Formal proofs`_.
    * - Mutant rows of the other units
      - The table ``dv/mutants/table.tsv`` holds 30 one-line RTL faults. CI
        runs the 14 rows of ``bsw_chk``, ``bsw_l1``, ``bsw_l2`` and
