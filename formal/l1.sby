@@ -3,6 +3,7 @@ fence
 stale
 once
 fill
+install
 bound
 
 [options]
@@ -13,6 +14,8 @@ once: mode prove
 once: depth 4
 fill: mode prove
 fill: depth 3
+install: mode prove
+install: depth 3
 bound: mode bmc
 bound: depth 18
 
@@ -21,6 +24,7 @@ fence: abc pdr
 stale: smtbmc yices
 once: smtbmc yices
 fill: smtbmc bitwuzla
+install: smtbmc bitwuzla
 bound: abc bmc3
 
 [script]
@@ -28,6 +32,7 @@ read_verilog -formal bsw_formal_anyconst.v
 fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 fill: read_slang -D BSW_CHECK_FILL -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+install: read_slang -D BSW_CHECK_INSTALL -D BSW_CHECK_INSTALL_LEMMA -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \

@@ -18,6 +18,7 @@ proofs=(
   "l1.sby stale"
   "l1.sby once"
   "l1.sby fill"
+  "l1.sby install"
   "l1.sby bound"
 )
 

@@ -74,6 +74,13 @@ module bsw_formal_l1 #(
     input wire [                       NSLOT-1:0] fb_r1_cover,
     input wire [                       NSLOT-1:0] fb_r1_gap,
     input wire [                       NSLOT-1:0] rs_answer,
+    input wire [                   BSW_SEQ_W-1:0] sl_seq        [  0:NSLOT-1],
+    input wire [                BSW_L1_AGE_W-1:0] sl_age        [  0:NSLOT-1],
+    input wire [                   BSW_SEQ_W-1:0] rp_seq        [        0:1],
+    input wire [                BSW_L1_AGE_W-1:0] rp_age        [        0:1],
+    input wire [                       NSLOT-1:0] fb_r2_cover,
+    input wire [                       NSLOT-1:0] fb_r2_gap,
+    input wire                                    wr_en,
     input wire [                  BSW_FMSG_W-1:0] fq_entry      [        0:3],
     input wire [                 BSW_L1_RQ_W-1:0] rp_req        [        0:1],
     input wire [                     ENTRIES-1:0] ent_valid,
@@ -528,6 +535,73 @@ module bsw_formal_l1 #(
             )) begin
           assert (fb_r1_cover[i] || fb_r1_gap[i] ||
                   (fb_msg[i][BSW_FILL_KIND_LSB+:2] == BSW_FILL_RETRY));
+        end
+      end
+    end
+`endif
+  end
+
+  // No fill of a request accepted before an applied fence that covers it is installed
+  // The request count is the L1 count when the request was accepted or last resent. A request
+  // more than 127 fences old is left out, as its count can no longer be compared.
+  function automatic request_before_watch(input [BSW_SEQ_W-1:0] count);
+    reg [BSW_SEQ_W-1:0] behind;
+    begin
+      behind = fc_count - count;
+      request_before_watch = !behind[BSW_SEQ_W-1] && (behind > fc_count - watch_seq);
+    end
+  endfunction
+
+  reg covered_install_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      covered_install_q <= 1'b0;
+    end else begin
+      covered_install_q <= wr_en && fence_taken_q && request_before_watch(sl_seq[fo_slot]) &&
+          fill_covered(fence_msg_q, fo_msg, fo_req, fo_ctx);
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_INSTALL
+    if (rst_n) begin
+      assert (!covered_install_q);
+    end
+`endif
+  end
+
+  // Age and fill-buffer lemmas that make the install check inductive
+  reg [BSW_SEQ_W-1:0] slot_behind;
+  reg [BSW_SEQ_W-1:0] replay_behind;
+
+  always @(*) begin
+`ifdef BSW_CHECK_INSTALL_LEMMA
+    if (rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        replay_behind = fc_count - rp_seq[i];
+        if (rp_valid[i]) begin
+          assert (rp_age[i] <= BSW_FENCE_HIST + 1);
+          if (rp_age[i] <= BSW_FENCE_HIST) begin
+            assert (replay_behind == {{(BSW_SEQ_W - BSW_L1_AGE_W) {1'b0}}, rp_age[i]});
+          end
+        end
+      end
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        slot_behind = fc_count - sl_seq[i];
+        if (sl_busy[i]) begin
+          assert (sl_age[i] <= BSW_FENCE_HIST + 1);
+          if (sl_age[i] <= BSW_FENCE_HIST) begin
+            assert (slot_behind == {{(BSW_SEQ_W - BSW_L1_AGE_W) {1'b0}}, sl_age[i]});
+          end
+        end
+        if (fence_taken_q && fb_valid[i] && request_before_watch(
+                sl_seq[i]
+            ) && fill_covered(
+                fence_msg_q, fb_msg[i], sl_req[i], sl_ctx[i]
+            )) begin
+          assert (fb_r2_cover[i] || fb_r2_gap[i] ||
+                  (fb_msg[i][BSW_FILL_KIND_LSB+:2] != BSW_FILL_ENTRY) || fb_msg[i][BSW_FILL_NOCACHE_BIT]);
         end
       end
     end

@@ -18,6 +18,8 @@ module bsw_formal_twin_l1_fill #(
     input wire [BSW_L1_RQ_W-1:0] fo_req,
     input wire [BSW_L1_CX_W-1:0] fo_ctx,
     input wire [      NSLOT-1:0] rs_answer,
+    input wire [  BSW_SEQ_W-1:0] fo_req_seq,
+    input wire                   wr_en,
     input wire [            1:0] kind_s1
 );
 
@@ -116,6 +118,29 @@ module bsw_formal_twin_l1_fill #(
       end
     end
   end
+
+  // Find an applied fence after the request's count that covers an installing fill
+  logic covered_install;
+
+  always_comb begin
+    logic [BSW_SEQ_W-1:0] behind;
+    logic [BSW_SEQ_W-1:0] seq;
+    covered_install = 1'b0;
+    seq = '0;
+    behind = fc_count - fo_req_seq;
+    if (wr_en && !behind[BSW_SEQ_W-1]) begin
+      for (int k = 0; k < NSEQ / 2; k++) begin
+        seq = fc_count - BSW_SEQ_W'(k);
+        if ((k < int'(behind)) && applied[seq] && fill_covered(applied_msg[seq])) begin
+          covered_install = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_fill_covered_install :
+  assert property (@(posedge clk) disable iff (!rst_n) !covered_install)
+  else $error("bsw_l1: a fill covered by a fence applied after its request was installed");
 
   a_fill_not_stale :
   assert property (@(posedge clk) disable iff (!rst_n) stale |=> (kind_s1 != BSW_L1_OP_FILL))

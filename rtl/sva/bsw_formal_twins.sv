@@ -100,6 +100,8 @@ bind bsw_l1 bsw_formal_twin_l1_fill u_twin_l1_fill (
     .fo_req    (fo_req),
     .fo_ctx    (fo_ctx),
     .rs_answer (u_slots.rs_answer),
+    .fo_req_seq(u_slots.sl_seq[fo_slot]),
+    .wr_en     (fo_take && fo_install),
     .kind_s1   (l1_kind_s1)
 );
 
