@@ -290,6 +290,14 @@ its log is next to that folder.
      - ``l1 fill``
      - smtbmc, bitwuzla
      - k-induction, depth 3
+   * - Once a fence has taken the compare port, no fill that it covers is
+       installed for a request accepted or resent before it. A request more
+       than 127 fences old is left out, because its count can no longer be
+       compared.
+     - ``bsw_l1``, 4 entries
+     - ``l1 install``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
    * - A response is presented only for an ID that was accepted and has not
        been answered, so no request is answered twice and no answer appears
        without a request.
@@ -304,6 +312,15 @@ its log is next to that folder.
      - abc bmc3
      - Bounded, depth 18
 
+In an L1, the fence invariant of the requirements is the sum of the four
+fence rows. Entries that the fence covered are gone at its acknowledgment,
+responses computed before it are taken before the acknowledgment, a fill
+whose walk may have read the page tables before the fence is dropped, and a
+covered fill of a request from before the fence answers its request without
+being installed. This rests on the slice, which must stamp every fill with
+the count of the last fence it had applied when the walk began. That is
+checked only in simulation, by the scoreboard.
+
 Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
 in flight has marked every valid entry that it overlaps. The stale-response
@@ -311,7 +328,11 @@ proof adds the pointer and count relations of the response buffer and the
 acknowledgment queue, and that the queued targets never decrease. The fill
 proof adds that the fence queue holds consecutive sequence numbers, that the
 filter history holds the watched fence at its place, and that every buffered
-fill that the watched fence covers is already marked for dropping. A slot
+fill that the watched fence covers is already marked for dropping. The
+install proof adds that the fence age of every slot and replay entry equals
+its distance from the L1 count up to the saturation value, and that every
+buffered fill of a request older than the watched fence is already marked
+as not to be installed. A slot
 that answers itself after a resend is left out of the fill proof, because
 that answer (a Bare translation or an address fault) reads no PTE. The
 exactly-once proof adds that the watched request is held in exactly one place
@@ -397,6 +418,8 @@ their checkers one by one and do not bind them.
      - ``a_fence_clears`` in ``bsw_l1_sva``
    * - No stale fill answered or installed
      - ``a_fill_not_stale``
+   * - No covered fill installed
+     - ``a_fill_covered_install``
    * - No stale response after the acknowledgment
      - ``a_no_stale_response`` in ``bsw_l1_sva``
    * - Each request answered once
@@ -476,6 +499,10 @@ not in the design.
    * - A buffered fill is not judged again when a covering fence is applied
      - ``l1 fill``
      - Induction fails
+   * - A buffered fill is not marked as not to be installed when a covering
+       fence is applied
+     - ``l1 install``
+     - Induction fails
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it
@@ -492,9 +519,6 @@ Limitations
 * The fence invariant is proved in the L1 only. The slice side (L2 entries,
   walk caches and the kill of walks that began before the fence) is checked
   in simulation only.
-* The fill proof covers the drop of a fill older than a covering fence
-  (rule 1 of the fill judgement). That a covered fill of a request accepted
-  before the fence is answered but not installed (rule 2) is not proved.
 * The single-match invariant is not proved for the L2 set-associative
   banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
   checked by ``a_sa_single`` in simulation.
