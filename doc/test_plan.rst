@@ -431,8 +431,10 @@ Results
 ~~~~~~~
 
 Every task passes. The run times below were measured by ``make formal``
-with two tasks at a time, on a machine with a load average of about 16 on 8
-cores. The whole target took 4 minutes 32 seconds.
+with two tasks at a time, on a machine with a load average of about 13 on 8
+cores. The whole target took 3 minutes 26 seconds. Under a load of about 16
+the same target took 4 minutes 32 seconds before the install task was
+added, and no task came within half of its limit.
 
 .. list-table::
    :header-rows: 1
@@ -441,21 +443,23 @@ cores. The whole target took 4 minutes 32 seconds.
    * - Task
      - Time
    * - ``l1_array match``
-     - 13 s
+     - 6 s
    * - ``l2_cam match``
-     - 20 s
+     - 10 s
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
-     - 17 s each
+     - 6 s, 8 s, 10 s
    * - ``l1 fence``
-     - 86 s
+     - 32 s
    * - ``l1 stale``
-     - 122 s
+     - 31 s
    * - ``l1 once``
-     - 109 s
+     - 53 s
    * - ``l1 fill``
-     - 87 s
+     - 92 s
+   * - ``l1 install``
+     - 103 s
    * - ``l1 bound``
-     - 39 s
+     - 40 s
 
 To check that the proofs can fail, each was run once against a deliberate
 fault applied to a copy of its unit. The faults are test faults only and are

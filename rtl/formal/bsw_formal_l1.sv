@@ -143,7 +143,7 @@ module bsw_formal_l1 #(
     end
   endfunction
 
-  // Environment: the core
+  // Constrain the core
   reg                    req_wait_q;
   reg [BSW_REQ_ID_W-1:0] req_id_q;
   reg [    BSW_VA_W-1:0] req_va_q;
@@ -181,7 +181,7 @@ module bsw_formal_l1 #(
     end
   end
 
-  // Environment: the shootdown unit
+  // Constrain the shootdown unit
   // Sequence numbers advance by one per fence, and at most four fences are unacknowledged.
   reg [BSW_SEQ_W-1:0] fence_seq_q;
   reg [          2:0] fence_open_q;
@@ -203,7 +203,7 @@ module bsw_formal_l1 #(
     end
   end
 
-  // Environment: the slice
+  // Constrain the slice
   // Every miss sent gets exactly one fill. Its count lies between the count of the miss and four
   // fences past the last fence sent to this L1, because a slice can apply the fences of the
   // broadcast pipeline before this L1 does. For the answer bound, the fill comes within

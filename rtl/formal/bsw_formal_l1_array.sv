@@ -50,7 +50,7 @@ module bsw_formal_l1_array #(
     if (!started) assume (!rst_n);
   end
 
-  // Environment: how bsw_l1 drives the port
+  // Constrain the port as bsw_l1 drives it
   // A write comes only with a fill on the compare port, and the fill is compared under its own
   // page size.
   always @(*) begin

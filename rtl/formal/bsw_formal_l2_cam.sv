@@ -62,7 +62,7 @@ module bsw_formal_l2_cam #(
     end
   endfunction
 
-  // Environment: one CAM fill in P1 to P3, committed only from P3
+  // Allow one CAM fill in P1 to P3, committed only from P3
   reg  fill_p2_q;
   reg  fill_p3_q;
 
