@@ -434,7 +434,7 @@ Every task passes. The run times below were measured by ``make formal``
 with two tasks at a time, on a machine with a load average of about 13 on 8
 cores. The whole target took 3 minutes 26 seconds. Under a load of about 16
 the same target took 4 minutes 32 seconds before the install task was
-added, and no task came within half of its limit.
+added.
 
 .. list-table::
    :header-rows: 1
