@@ -312,14 +312,14 @@ its log is next to that folder.
      - abc bmc3
      - Bounded, depth 18
 
-In an L1, the fence invariant of the requirements is the sum of the four
-fence rows. Entries that the fence covered are gone at its acknowledgment,
-responses computed before it are taken before the acknowledgment, a fill
-whose walk may have read the page tables before the fence is dropped, and a
-covered fill of a request from before the fence answers its request without
-being installed. This rests on the slice, which must stamp every fill with
-the count of the last fence it had applied when the walk began. That is
-checked only in simulation, by the scoreboard.
+In an L1, the fence invariant of the requirements follows from the four
+fence rows together. Entries that the fence covered are gone at its
+acknowledgment, responses computed before it are taken before the
+acknowledgment, a fill whose walk may have read the page tables before the
+fence is dropped, and a covered fill of a request from before the fence
+answers its request without being installed. This rests on the slice, which
+must stamp every fill with the count of the last fence it had applied when
+the walk began. That is checked only in simulation, by the scoreboard.
 
 Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
@@ -331,14 +331,14 @@ filter history holds the watched fence at its place, and that every buffered
 fill that the watched fence covers is already marked for dropping. The
 install proof adds that the fence age of every slot and replay entry equals
 its distance from the L1 count up to the saturation value, and that every
-buffered fill of a request older than the watched fence is already marked
-as not to be installed. A slot
-that answers itself after a resend is left out of the fill proof, because
-that answer (a Bare translation or an address fault) reads no PTE. The
-exactly-once proof adds that the watched request is held in exactly one place
-(second stage, slot, replay entry or response buffer) while it is open and
-nowhere otherwise, and that every busy, sent slot is in exactly one phase
-(miss register, at the slice, fill buffer, second stage).
+buffered fill of a request older than the watched fence is already marked as
+not to be installed. A slot that answers itself after a resend is left out
+of the fill proof, because that answer (a Bare translation or an address
+fault) reads no PTE. The exactly-once proof adds that the watched request is
+held in exactly one place (second stage, slot, replay entry or response
+buffer) while it is open and nowhere otherwise, and that every busy, sent
+slot is in exactly one phase (miss register, at the slice, fill buffer,
+second stage).
 
 The answer bound is a bounded check only. Its environment returns every fill
 by the fifth cycle after the miss is taken, as an entry with A and D set or
