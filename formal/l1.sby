@@ -1,0 +1,56 @@
+[tasks]
+fence
+stale
+once
+fill
+install
+bound
+
+[options]
+fence: mode prove
+stale: mode prove
+stale: depth 3
+once: mode prove
+once: depth 4
+fill: mode prove
+fill: depth 3
+install: mode prove
+install: depth 3
+bound: mode bmc
+bound: depth 18
+
+[engines]
+fence: abc pdr
+stale: smtbmc yices
+once: smtbmc yices
+fill: smtbmc bitwuzla
+install: smtbmc bitwuzla
+bound: abc bmc3
+
+[script]
+read_verilog -formal bsw_formal_anyconst.v
+fence: read_slang -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+fill: read_slang -D BSW_CHECK_FILL -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+install: read_slang -D BSW_CHECK_INSTALL -D BSW_CHECK_INSTALL_LEMMA -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+stale: read_slang -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+  bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
+  bsw_formal_l1.sv bsw_formal_bind_l1.sv
+prep -top bsw_l1
+memory_map
+opt -fast
+
+[files]
+../rtl/include/bsw_defs.vh
+../rtl/include/bsw_l1.vh
+../rtl/common/bsw_fifo.v
+../rtl/chk/bsw_chk.v
+../rtl/l1/bsw_l1_cover.v
+../rtl/l1/bsw_l1_array.v
+../rtl/l1/bsw_l1_fence.v
+../rtl/l1/bsw_l1_slots.v
+../rtl/l1/bsw_l1.v
+../rtl/formal/bsw_formal_anyconst.v
+../rtl/formal/bsw_formal_l1.sv
+../rtl/formal/bsw_formal_bind_l1.sv

@@ -1,0 +1,705 @@
+// L1 TLB formal checks
+`default_nettype none
+
+`ifndef BSW_FORMAL_ANSWER_BOUND
+`define BSW_FORMAL_ANSWER_BOUND 64
+`endif
+`ifndef BSW_FORMAL_STALL_LIMIT
+`define BSW_FORMAL_STALL_LIMIT 2
+`endif
+
+module bsw_formal_l1 #(
+    parameter ENTRIES = 2,
+    parameter NSLOT = 4,
+    parameter L1_INDEX = 0,
+    parameter FILL_LATENCY = 4,
+    parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
+    parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
+) (
+    input wire                                    clk,
+    input wire                                    rst_n,
+    input wire                                    req_valid,
+    input wire                                    req_ready,
+    input wire [                BSW_REQ_ID_W-1:0] req_id,
+    input wire [                    BSW_VA_W-1:0] req_va,
+    input wire [                  BSW_PRIV_W-1:0] req_priv,
+    input wire [                   BSW_ACC_W-1:0] req_acc,
+    input wire                                    req_virt,
+    input wire                                    rsp_valid,
+    input wire                                    rsp_ready,
+    input wire [                BSW_REQ_ID_W-1:0] rsp_id,
+    input wire                                    miss_valid,
+    input wire                                    miss_ready,
+    input wire [                  BSW_MISS_W-1:0] miss_msg,
+    input wire                                    fill_valid,
+    input wire [                  BSW_FILL_W-1:0] fill_msg,
+    input wire                                    fence_valid,
+    input wire [                  BSW_FMSG_W-1:0] fence_msg,
+    input wire                                    fence_ack,
+    input wire                                    fq_take,
+    input wire                                    fq_applied,
+    input wire [                  BSW_FMSG_W-1:0] fq_msg,
+    input wire                                    aq_done,
+    input wire [                             2:0] aq_count,
+    input wire                                    rsp_push,
+    input wire [                             1:0] rsp_count,
+    input wire [                             1:0] rsp_rd_ptr,
+    input wire [                             1:0] rsp_wr_ptr,
+    input wire [                   BSW_SEQ_W-1:0] rsp_push_total,
+    input wire [                   BSW_SEQ_W-1:0] rsp_pop_total,
+    input wire [                             2:0] fq_count,
+    input wire [                             1:0] fq_rd_ptr,
+    input wire [                             1:0] fq_wr_ptr,
+    input wire [                             1:0] aq_rd_ptr,
+    input wire [                             1:0] aq_wr_ptr,
+    input wire [                   BSW_SEQ_W-1:0] aq_target     [        0:3],
+    input wire [                BSW_L1_RSP_W-1:0] rsp_entry     [        0:2],
+    input wire [                             1:0] kind_s1,
+    input wire [                 BSW_L1_RQ_W-1:0] req_s1,
+    input wire [                  BSW_SLOT_W-1:0] slot_s1,
+    input wire [                       NSLOT-1:0] sl_busy,
+    input wire [                       NSLOT-1:0] sl_sent,
+    input wire [                 BSW_L1_RQ_W-1:0] sl_req        [  0:NSLOT-1],
+    input wire [                       NSLOT-1:0] fb_valid,
+    input wire [                             1:0] rp_valid,
+    input wire                                    fo_take,
+    input wire [                  BSW_SLOT_W-1:0] fo_slot,
+    input wire [                  BSW_FILL_W-1:0] fo_msg,
+    input wire [                 BSW_L1_RQ_W-1:0] fo_req,
+    input wire [                 BSW_L1_CX_W-1:0] fo_ctx,
+    input wire [                   BSW_SEQ_W-1:0] fc_count,
+    input wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist,
+    input wire [                  BSW_FILL_W-1:0] fb_msg        [  0:NSLOT-1],
+    input wire [                 BSW_L1_CX_W-1:0] sl_ctx        [  0:NSLOT-1],
+    input wire [                       NSLOT-1:0] fb_r1_cover,
+    input wire [                       NSLOT-1:0] fb_r1_gap,
+    input wire [                       NSLOT-1:0] rs_answer,
+    input wire [                   BSW_SEQ_W-1:0] sl_seq        [  0:NSLOT-1],
+    input wire [                BSW_L1_AGE_W-1:0] sl_age        [  0:NSLOT-1],
+    input wire [                   BSW_SEQ_W-1:0] rp_seq        [        0:1],
+    input wire [                BSW_L1_AGE_W-1:0] rp_age        [        0:1],
+    input wire [                       NSLOT-1:0] fb_r2_cover,
+    input wire [                       NSLOT-1:0] fb_r2_gap,
+    input wire                                    wr_en,
+    input wire [                  BSW_FMSG_W-1:0] fq_entry      [        0:3],
+    input wire [                 BSW_L1_RQ_W-1:0] rp_req        [        0:1],
+    input wire [                     ENTRIES-1:0] ent_valid,
+    input wire [                     ENTRIES-1:0] ent_write,
+    input wire [                   BSW_VPN_W-1:0] ent_vpn       [0:ENTRIES-1],
+    input wire [                BSW_L1_IGN_W-1:0] ent_ign       [0:ENTRIES-1],
+    input wire [                BSW_L1_IGN_W-1:0] ent_vs_ign    [0:ENTRIES-1],
+    input wire [                     ENTRIES-1:0] ent_virt,
+    input wire [                  BSW_VMID_W-1:0] ent_vmid      [0:ENTRIES-1],
+    input wire [                  BSW_ASID_W-1:0] ent_asid      [0:ENTRIES-1],
+    input wire [                     ENTRIES-1:0] ent_g,
+    input wire [                  BSW_MODE_W-1:0] ent_s1_mode   [0:ENTRIES-1],
+    input wire [                  BSW_MODE_W-1:0] ent_s2_mode   [0:ENTRIES-1]
+);
+
+  `include "bsw_defs.vh"
+  `include "bsw_l1.vh"
+
+  integer i;
+  integer j;
+
+  // Hold reset in the first cycle
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Compare a VPN under an ignore mask
+  function automatic vpn_hit(input [BSW_VPN_W-1:0] a, input [BSW_VPN_W-1:0] b,
+                             input [BSW_L1_IGN_W-1:0] ign);
+    vpn_hit = (a[37:27] == b[37:27]) && (ign[3] || (a[26:18] == b[26:18])) &&
+        (ign[2] || (a[17:9] == b[17:9])) && (ign[1] || (a[8:4] == b[8:4])) &&
+        (ign[0] || (a[3:0] == b[3:0]));
+  endfunction
+
+  // Decide whether an applied fence covers an entry
+  function automatic fence_covers(input [BSW_FMSG_W-1:0] f, input integer e);
+    reg asid_ok;
+    reg addr_ok;
+    begin
+      asid_ok = !f[BSW_FMSG_USE_ASID_BIT] ||
+          (!ent_g[e] && (ent_asid[e] == f[BSW_FMSG_ASID_LSB+:BSW_ASID_W]));
+      addr_ok = !f[BSW_FMSG_USE_ADDR_BIT] || vpn_hit(
+          f[BSW_FMSG_VPN_LSB+:BSW_VPN_W],
+          ent_vpn[e],
+          ent_virt[e] ? (ent_ign[e] | ent_vs_ign[e]) : ent_ign[e]
+      );
+      if (!f[BSW_FMSG_VIRT_BIT]) begin
+        fence_covers = !ent_virt[e] && addr_ok && asid_ok;
+      end else if (f[BSW_FMSG_GSTAGE_BIT]) begin
+        fence_covers = ent_virt[e] &&
+            (f[BSW_FMSG_ALL_VMID_BIT] || (ent_vmid[e] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]));
+      end else begin
+        fence_covers = ent_virt[e] && (ent_vmid[e] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]) &&
+            addr_ok && asid_ok;
+      end
+    end
+  endfunction
+
+  // Constrain the core
+  reg                    req_wait_q;
+  reg [BSW_REQ_ID_W-1:0] req_id_q;
+  reg [    BSW_VA_W-1:0] req_va_q;
+  reg [  BSW_PRIV_W-1:0] req_priv_q;
+  reg [   BSW_ACC_W-1:0] req_acc_q;
+  reg                    req_virt_q;
+  reg [             3:0] rsp_stall_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q  <= 1'b0;
+      rsp_stall_q <= 4'd0;
+    end else begin
+      req_wait_q  <= req_valid && !req_ready;
+      rsp_stall_q <= (rsp_valid && !rsp_ready) ? rsp_stall_q + 4'd1 : 4'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    req_id_q   <= req_id;
+    req_va_q   <= req_va;
+    req_priv_q <= req_priv;
+    req_acc_q  <= req_acc;
+    req_virt_q <= req_virt;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (req_wait_q) begin
+        assume (req_valid && (req_id == req_id_q) && (req_va == req_va_q) &&
+                (req_priv == req_priv_q) && (req_acc == req_acc_q) && (req_virt == req_virt_q));
+      end
+      assume (req_priv != 2'd2);
+      assume (req_acc != 2'd3);
+    end
+  end
+
+  // Constrain the shootdown unit
+  // Sequence numbers advance by one per fence, and at most four fences are unacknowledged.
+  reg [BSW_SEQ_W-1:0] fence_seq_q;
+  reg [          2:0] fence_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_seq_q  <= {BSW_SEQ_W{1'b0}};
+      fence_open_q <= 3'd0;
+    end else begin
+      if (fence_valid) fence_seq_q <= fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+      fence_open_q <= fence_open_q + {2'd0, fence_valid} - {2'd0, fence_ack};
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && fence_valid) begin
+      assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq_q + 1'b1);
+      assume (fence_open_q < 3'd4);
+    end
+  end
+
+  // Constrain the slice
+  // Every miss sent gets exactly one fill. Its count lies between the count of the miss and four
+  // fences past the last fence sent to this L1, because a slice can apply the fences of the
+  // broadcast pipeline before this L1 does. For the answer bound, the fill comes within
+  // FILL_LATENCY cycles and needs no A/D update, the core and the slice stall at most
+  // STALL_LIMIT cycles, and no fence arrives. A stream of fences or retries can delay an answer
+  // far beyond any depth that a bounded check reaches.
+  reg  [       NSLOT-1:0] slot_open_q;
+  reg  [   BSW_SEQ_W-1:0] slot_seq_q                                                   [0:NSLOT-1];
+  reg  [             3:0] slot_age_q                                                   [0:NSLOT-1];
+  reg  [             3:0] miss_stall_q;
+
+  wire                    miss_fire = miss_valid && miss_ready;
+  wire [  BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
+  wire [  BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
+  wire [BSW_L1_IDX_W-1:0] fill_l1 = fill_msg[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
+  wire [   BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire [   BSW_SEQ_W-1:0] fill_lead = fill_seq - slot_seq_q[fill_slot];
+  wire [   BSW_SEQ_W-1:0] fence_lead = fence_seq_q - slot_seq_q[fill_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open_q  <= {NSLOT{1'b0}};
+      miss_stall_q <= 4'd0;
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        slot_seq_q[i] <= {BSW_SEQ_W{1'b0}};
+        slot_age_q[i] <= 4'd0;
+      end
+    end else begin
+      miss_stall_q <= (miss_valid && !miss_ready) ? miss_stall_q + 4'd1 : 4'd0;
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (fill_valid && (fill_slot == i)) begin
+          slot_open_q[i] <= 1'b0;
+        end else if (miss_fire && (miss_slot == i)) begin
+          slot_open_q[i] <= 1'b1;
+          slot_seq_q[i]  <= miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+          slot_age_q[i]  <= 4'd0;
+        end else if (slot_open_q[i]) begin
+          slot_age_q[i] <= slot_age_q[i] + 4'd1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (fill_valid) begin
+        assume (slot_open_q[fill_slot]);
+        assume (fill_l1 == L1_INDEX);
+        assume ({1'b0, fill_lead} <= {1'b0, fence_lead} + 9'd4);
+        assume (fence_lead < 8'd124);
+      end
+`ifdef BSW_CHECK_BOUND
+      for (j = 0; j < NSLOT; j = j + 1) begin
+        if (slot_open_q[j] && (slot_age_q[j] >= FILL_LATENCY)) begin
+          assume (fill_valid && (fill_slot == j));
+        end
+      end
+      if (miss_stall_q >= STALL_LIMIT) assume (miss_ready);
+      if (rsp_stall_q >= STALL_LIMIT) assume (rsp_ready);
+      assume (!fence_valid);
+      if (fill_valid) begin
+        assume (fill_msg[BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY);
+        assume (fill_msg[BSW_FILL_S1_A_BIT] && fill_msg[BSW_FILL_S1_D_BIT]);
+        assume (fill_msg[BSW_FILL_S2_D_BIT]);
+      end
+`endif
+    end
+  end
+
+  // Covered entries are gone when the fence is acknowledged
+  reg [ENTRIES-1:0] cover_now;
+  reg [ENTRIES-1:0] cover_young_q;
+  reg [ENTRIES-1:0] cover_old_q;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      cover_now[i] = fq_take && fq_applied && ent_valid[i] && fence_covers(fq_msg, i);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_young_q <= {ENTRIES{1'b0}};
+      cover_old_q   <= {ENTRIES{1'b0}};
+    end else begin
+      cover_young_q <= cover_now;
+      cover_old_q   <= (cover_old_q | cover_young_q) & ent_valid & ~ent_write;
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_FENCE
+    if (rst_n) begin
+      assert (!fence_ack || ((cover_old_q & ent_valid) == {ENTRIES{1'b0}}));
+    end
+`endif
+  end
+
+  // No response computed before a fence is presented after its acknowledgment
+  // The fence with an arbitrary sequence number is watched. Its place in the acknowledgment queue
+  // and the responses buffered ahead of it are counted down until its acknowledgment. The
+  // sequence number is a free constant, so every fence is covered.
+  wire [31:0] watch_seq_free;
+  wire [BSW_SEQ_W-1:0] watch_seq = watch_seq_free[BSW_SEQ_W-1:0];
+
+  bsw_formal_anyconst u_watch_seq (.value(watch_seq_free));
+
+  reg        watch_armed_q;
+  reg        watch_acked_q;
+  reg  [2:0] watch_ahead_q;
+  reg  [2:0] watch_old_q;
+
+  wire       rsp_pop = rsp_valid && rsp_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_armed_q <= 1'b0;
+      watch_acked_q <= 1'b0;
+      watch_ahead_q <= 3'd0;
+      watch_old_q   <= 3'd0;
+    end else begin
+      watch_acked_q <= 1'b0;
+      if (!watch_armed_q) begin
+        if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
+          watch_armed_q <= 1'b1;
+          watch_ahead_q <= aq_count - {2'd0, aq_done};
+          watch_old_q   <= {1'b0, rsp_count} + {2'd0, rsp_push} - {2'd0, rsp_pop};
+        end
+      end else begin
+        if (rsp_pop && (watch_old_q != 3'd0)) watch_old_q <= watch_old_q - 3'd1;
+        if (aq_done) begin
+          if (watch_ahead_q == 3'd0) begin
+            watch_armed_q <= 1'b0;
+            watch_acked_q <= 1'b1;
+          end else begin
+            watch_ahead_q <= watch_ahead_q - 3'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_STALE
+    if (rst_n) begin
+      assert (!watch_acked_q || (watch_old_q == 3'd0));
+    end
+`endif
+  end
+
+  // Queue and counter lemmas that make the fence checks inductive
+  reg [BSW_SEQ_W-1:0] target_ahead[0:3];
+  reg [BSW_SEQ_W-1:0] target_step [0:3];
+
+  always @(*) begin
+    for (i = 0; i < 4; i = i + 1) begin
+      target_ahead[i] = aq_target[aq_rd_ptr+i[1:0]] - rsp_pop_total;
+      target_step[i]  = aq_target[aq_rd_ptr+i[1:0]+2'd1] - aq_target[aq_rd_ptr+i[1:0]];
+    end
+  end
+
+  wire [3:0] fence_held = {1'b0, fq_count} + {1'b0, aq_count} + {3'd0, fence_ack};
+
+  always @(*) begin
+`ifdef BSW_CHECK_LEMMA
+    if (rst_n) begin
+      assert (rsp_count <= 2'd3 && rsp_rd_ptr <= 2'd2 && rsp_wr_ptr <= 2'd2);
+      assert (rsp_wr_ptr == ((rsp_rd_ptr + rsp_count >= 3'd3) ?
+              rsp_rd_ptr + rsp_count - 2'd3 : rsp_rd_ptr + rsp_count));
+      assert (rsp_push_total - rsp_pop_total == {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count});
+      assert (fq_wr_ptr == fq_rd_ptr + fq_count[1:0]);
+      assert (aq_wr_ptr == aq_rd_ptr + aq_count[1:0]);
+      assert (fq_count <= 3'd4 && aq_count <= 3'd4);
+      assert ({1'b0, fence_open_q} == fence_held);
+      assert (fence_held <= 4'd4);
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < aq_count) begin
+          assert (!target_ahead[i][BSW_SEQ_W-1] ?
+                  (target_ahead[i] <= {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count}) :
+                  ((i < 3) && (target_ahead[i] >= 8'hfd + i[BSW_SEQ_W-1:0])));
+          if (i + 1 < aq_count) assert (!target_step[i][BSW_SEQ_W-1]);
+        end
+      end
+      if (watch_armed_q) begin
+        assert (watch_ahead_q < aq_count);
+        assert (watch_old_q <= {1'b0, rsp_count});
+        if (watch_old_q != 3'd0) begin
+          assert (target_ahead[watch_ahead_q] == {{(BSW_SEQ_W - 3) {1'b0}}, watch_old_q});
+        end else begin
+          assert (target_ahead[watch_ahead_q][BSW_SEQ_W-1] || (target_ahead[watch_ahead_q] == 0));
+        end
+      end
+      if (watch_acked_q) assert (watch_old_q == 3'd0);
+    end
+`endif
+  end
+
+  // No fill older than an applied fence that covers it is answered or installed
+  // The watched fence is recorded when it takes the compare port. A fill whose count is older
+  // than the fence and that the fence covers must be dropped from then on, because its walk may
+  // have read the page tables before the fence.
+  function automatic [BSW_L1_IGN_W-1:0] size_ign(input [BSW_SIZE_W-1:0] size);
+    case (size)
+      BSW_SIZE_64K: size_ign = BSW_L1_IGN_64K;
+      BSW_SIZE_2M: size_ign = BSW_L1_IGN_2M;
+      BSW_SIZE_1G: size_ign = BSW_L1_IGN_1G;
+      BSW_SIZE_512G: size_ign = BSW_L1_IGN_512G;
+      default: size_ign = BSW_L1_IGN_4K;
+    endcase
+  endfunction
+
+  // Decide whether a fence covers the translation of a fill
+  function automatic fill_covered(input [BSW_FMSG_W-1:0] f, input [BSW_FILL_W-1:0] fill,
+                                  input [BSW_L1_RQ_W-1:0] req, input [BSW_L1_CX_W-1:0] ctx);
+    reg fault;
+    reg virt;
+    reg gbit;
+    reg [BSW_L1_IGN_W-1:0] ign;
+    reg asid_ok;
+    reg addr_ok;
+    begin
+      fault = (fill[BSW_FILL_KIND_LSB+:2] != BSW_FILL_ENTRY);
+      virt = req[BSW_L1_RQ_VIRT_BIT];
+      gbit = fill[BSW_FILL_S1_G_BIT] || (ctx[BSW_L1_CX_S1_MODE_LSB+:BSW_MODE_W] == BSW_MODE_BARE);
+      ign = fault ? BSW_L1_IGN_512G : (virt ? (size_ign(fill[BSW_FILL_SIZE_LSB+:BSW_SIZE_W]) |
+                                               size_ign(fill[BSW_FILL_VS_SIZE_LSB+:BSW_SIZE_W])) :
+                                       size_ign(fill[BSW_FILL_SIZE_LSB+:BSW_SIZE_W]));
+      asid_ok = !f[BSW_FMSG_USE_ASID_BIT] ||
+          (!gbit && (ctx[BSW_L1_CX_ASID_LSB+:BSW_ASID_W] == f[BSW_FMSG_ASID_LSB+:BSW_ASID_W]));
+      addr_ok = !f[BSW_FMSG_USE_ADDR_BIT] || vpn_hit(
+          f[BSW_FMSG_VPN_LSB+:BSW_VPN_W], req[BSW_L1_RQ_VA_LSB+BSW_PAGE_SHIFT+:BSW_VPN_W], ign);
+      if (!f[BSW_FMSG_VIRT_BIT]) begin
+        fill_covered = !virt && addr_ok && asid_ok;
+      end else if (f[BSW_FMSG_GSTAGE_BIT]) begin
+        fill_covered = virt && (f[BSW_FMSG_ALL_VMID_BIT] ||
+            (ctx[BSW_L1_CX_VMID_LSB+:BSW_VMID_W] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]));
+      end else begin
+        fill_covered = virt &&
+            (ctx[BSW_L1_CX_VMID_LSB+:BSW_VMID_W] == f[BSW_FMSG_VMID_LSB+:BSW_VMID_W]) &&
+            addr_ok && asid_ok;
+      end
+    end
+  endfunction
+
+  // Decide whether a count is older than the watched fence
+  // Counts compare modulo 256 from the L1 count, and one more than 127 behind is taken as ahead,
+  // as in the fill judgement.
+  function automatic older_than_watch(input [BSW_SEQ_W-1:0] count);
+    reg [BSW_SEQ_W-1:0] behind;
+    begin
+      behind = fc_count - count;
+      older_than_watch = !behind[BSW_SEQ_W-1] && (behind > fc_count - watch_seq);
+    end
+  endfunction
+
+  // A slot that answers itself after a resend uses only the context, never a PTE, so only fills
+  // from the slice are judged.
+  reg                  fence_taken_q;
+  reg [BSW_FMSG_W-1:0] fence_msg_q;
+  reg                  stale_fill_q;
+  reg [     NSLOT-1:0] from_slice_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      from_slice_q <= {NSLOT{1'b0}};
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (fill_valid && (fill_slot == i)) begin
+          from_slice_q[i] <= 1'b1;
+        end else if (rs_answer[i]) begin
+          from_slice_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_taken_q <= 1'b0;
+      fence_msg_q   <= {BSW_FMSG_W{1'b0}};
+      stale_fill_q  <= 1'b0;
+    end else begin
+      if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
+        fence_taken_q <= fq_applied;
+        fence_msg_q   <= fq_msg;
+      end else if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq + 8'd128)) begin
+        fence_taken_q <= 1'b0;
+      end
+      stale_fill_q <= fo_take && from_slice_q[fo_slot] && fence_taken_q && older_than_watch(
+          fo_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W]
+      ) && fill_covered(
+          fence_msg_q, fo_msg, fo_req, fo_ctx
+      );
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_FILL
+    if (rst_n) begin
+      assert (!(stale_fill_q && (kind_s1 == BSW_L1_OP_FILL)));
+    end
+`endif
+  end
+
+  // History and fill-buffer lemmas that make the fill check inductive
+  wire [BSW_SEQ_W-1:0] watch_depth = fc_count - watch_seq;
+
+  always @(*) begin
+`ifdef BSW_CHECK_FILL_LEMMA
+    if (rst_n) begin
+      assert (fence_seq_q == fc_count + {{(BSW_SEQ_W - 3) {1'b0}}, fq_count});
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < fq_count) begin
+          assert (fq_entry[fq_rd_ptr+i[1:0]][BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] ==
+                  fc_count + i[BSW_SEQ_W-1:0] + 1'b1);
+        end
+      end
+    end
+    if (rst_n && fence_taken_q) begin
+      assert (!watch_depth[BSW_SEQ_W-1]);
+      if (watch_depth < BSW_FENCE_HIST) begin
+        assert (fc_hist[watch_depth[2:0]*BSW_L1_HIST_W+:BSW_L1_HIST_W] == {1'b1, fence_msg_q});
+      end
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (fb_valid[i] && from_slice_q[i] && older_than_watch(
+                fb_msg[i][BSW_FILL_SEQ_LSB+:BSW_SEQ_W]
+            ) && fill_covered(
+                fence_msg_q, fb_msg[i], sl_req[i], sl_ctx[i]
+            )) begin
+          assert (fb_r1_cover[i] || fb_r1_gap[i] ||
+                  (fb_msg[i][BSW_FILL_KIND_LSB+:2] == BSW_FILL_RETRY));
+        end
+      end
+    end
+`endif
+  end
+
+  // No fill of a request accepted before an applied fence that covers it is installed
+  // The request count is the L1 count when the request was accepted or last resent. A request
+  // more than 127 fences old is left out, as its count can no longer be compared.
+  function automatic request_before_watch(input [BSW_SEQ_W-1:0] count);
+    reg [BSW_SEQ_W-1:0] behind;
+    begin
+      behind = fc_count - count;
+      request_before_watch = !behind[BSW_SEQ_W-1] && (behind > fc_count - watch_seq);
+    end
+  endfunction
+
+  reg covered_install_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      covered_install_q <= 1'b0;
+    end else begin
+      covered_install_q <= wr_en && fence_taken_q && request_before_watch(sl_seq[fo_slot]) &&
+          fill_covered(fence_msg_q, fo_msg, fo_req, fo_ctx);
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_INSTALL
+    if (rst_n) begin
+      assert (!covered_install_q);
+    end
+`endif
+  end
+
+  // Age and fill-buffer lemmas that make the install check inductive
+  reg [BSW_SEQ_W-1:0] slot_behind;
+  reg [BSW_SEQ_W-1:0] replay_behind;
+
+  always @(*) begin
+`ifdef BSW_CHECK_INSTALL_LEMMA
+    if (rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        replay_behind = fc_count - rp_seq[i];
+        if (rp_valid[i]) begin
+          assert (rp_age[i] <= BSW_FENCE_HIST + 1);
+          if (rp_age[i] <= BSW_FENCE_HIST) begin
+            assert (replay_behind == {{(BSW_SEQ_W - BSW_L1_AGE_W) {1'b0}}, rp_age[i]});
+          end
+        end
+      end
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        slot_behind = fc_count - sl_seq[i];
+        if (sl_busy[i]) begin
+          assert (sl_age[i] <= BSW_FENCE_HIST + 1);
+          if (sl_age[i] <= BSW_FENCE_HIST) begin
+            assert (slot_behind == {{(BSW_SEQ_W - BSW_L1_AGE_W) {1'b0}}, sl_age[i]});
+          end
+        end
+        if (fence_taken_q && fb_valid[i] && request_before_watch(
+                sl_seq[i]
+            ) && fill_covered(
+                fence_msg_q, fb_msg[i], sl_req[i], sl_ctx[i]
+            )) begin
+          assert (fb_r2_cover[i] || fb_r2_gap[i] ||
+                  (fb_msg[i][BSW_FILL_KIND_LSB+:2] != BSW_FILL_ENTRY) || fb_msg[i][BSW_FILL_NOCACHE_BIT]);
+        end
+      end
+    end
+`endif
+  end
+
+  // Every request is answered exactly once
+  // One request ID is watched from acceptance to response.
+  wire [31:0] watch_id_free;
+  wire [BSW_REQ_ID_W-1:0] watch_id = watch_id_free[BSW_REQ_ID_W-1:0];
+
+  bsw_formal_anyconst u_watch_id (.value(watch_id_free));
+
+  reg        id_open_q;
+  reg  [7:0] id_age_q;
+
+  wire       req_fire = req_valid && req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_open_q <= 1'b0;
+      id_age_q  <= 8'd0;
+    end else begin
+      if (req_fire && (req_id == watch_id)) begin
+        id_open_q <= 1'b1;
+        id_age_q  <= 8'd0;
+      end else if (rsp_pop && (rsp_id == watch_id)) begin
+        id_open_q <= 1'b0;
+      end else if (id_open_q && (id_age_q != 8'hff)) begin
+        id_age_q <= id_age_q + 8'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      if (req_valid && (req_id == watch_id) && id_open_q) assume (rsp_pop && (rsp_id == watch_id));
+`ifdef BSW_CHECK_ONCE
+      assert (!(rsp_valid && (rsp_id == watch_id)) || id_open_q);
+`endif
+`ifdef BSW_CHECK_BOUND
+      assert (!id_open_q || (id_age_q < ANSWER_BOUND));
+`endif
+`ifdef BSW_COVER_BOUND
+      cover (id_open_q && (id_age_q == ANSWER_BOUND - 1) && rsp_pop && (rsp_id == watch_id));
+`endif
+    end
+  end
+
+  // Count the copies of the watched request in the L1
+  reg [3:0] id_copies;
+  reg [1:0] rsp_slot;
+
+  always @(*) begin
+    id_copies = 4'd0;
+    if ((kind_s1 == BSW_L1_OP_LOOKUP) && (req_s1[BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+      id_copies = id_copies + 4'd1;
+    end
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      if (sl_busy[i] && (sl_req[i][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+        id_copies = id_copies + 4'd1;
+      end
+    end
+    for (i = 0; i < 2; i = i + 1) begin
+      if (rp_valid[i] && (rp_req[i][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+        id_copies = id_copies + 4'd1;
+      end
+    end
+    for (i = 0; i < 3; i = i + 1) begin
+      rsp_slot = ({1'b0, rsp_rd_ptr} + i[2:0] >= 3'd3) ? rsp_rd_ptr + i[1:0] - 2'd3 :
+          rsp_rd_ptr + i[1:0];
+      if ((i < rsp_count) && (rsp_entry[rsp_slot][BSW_L1_RSP_ID_LSB+:BSW_REQ_ID_W] == watch_id)) begin
+        id_copies = id_copies + 4'd1;
+      end
+    end
+  end
+
+  // Request lemmas that make the answer check inductive
+  wire answers_s1 = (kind_s1 == BSW_L1_OP_LOOKUP) || (kind_s1 == BSW_L1_OP_FILL);
+
+  always @(*) begin
+`ifdef BSW_CHECK_REQ_LEMMA
+    if (rst_n) begin
+      assert (id_copies == {3'd0, id_open_q});
+      assert ({1'b0, rsp_count} + {2'd0, answers_s1} <= 3'd3);
+      assert (!rp_valid[1] || rp_valid[0]);
+      assert (!(rp_valid[0] && (kind_s1 == BSW_L1_OP_LOOKUP)) || !rp_valid[1]);
+      assert ((kind_s1 != BSW_L1_OP_FILL) || sl_busy[slot_s1]);
+      assert ((fb_valid & ~sl_busy) == {NSLOT{1'b0}});
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        assert ({1'b0, miss_valid && (miss_slot == i)} + {1'b0, slot_open_q[i]} +
+                {1'b0, fb_valid[i]} + {1'b0, (kind_s1 == BSW_L1_OP_FILL) && (slot_s1 == i)} ==
+                {1'b0, sl_busy[i] && sl_sent[i]});
+      end
+    end
+`endif
+  end
+
+endmodule
+
+`default_nettype wire
