@@ -31,11 +31,10 @@ VERILATOR_LINT := --lint-only -Wall -Wno-UNUSEDPARAM
 # whose widths it supplies. Every other simulator and synthesis tool accepts it.
 SLANG_FLAGS := --allow-use-before-declare
 
-# Units whose own tests pass; their rows of the mutant table run in make mutants
-MUTANT_UNITS ?= chk l1 l2 mshr
-MUTANT_TIMEOUT ?= 900
+# Wall-clock limit of one mutant's build and test, in seconds
+MUTANT_TIMEOUT ?= 1200
 
-.PHONY: all lint lint-sva test elab model mutants synth pnr clean \
+.PHONY: all lint lint-sva test coverage elab model mutants synth pnr clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -64,10 +63,18 @@ lint-sva:
 	$(SLANG) $(SLANG_FLAGS) -Werror -I $(INCLUDE) -f $(FILELIST_full) -f $(FILELIST_sva) --top $(TOP_full)
 	@echo "lint: checkers clean"
 
-# Run the unit and top-level tests
+# Run the unit and top-level tests on BSW_JOBS pytest workers. Each model is
+# built once with coverage on, and every run leaves its coverage in its own
+# folder for make coverage. --maxschedchunk 2 hands each worker one test
+# besides the one it runs, so a simulation never queues behind another.
 test:
 	@mkdir -p $(BUILD)
-	$(PYTHON) -m pytest dv
+	rm -rf $(BUILD)/coverage
+	$(PYTHON) -m pytest -n $(BSW_JOBS) --dist load --maxschedchunk 2 dv
+
+# Merge the coverage of the last make test and check it against the goal
+coverage:
+	$(PYTHON) dv/coverage/report.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt
 
 # Elaborate every shipped build in Yosys. check -assert fails on a
 # combinational loop, an undriven used net or conflicting drivers, -nolatches
@@ -92,10 +99,12 @@ model:
 	@exit 1
 endif
 
-# Run the mutant rows of the units listed in MUTANT_UNITS
+# Run every row of the mutant table, BSW_JOBS rows at a time, and record the
+# outcomes. MUTANT_IDS runs only the listed rows.
+MUTANT_IDS ?=
 mutants:
-	$(PYTHON) dv/mutants/runner.py --table dv/mutants/table.tsv \
-		--units "$(MUTANT_UNITS)" --work $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/runner.py --table dv/mutants/table.tsv --results dv/mutants/results.tsv \
+		--work $(BUILD)/mutants --jobs $(BSW_JOBS) --timeout $(MUTANT_TIMEOUT) --ids "$(MUTANT_IDS)"
 
 # Synthesis and layout in the OpenROAD flow (outside CI)
 SYN_TOP ?= bsw_top

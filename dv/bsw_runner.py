@@ -1,19 +1,52 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import contextlib
+import fcntl
 import os
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parent.parent
 RTL = REPO / "rtl"
 INCLUDE = RTL / "include"
 
+# Line coverage also counts both arms of every ?: as Verilator branch points,
+# and user coverage counts the SVA cover properties
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 
 def build_root():
     """Return the folder that holds every build."""
     return Path(os.environ.get("BSW_BUILD_DIR", REPO / "build"))
+
+
+def jobs():
+    """Return the job count that BSW_JOBS sets for every build step."""
+    return max(1, int(os.environ.get("BSW_JOBS", "2")))
+
+
+def coverage_on():
+    """Tell whether models are built with coverage, which BSW_COVERAGE=0 turns off."""
+    return os.environ.get("BSW_COVERAGE", "1") != "0"
+
+
+def verilator_args(extra=None):
+    """Return the Verilator options that every testbench build shares."""
+    args = [
+        "--assert",
+        "-Wno-fatal",
+        "-Wno-UNUSEDPARAM",
+        "-Wno-UNUSEDSIGNAL",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-j", str(jobs()),
+    ]
+    if coverage_on():
+        args += COVERAGE_ARGS
+    return args + list(extra or [])
 
 
 def read_filelist(name):
@@ -26,43 +59,99 @@ def read_filelist(name):
     return sources
 
 
+@contextlib.contextmanager
+def build_lock(build_dir):
+    """Hold a lock on one build folder while it is built.
+
+    Parallel pytest workers that share a model wait here. The first one builds
+    it, and the others find it up to date, because Verilator skips a run whose
+    sources and outputs have not changed and make then has nothing to do.
+    """
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(build_dir.parent / f".{build_dir.name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(lock, fcntl.LOCK_UN)
+
+
+def build(runner, build_dir, **arguments):
+    """Build one model under its lock, with make taking BSW_JOBS jobs."""
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs()
+    with build_lock(Path(build_dir)):
+        runner.build(build_dir=build_dir, **arguments)
+
+
+def prepare_run(test_dir, cover_points=False):
+    """Clear the coverage of an earlier run and record this one for make coverage.
+
+    A run with cover_points writes the test plan's cover points as well. Return
+    the plusargs that place the run's coverage file in its run folder.
+    """
+    test_dir = Path(test_dir)
+    test_dir.mkdir(parents=True, exist_ok=True)
+    for stale in [test_dir / "coverage.dat"] + list(test_dir.glob("coverage_*.xml")):
+        stale.unlink(missing_ok=True)
+    if not coverage_on():
+        return []
+    runs = build_root() / "coverage" / "runs"
+    runs.mkdir(parents=True, exist_ok=True)
+    record = f"folder={test_dir.resolve()}\ncover_points={'yes' if cover_points else 'no'}\n"
+    (runs / f"{test_dir.name}.run").write_text(record)
+    return [f"+verilator+coverage+file+{test_dir.resolve() / 'coverage.dat'}"]
+
+
+def results_file(test_dir):
+    """Return where cocotb writes its results, in BSW_RESULTS_DIR when that is set."""
+    folder = os.environ.get("BSW_RESULTS_DIR")
+    if not folder:
+        return None
+    Path(folder).mkdir(parents=True, exist_ok=True)
+    return str(Path(folder).resolve() / f"{Path(test_dir).name}.result.xml")
+
+
+def selected_case(testcase):
+    """Return the test case to run, which BSW_TESTCASE can choose."""
+    return testcase or os.environ.get("BSW_TESTCASE") or None
+
+
+def check_results(name, results):
+    """Fail unless the results file holds at least one case and no failure."""
+    cases = list(ElementTree.parse(results).iter("testcase"))
+    failures = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    assert cases, f"{name}: no test case ran"
+    assert not failures, f"{name}: {len(failures)} of {len(cases)} test cases failed"
+
+
 def run(name, toplevel, sources, test_module, parameters=None, defines=None,
         testcase=None, seed=12345, extra_env=None, build_args=None, test_dir=None):
     """Build the sources with assertions on and run the cocotb module; fail on any failed test."""
     build_dir = build_root() / name
+    test_dir = Path(test_dir or build_dir)
     runner = get_runner("verilator")
-    args = [
-        "--assert",
-        "-Wno-fatal",
-        "-Wno-UNUSEDPARAM",
-        "-Wno-UNUSEDSIGNAL",
-        "--x-assign", "unique",
-        "--x-initial", "unique",
-        "-j", os.environ.get("BSW_JOBS", "2"),
-    ] + list(build_args or [])
-    runner.build(
+    build(
+        runner,
+        build_dir,
         sources=[str(s) for s in sources],
         includes=[str(INCLUDE)],
         hdl_toplevel=toplevel,
         parameters=parameters or {},
         defines=defines or {},
-        build_args=args,
-        build_dir=build_dir,
+        build_args=verilator_args(build_args),
         timescale=("1ns", "1ps"),
         always=False,
     )
+    plusargs = prepare_run(test_dir)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
-        testcase=testcase,
+        testcase=selected_case(testcase),
         seed=seed,
         build_dir=build_dir,
-        test_dir=test_dir or build_dir,
+        test_dir=test_dir,
         extra_env=dict(extra_env or {}),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs,
+        results_xml=results_file(test_dir),
     )
-    tree = ElementTree.parse(results)
-    failures = [tc for tc in tree.iter("testcase") if tc.find("failure") is not None or tc.find("error") is not None]
-    cases = list(tree.iter("testcase"))
-    assert cases, f"{name}: no test case ran"
-    assert not failures, f"{name}: {len(failures)} of {len(cases)} test cases failed"
+    check_results(name, results)

@@ -1,8 +1,6 @@
 """Build and run helper of the top-level tests"""
 
-import os
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator
@@ -13,7 +11,9 @@ for folder in (DV, DV / "top"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from bsw_runner import INCLUDE, build_root, read_filelist  # noqa: E402
+from bsw_runner import (  # noqa: E402
+    INCLUDE, build, build_root, check_results, prepare_run, read_filelist, results_file, selected_case,
+    verilator_args)
 from env.bsw_config import FULL_SIZE, SMALL_SIZE  # noqa: E402
 
 
@@ -40,29 +40,29 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None):
     sizes = FULL_SIZE if size == "full" else SMALL_SIZE
     module = Path(test_file).stem
     build_dir = build_root() / f"top_{size}"
+    test_dir = build_root() / f"top_{size}_{module}"
     runner = TopVerilator()
-    runner.build(
+    build(
+        runner,
+        build_dir,
         sources=[str(source) for source in (sources or top_sources())],
         includes=[str(INCLUDE)],
         hdl_toplevel="bsw_tb_top",
         parameters=dict(sizes),
-        build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--x-assign", "unique",
-                    "--x-initial", "unique", "-j", os.environ.get("BSW_JOBS", "2")],
-        build_dir=build_dir,
+        build_args=verilator_args(),
         timescale=("1ns", "1ps"),
         always=False,
     )
+    plusargs = prepare_run(test_dir, cover_points=True)
     results = runner.test(
         test_module=module,
         hdl_toplevel="bsw_tb_top",
-        testcase=testcase,
+        testcase=selected_case(testcase),
         seed=seed,
         build_dir=build_dir,
-        test_dir=build_root() / f"top_{size}_{module}",
+        test_dir=test_dir,
         extra_env={"BSW_SIZE": size},
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs,
+        results_xml=results_file(test_dir),
     )
-    cases = list(ElementTree.parse(results).iter("testcase"))
-    failures = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert cases, f"{module}: no test case ran"
-    assert not failures, f"{module}: {len(failures)} of {len(cases)} test cases failed"
+    check_results(module, results)
