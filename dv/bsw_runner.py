@@ -3,6 +3,7 @@
 import contextlib
 import fcntl
 import os
+import shutil
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -79,6 +80,11 @@ def build_lock(build_dir):
 def build(runner, build_dir, **arguments):
     """Build one model under its lock, with make taking BSW_JOBS jobs."""
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs()
+
+    # Compile through ccache where it is installed, because the Verilator runtime
+    # and the C++ of unchanged modules are the same in every build and mutant
+    if "OBJCACHE" not in os.environ and shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
     with build_lock(Path(build_dir)):
         runner.build(build_dir=build_dir, **arguments)
 
