@@ -19,22 +19,29 @@ a monitor, a memory model or the scoreboard fails the test at its end.
 Running the tests
 -----------------
 
-You run every test with ``make test``, which calls ``pytest dv``. Each test
+You run every test with ``make test``, which calls pytest over ``dv`` on
+``BSW_JOBS`` pytest-xdist workers. ``BSW_JOBS`` also sets the Verilator
+threads and the make jobs of every build, and it defaults to 2. Each test
 file has a pytest function that builds its testbench and runs its cocotb
-tests. Set ``BSW_BUILD_DIR`` to a folder outside the repository, because every
-build and run folder is placed under it.
+tests. A model that several files share, such as the reduced top, is built
+once: the first worker builds it under a lock on its build folder, and the
+others then find it up to date. The simulations are started first, longest
+first, so that the full-size build does not wait behind short tests. Builds
+compile through ccache when it is installed. Set ``BSW_BUILD_DIR`` to a
+folder outside the repository, because every build and run folder is placed
+under it.
 
 .. code-block:: sh
 
    export BSW_BUILD_DIR=$HOME/bsw_build
    python3 -m pytest -q dv/top/test_top_review.py
 
-To run one case of a top-level file, pass its name to ``run_top``:
+To run one case, or a comma-separated list of cases, name it in
+``BSW_TESTCASE``:
 
 .. code-block:: sh
 
-   python3 -c "import sys; sys.path.insert(0, 'dv/top'); from top_build import run_top; \
-   run_top('dv/top/test_top_review.py', testcase='NestedCachedPointerGvma')"
+   BSW_TESTCASE=NestedCachedPointerGvma python3 -m pytest -q dv/top/test_top_review.py
 
 The top-level tests run on the reduced build (2 harts, 2 slices, 2 walk
 engines, 8-entry L1s) from a random initial state, with assertions on and a
@@ -215,6 +222,204 @@ its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
 ``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
 build for information only.
 
+Code coverage
+-------------
+
+Every testbench model is built with Verilator's ``--coverage-line`` and
+``--coverage-user``, so ``make test`` collects coverage without a second
+build. Each run writes ``coverage.dat`` into its own run folder and records
+that folder under ``coverage/runs`` in the build folder. ``make coverage``
+then merges the recorded files with ``verilator_coverage`` into
+``coverage/merged.dat``, writes annotated sources to ``coverage/annotated``
+and the full report to ``coverage/report.txt``, and prints the figures per
+unit (the folder under ``rtl``) and in total. You run it after ``make test``
+with the same ``BUILD_DIR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Figure
+     - What is counted
+   * - Lines
+     - Every source line that holds a statement of an ``always`` block. A
+       line is hit when the block, or the arm of the ``if`` or ``case`` that
+       holds it, ran. Continuous assignments carry no line point in Verilator.
+   * - Branches
+     - Every arm of an ``if``, ``case`` or ``?:``, including the ``?:`` of
+       continuous assignments
+   * - SVA cover properties
+     - Each ``cover property`` of the bound checkers in ``rtl/sva``
+   * - Test-plan cover points
+     - Each bin of the cover points above, merged over the
+       ``coverage_<case>.xml`` files of every top-level run
+
+Only the files under ``rtl`` count as RTL. The bound checkers in ``rtl/sva``
+and the formal wrapper in ``rtl/formal`` are left out, and so is every
+testbench file. The instances of a module are folded, so a point is hit when
+any instance hits it, in a unit test or at the top level.
+
+The target fails when lines or branches are below 90% in total. It also
+fails when no run was recorded, when a recorded run left no
+``coverage.dat`` or a top-level run left no cover-point file, when a line of
+the merged file or a cover-point file cannot be parsed, and when an exclusion
+is malformed. Unhit SVA cover properties and test-plan bins are listed in the
+report, but they do not fail the target, because the crosses hold
+combinations that cannot occur (a page fault in Bare mode, for example) and
+the cover model does not mark them yet.
+
+The figures below were measured by ``make coverage`` after every test file
+except ``dv/top/test_top_targets.py`` had run once, one file at a time, on the
+coverage builds. The full-size target test was not part of that run. No
+exclusion was needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 42
+
+   * - Unit
+     - Lines
+     - Branches
+     - Unhit lines
+   * - ``chk``
+     - 19 of 19
+     - 19 of 19
+     -
+   * - ``common``
+     - 29 of 29
+     - 24 of 24
+     -
+   * - ``l1``
+     - 475 of 489
+     - 215 of 222
+     - ``bsw_l1_slots.v`` (9), ``bsw_l1.v`` (8), ``bsw_l1_array.v`` (1)
+   * - ``l2``
+     - 460 of 467
+     - 185 of 185
+     - ``bsw_l2_sa.v`` (7)
+   * - ``mem``
+     - 92 of 92
+     - 40 of 40
+     -
+   * - ``mshr``
+     - 120 of 121
+     - 66 of 67
+     - ``bsw_mshr.v`` (1)
+   * - ``net``
+     - 77 of 77
+     - 13 of 14
+     - ``bsw_net.v`` (1)
+   * - ``pwc``
+     - 158 of 159
+     - 60 of 61
+     - ``bsw_pwc_leaf.v`` (1, the 2 MiB mask of the G-stage leaf cache)
+   * - ``regs``
+     - 97 of 104
+     - 47 of 51
+     - ``bsw_regs.v`` (8)
+   * - ``shoot``
+     - 99 of 99
+     - 37 of 37
+     -
+   * - ``walk``
+     - 453 of 463
+     - 147 of 149
+     - ``bsw_walk_engine.v`` (12)
+   * - Total
+     - 2,079 of 2,119 (98.1%)
+     - 853 of 869 (98.2%)
+     -
+
+In the same run, 119 of the 168 test-plan bins were hit. Outside the two
+crosses, only the idle bin of ``top.reset.with_traffic`` was missed. Most
+unhit cross bins cannot occur (a page fault in Bare mode, a guest-page fault
+without V, operands of SFENCE.W.INVAL and SFENCE.INVAL.IR), and the report
+lists every one. The checkers in ``rtl/sva`` hold no
+``cover property`` yet, so there are no SVA cover points to report.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as the
+RTL file, the exact text of the excluded line and the reason, split by tabs.
+The text is matched instead of a line number so that an exclusion follows its
+line when the file is edited. An exclusion whose text matches no line, or
+more than one, fails the target and has to be looked at again. Every line and
+branch point of an excluded line is left out of both figures.
+
+Mutants
+-------
+
+``dv/mutants/table.tsv`` holds 30 deliberate test bugs, each a one-line RTL
+fault given by its file, line, old text, new text and the test that must catch
+it. The rows were drawn once by ``scripts/mutants.py`` with ``shuf``, half of
+them in control logic, and later draws only add rows. A row leaves the table
+only when its mutated design does not build or its line is gone. The faults
+are applied to copies of the committed tree, never to the product.
+
+``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
+rows at a time. The runner exports the committed tree once, and for each row
+it locates the line, applies the new text to a copy, checks that the copy
+still builds with a Verilator lint pass, and runs the row's test in its own
+build folder with a wall-clock limit of ``MUTANT_TIMEOUT`` (1,200 s). A row
+finds its line by the old text. The drawn line number is used while it still
+holds that text, otherwise the one line that now holds it. Rows of the units
+that have their own testbench name a unit test file. Rows of ``bsw_walk``,
+``bsw_pwc``, ``bsw_mem`` and ``bsw_shoot``, which are tested only at the top
+level, name one case of a top-level file as ``file::Case`` and run on the
+reduced top build. The runner also runs every row's test on the unmutated
+tree, and a failure there turns a kill into ``baseline-failed``. Set
+``MUTANT_IDS`` to run only some rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Outcome
+     - Meaning
+   * - ``killed``
+     - A case of the row's test failed on the mutant, including a failure
+       from the testbench's cycle watchdog, and the test passes on the
+       committed tree
+   * - ``equivalent``
+     - The row names eqy instead of a test, and eqy proved the mutated
+       module equivalent to the committed one
+   * - ``survived``
+     - The test passed on the mutant, or eqy found no proof
+   * - ``timeout``
+     - The build and test ran past the wall-clock limit
+   * - ``build-error``
+     - The mutated tree does not pass the Verilator lint pass
+   * - ``test-error``
+     - pytest failed without a failed case, for example when the model did
+       not compile
+   * - ``baseline-failed``
+     - The test also fails on the committed tree
+   * - ``gone``, ``ambiguous``
+     - No line, or more than one, holds the old text
+
+Only ``killed`` counts as a kill. A row whose fault leaves the logic
+unchanged names ``eqy`` in its test column. The runner then proves the module
+that holds the line against the committed one with eqy's SAT strategy at
+depth 5, with a limit of 900 s, instead of running a test. This proves a
+different width of a zero constant, for example, but not a reset value that
+is always overwritten before it is read, which needs a sequential argument.
+``make mutants`` fails unless every row is killed, proved equivalent or
+carries a waiver in the table's last column, and at most two rows may be
+waived, each with its reason. The runner writes every row's outcome,
+line and time to ``dv/mutants/results.tsv``, which is generated and is
+committed after a full run.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs on a clean clone. It installs the missing Debian packages
+(rumur, gcc-riscv64-unknown-elf, qemu-system-misc, make and ccache) without
+recommended packages, and the Python packages with pip, including
+pytest-xdist. It then runs ``make lint``, ``test``, ``elab``, ``coverage``,
+``formal`` and ``mutants`` in one build folder with ``BSW_JOBS`` set to the
+core count. Every target runs even after an earlier one failed, so that one
+run reports all of them. The script prints each target's time and the total,
+and it ends with pytest's summary line and a ``tests: N passed, N failed``
+line.
+
 Planned
 -------
 
@@ -243,19 +448,7 @@ The items below are not tested yet.
      - Lookups per cycle of a slice on NAPOT-mapped traffic at the top level.
        The scrub rules are covered by the slice unit tests, but the
        throughput is not measured.
-   * - Coverage target
-     - 90% of RTL lines and branches with every exclusion given a reason,
-       and the cover points above. The cover points are recorded per test
-       case but are not merged or checked against a goal, and line and
-       branch coverage is not collected.
    * - Formal target
      - SymbiYosys proofs at small sizes of ordering, exclusive ownership,
        nothing lost or duplicated and progress within a bound, each property
        also written as concurrent SVA and run in Verilator.
-   * - Mutant rows of the other units
-     - The table ``dv/mutants/table.tsv`` holds 30 one-line RTL faults. CI
-       runs the 14 rows of ``bsw_chk``, ``bsw_l1``, ``bsw_l2`` and
-       ``bsw_mshr`` against their own testbenches. The 16 rows of
-       ``bsw_walk``, ``bsw_mem``, ``bsw_pwc`` and ``bsw_shoot`` are tested
-       only at the top level and have not been run, because each needs a
-       top-level build and run of several minutes.
