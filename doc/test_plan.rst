@@ -189,39 +189,6 @@ group.
    * - ``top.reset.with_traffic``
      - Reset with the block idle or busy
 
-Measured targets
-----------------
-
-Each target test logs a ``TARGET`` line with the measured value, and a missed
-target fails the test. Whether a target is met is recorded in the known-issues
-list of the README.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 38 14 48
-
-   * - Target
-     - Limit
-     - Measured by
-   * - L1 hit latency
-     - 2 cycles
-     - ``dv/top/test_top_targets.py`` HitLatencies
-   * - L1 miss that hits in L2, idle cluster
-     - 12 cycles
-     - ``dv/top/test_top_targets.py`` HitLatencies
-   * - Broadcast by-address fence, accept to done, under random traffic on
-       all 16 ports with 60 to 120 cycles of memory latency
-     - 96 cycles
-     - ``dv/top/test_top_targets.py`` BroadcastFenceLatency
-   * - Full flush, accept to done, same traffic
-     - 128 cycles
-     - ``dv/top/test_top_targets.py`` FullFlushLatency
-
-The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
-its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
-``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
-build for information only.
-
 Code coverage
 -------------
 
@@ -407,6 +374,54 @@ waived, each with its reason. The runner writes every row's outcome,
 line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a full run.
 
+The rows that survived their test in the last runs are listed below with
+the case that would catch them. A survivor that cannot be caught needs a
+sequential equivalence proof instead, because eqy's SAT strategy cannot show
+that a reset value is never read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 36 46
+
+   * - Row
+     - Unit
+     - Fault
+     - Case needed
+   * - 5
+     - pwc
+     - The 2 MiB page mask of the G-stage leaf cache is cleared
+     - Nested walks whose guest page-table pages lie in different 2 MiB
+       guest-physical pages, each mapped by a 2 MiB G-stage leaf. No
+       top-level test maps a table page that way (the line is also unhit in
+       the coverage report).
+   * - 14
+     - walk
+     - A walk in a 2 MiB region is covered by every by-address fence of its
+       context
+     - The fault only restarts walks. A by-address fence outside the region
+       of a walk in flight, checking that the walk is not restarted (walk
+       reads or latency).
+   * - 17, 30
+     - shoot
+     - Reset value of a fence's stamp or hart
+     - None found. Both are written when the fence is issued, before they
+       are read.
+   * - 18, 26
+     - walk
+     - Reset value of a walk engine's G-stage table or G-stage R bit
+     - None found. Both are written when a walk starts, before they are read.
+   * - 21
+     - walk
+     - The VS walk-cache lookup is made for Bare walks instead of
+       single-stage ones
+     - The fault only loses walk-cache hits. The warm-cache memory-read
+       target (2.5 reads per miss) would catch it.
+   * - 28
+     - shoot
+     - The shootdown latency adds the stamp instead of subtracting it
+     - A fence of known latency followed by a read of ``SHOOT_LAST`` and
+       ``SHOOT_MAX``, compared with the latency seen at the hart port
+
 Continuous integration
 ----------------------
 
@@ -419,6 +434,72 @@ core count. Every target runs even after an earlier one failed, so that one
 run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
+
+A full ``.ci/run`` with these targets has not been run yet. The times below
+are estimates from single runs of each part on a shared and busy machine, so
+they are upper figures for a machine of your own. ``make formal`` was not
+timed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Target
+     - 8 cores
+     - 2 cores
+     - Basis
+   * - ``lint`` and ``elab``
+     - 4 min
+     - 5 min
+     - Unchanged, from the last full run
+   * - ``test``
+     - 9 min
+     - 25 min
+     - The full-size build (575 CPU seconds with coverage) and the
+       full-size run set the length on 8 cores. The longest reduced file
+       (``test_top_fences.py``) runs 6.3 minutes.
+   * - ``coverage``
+     - 1 min
+     - 1 min
+     - Merge and annotation of 12 coverage files
+   * - ``mutants``
+     - 12 min
+     - 45 min
+     - 29 simulated rows of 2 to 6 minutes each on one core, 5 baselines
+       and one eqy proof of 4 minutes
+
+Measured targets
+----------------
+
+Each target test logs a ``TARGET`` line with the measured value, and a missed
+target fails the test. Whether a target is met is recorded in the known-issues
+list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 14 48
+
+   * - Target
+     - Limit
+     - Measured by
+   * - L1 hit latency
+     - 2 cycles
+     - ``dv/top/test_top_targets.py`` HitLatencies
+   * - L1 miss that hits in L2, idle cluster
+     - 12 cycles
+     - ``dv/top/test_top_targets.py`` HitLatencies
+   * - Broadcast by-address fence, accept to done, under random traffic on
+       all 16 ports with 60 to 120 cycles of memory latency
+     - 96 cycles
+     - ``dv/top/test_top_targets.py`` BroadcastFenceLatency
+   * - Full flush, accept to done, same traffic
+     - 128 cycles
+     - ``dv/top/test_top_targets.py`` FullFlushLatency
+
+The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
+its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
+``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
+build for information only.
 
 Planned
 -------

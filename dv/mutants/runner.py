@@ -11,7 +11,7 @@ import sys
 import threading
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent.parent
@@ -162,6 +162,7 @@ def baseline_passed(baselines, test):
 def run_row(base, row, work, timeout):
     """Apply one row to a copy and run its test; return (outcome, line, note, seconds)."""
     started = time.monotonic()
+    say(f"row {row['id']} ({row['unit']}) started with {row['test']}")
     outcome, line, note = apply_and_run(base, row, work, timeout)
     return outcome, line, note, time.monotonic() - started
 
@@ -196,7 +197,8 @@ def apply_and_run(base, row, work, timeout):
         return "timeout", line, note
     failed = sorted(name for name, passed in cases.items() if not passed)
     if failed:
-        return "killed", line, " ".join(filter(None, [note, f"failed: {', '.join(failed)}"]))
+        shown = ", ".join(failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
+        return "killed", line, " ".join(filter(None, [note, f"failed: {shown}"]))
     if code == 0 and cases:
         return "survived", line, note
     return "test-error", line, " ".join(filter(None, [note, f"pytest exit {code}, no failed case recorded"]))
@@ -300,8 +302,10 @@ def main():
         baselines = {path: pool.submit(run_baseline, base, path, cases, work, args.timeout)
                      for path, cases in sorted(paths.items(), key=lambda item: ("dv/top" not in item[0], item[0]))}
         ordered = sorted(rows, key=lambda row: ("dv/top" not in row["test"], int(row["id"])))
-        pending = {row["id"]: (row, pool.submit(run_row, base, row, work, args.timeout)) for row in ordered}
-        for row_id, (row, future) in pending.items():
+        pending = {pool.submit(run_row, base, row, work, args.timeout): row for row in ordered}
+        for future in as_completed(pending):
+            row = pending[future]
+            row_id = row["id"]
             outcome, line, note, seconds = future.result()
             if outcome == "killed" and not baseline_passed(baselines, row["test"]):
                 outcome, note = "baseline-failed", "the test also fails on the committed tree"
