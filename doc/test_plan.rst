@@ -25,7 +25,9 @@ threads and the make jobs of every build, and it defaults to 2. Each test
 file has a pytest function that builds its testbench and runs its cocotb
 tests. A model that several files share, such as the reduced top, is built
 once: the first worker builds it under a lock on its build folder, and the
-others then find it up to date. The simulations are started first, longest
+others then find it up to date. At most one build for every four jobs runs
+at a time, because each compile job of the full-size model takes about 1 GB.
+The simulations are started first, longest
 first, so that the full-size build does not wait behind short tests. Builds
 compile through ccache when it is installed. Set ``BSW_BUILD_DIR`` to a
 folder outside the repository, because every build and run folder is placed

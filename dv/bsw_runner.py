@@ -4,6 +4,7 @@ import contextlib
 import fcntl
 import os
 import shutil
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -77,6 +78,34 @@ def build_lock(build_dir):
             fcntl.flock(lock, fcntl.LOCK_UN)
 
 
+@contextlib.contextmanager
+def build_slot(root):
+    """Hold one of the build slots, one for every four jobs, while a model builds.
+
+    Each build runs BSW_JOBS compile jobs, and the full-size model takes about
+    1 GB a job, so the slots keep the parallel workers from running out of
+    memory when every model starts building at once.
+    """
+    root.mkdir(parents=True, exist_ok=True)
+    slots = [open(root / f".build_slot_{index}", "w") for index in range(max(1, jobs() // 4))]
+    try:
+        while True:
+            for slot in slots:
+                try:
+                    fcntl.flock(slot, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except BlockingIOError:
+                    continue
+                try:
+                    yield
+                finally:
+                    fcntl.flock(slot, fcntl.LOCK_UN)
+                return
+            time.sleep(1)
+    finally:
+        for slot in slots:
+            slot.close()
+
+
 def build(runner, build_dir, **arguments):
     """Build one model under its lock, with make taking BSW_JOBS jobs."""
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs()
@@ -85,7 +114,7 @@ def build(runner, build_dir, **arguments):
     # and the C++ of unchanged modules are the same in every build and mutant
     if "OBJCACHE" not in os.environ and shutil.which("ccache"):
         os.environ["OBJCACHE"] = "ccache"
-    with build_lock(Path(build_dir)):
+    with build_lock(Path(build_dir)), build_slot(Path(build_dir).parent):
         runner.build(build_dir=build_dir, **arguments)
 
 
