@@ -120,7 +120,48 @@ module bsw_mem_sva #(
       end
     end
   end
-  wire  aw_new = m_axi_awvalid && !aw_waiting;
+  wire                       aw_new = m_axi_awvalid && !aw_waiting;
+
+  // Keep each request of the last cycle that was not taken
+  // The past values are held in flops instead of $stable, whose history Verilator 5.052 did not
+  // keep reliably in the walk checker.
+  logic                      ar_wait_q;
+  logic                      aw_wait_q;
+  logic                      w_wait_q;
+  logic                      pmp_wait_q;
+  logic [  BSW_AXI_ID_W-1:0] ar_id_q;
+  logic [BSW_AXI_ADDR_W-1:0] ar_addr_q;
+  logic [  BSW_AXI_ID_W-1:0] aw_id_q;
+  logic [BSW_AXI_ADDR_W-1:0] aw_addr_q;
+  logic [               1:0] aw_burst_q;
+  logic [BSW_AXI_DATA_W-1:0] w_data_q;
+  logic                      w_last_q;
+  logic [      BSW_PA_W-1:0] pmp_pa_q;
+  logic                      pmp_write_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_wait_q  <= 1'b0;
+      aw_wait_q  <= 1'b0;
+      w_wait_q   <= 1'b0;
+      pmp_wait_q <= 1'b0;
+    end else begin
+      ar_wait_q  <= m_axi_arvalid && !m_axi_arready;
+      aw_wait_q  <= m_axi_awvalid && !m_axi_awready;
+      w_wait_q   <= m_axi_wvalid && !m_axi_wready;
+      pmp_wait_q <= pmp_req_valid && !pmp_req_ready;
+    end
+  end
+  always_ff @(posedge clk) begin
+    ar_id_q     <= m_axi_arid;
+    ar_addr_q   <= m_axi_araddr;
+    aw_id_q     <= m_axi_awid;
+    aw_addr_q   <= m_axi_awaddr;
+    aw_burst_q  <= m_axi_awburst;
+    w_data_q    <= m_axi_wdata;
+    w_last_q    <= m_axi_wlast;
+    pmp_pa_q    <= pmp_req_pa;
+    pmp_write_q <= pmp_req_write;
+  end
 
   // Nothing moves in reset
   // The checker samples reset as data, beside the design's asynchronous use of it. The first
@@ -145,11 +186,7 @@ module bsw_mem_sva #(
   // AR holds until accepted
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-      m_axi_arid
-  ) && $stable(
-      m_axi_araddr
-  ))
+      ar_wait_q |-> m_axi_arvalid && m_axi_arid == ar_id_q && m_axi_araddr == ar_addr_q)
   else $error("bsw_mem: AR dropped or changed before acceptance");
 
   a_ar_fields :
@@ -161,22 +198,13 @@ module bsw_mem_sva #(
   // AW and W hold until accepted
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      m_axi_awid
-  ) && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awburst
-  ))
+      aw_wait_q |-> m_axi_awvalid && m_axi_awid == aw_id_q && m_axi_awaddr == aw_addr_q &&
+      m_axi_awburst == aw_burst_q)
   else $error("bsw_mem: AW dropped or changed before acceptance");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wlast
-  ))
+      w_wait_q |-> m_axi_wvalid && m_axi_wdata == w_data_q && m_axi_wlast == w_last_q)
   else $error("bsw_mem: W dropped or changed before acceptance");
 
   // Every write is an AtomicCompare of one aligned PTE
@@ -266,11 +294,7 @@ module bsw_mem_sva #(
   // PMA/PMP request holds until accepted, and responses match requests
   a_pmp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pmp_req_valid && !pmp_req_ready |=> pmp_req_valid && $stable(
-      pmp_req_pa
-  ) && $stable(
-      pmp_req_write
-  ))
+      pmp_wait_q |-> pmp_req_valid && pmp_req_pa == pmp_pa_q && pmp_req_write == pmp_write_q)
   else $error("bsw_mem: PMA/PMP request dropped or changed before acceptance");
 
   a_pmp_rsp_known :
