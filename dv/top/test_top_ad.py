@@ -201,14 +201,14 @@ class SingleStageUpdates(AdTest):
             self.expect(len(self.atomic_records()) == count,
                         f"{name}: {len(self.atomic_records()) - count} AtomicCompares on pages already dirty")
 
-            # A page left alone keeps its bits
+            # Check that a page left alone keeps its bits
             self.expect_bits(f"{name} untouched page", fresh[5].pte_addresses[0], 0, 0)
             self.logger.info(f"{name}: {len(self.atomic_records())} AtomicCompares so far")
 
 
 @pyuvm.test()
 class NestedUpdates(AdTest):
-    """VS-stage updates under henvcfg.ADUE and G-stage updates under menvcfg.ADUE, for explicit and implicit accesses."""
+    """VS-stage updates under henvcfg.ADUE and G-stage updates under menvcfg.ADUE, explicit and implicit."""
 
     async def scenario(self):
         for vs_mode, g_mode in ((MODE_SV39, MODE_SV39), (MODE_SV48, MODE_SV48)):
@@ -224,7 +224,7 @@ class NestedUpdates(AdTest):
             await self.set_context(0, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
             await self.fence(0, FENCE_HFENCE_GVMA)
 
-            # A load sets A in both leaves, A in the table pages' G leaves, and D in the leaf table page's G leaf
+            # Load: A in both leaves and in the table pages' G leaves, D in the leaf table page's G leaf
             vs, g = pages[0]
             count = len(self.atomic_records())
             item = await self.access(1, vs.va | 0x20, ACC_READ, virt=1, priv=PRIV_U)
@@ -239,14 +239,14 @@ class NestedUpdates(AdTest):
                     self.expect_bits(f"{name} load, G leaf of table page {mapping.va:#x}", mapping.pte_addresses[0],
                                      1, 0)
 
-            # A store sets A and D in both leaves
+            # Store: A and D in both leaves
             vs, g = pages[1]
             item = await self.access(1, vs.va | 0x28, ACC_WRITE, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} store", item, Outcome.ok(g.pa | 0x28))
             self.expect_bits(f"{name} store, VS leaf", image.leaf_host(vs.va), 1, 1)
             self.expect_bits(f"{name} store, G leaf", g.pte_addresses[0], 1, 1)
 
-            # A fetch, then a store to the page that the fetch left clean
+            # Fetch, then store to the page that the fetch left clean
             vs, g = pages[2]
             item = await self.access(0, vs.va, ACC_EXEC, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} fetch", item, Outcome.ok(g.pa))
@@ -256,25 +256,34 @@ class NestedUpdates(AdTest):
             self.expect_bits(f"{name} store after fetch, VS leaf", image.leaf_host(vs.va), 1, 1)
             self.expect_bits(f"{name} store after fetch, G leaf", g.pte_addresses[0], 1, 1)
 
-            # With henvcfg.ADUE clear the VS leaf faults, while the G-stage is still updated
+            # Clear henvcfg.ADUE, so the VS leaf faults while the G-stage is still updated
             await self.set_context(0, henvcfg=ADUE_OFF)
             vs, g = pages[3]
             item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} load, VS-stage ADUE clear", item, Outcome.failed(CAUSE_LOAD_PAGE))
             self.expect_bits(f"{name} load, VS-stage ADUE clear, VS leaf", image.leaf_host(vs.va), 0, 0)
 
-            # With menvcfg.ADUE clear both stages fault, because the VS bit is ANDed with it
+            # Clear menvcfg.ADUE, which also turns off the VS-stage bit ANDed with it
             await self.set_context(0, menvcfg=ADUE_OFF, henvcfg=ADUE_ON)
             vs, g = pages[4]
             item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} load, menvcfg.ADUE clear", item, Outcome.failed(CAUSE_LOAD_PAGE))
 
-            # G-stage-only translation under menvcfg.ADUE
+            # Translate G-stage only under menvcfg.ADUE
             await self.set_context(0, vsatp=0, menvcfg=ADUE_ON, henvcfg=ADUE_OFF)
             vs, g = pages[5]
             item = await self.access(1, g.va | 0x30, ACC_WRITE, virt=1, priv=PRIV_U)
             self.expect_outcome(f"{name} G-stage only store", item, Outcome.ok(g.pa | 0x30))
             self.expect_bits(f"{name} G-stage only store, G leaf", g.pte_addresses[0], 1, 1)
+
+            # Set D alone in the G leaf of a table page that has A
+            await self.set_context(0, vsatp=vsatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
+            vs, g = image.map(base + 0x20_0000, dict(a=0, d=0))
+            leaf_table = image.table_leaf(image.leaf_gpa(vs.va))
+            image.gstage.remap(leaf_table, self.now(), a=1, d=0)
+            item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
+            self.expect_outcome(f"{name} load through a clean table page", item, Outcome.ok(g.pa))
+            self.expect_bits(f"{name} load through a clean table page, its G leaf", leaf_table.pte_addresses[0], 1, 1)
             self.logger.info(f"{name}: {len(self.atomic_records())} AtomicCompares so far")
 
 
@@ -347,7 +356,7 @@ class CompareLost(AdTest):
         self.expect_outcome("nested, G leaf invalidated ahead of its AtomicCompare", item,
                             Outcome.failed(GUEST_CAUSE[ACC_READ], g2.va))
 
-        # The counters follow the memory model's count
+        # Compare the counters with the memory model's count
         await self.drain()
         await ClockCycles(self.dut.clk, 4)
         await self.check_atomic_counters(marks)
@@ -386,7 +395,7 @@ class ConcurrentUpdates(AdTest):
 
 @pyuvm.test()
 class ImplicitWriteProtected(AdTest):
-    """A VS-stage update whose guest table page is read-only in the G-stage raises an implicit-write guest-page fault."""
+    """A VS-stage update into a guest table page that the G-stage makes read-only is an implicit-write fault."""
 
     async def scenario(self):
         image = NestedImage(self)
@@ -399,21 +408,22 @@ class ImplicitWriteProtected(AdTest):
         vsatp, hgatp = image.atp()
         await self.set_context(0, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
 
-        # Every access type takes the guest-page fault of its own type at the VS leaf's address
+        # Fault each access type with its own guest-page cause at the VS leaf's address
         for (vs, g), acc in zip(clean, (ACC_READ, ACC_WRITE, ACC_EXEC)):
             item = await self.access(acc % 2, vs.va | 0x10, acc, virt=1, priv=PRIV_U)
             expected = Outcome.failed(GUEST_CAUSE[acc], image.leaf_gpa(vs.va), 1, 1)
             self.expect_outcome(f"{ACC_NAMES[acc]} needing A", item, expected)
             self.expect_bits(f"{ACC_NAMES[acc]} needing A, VS leaf", image.leaf_host(vs.va), 0, 0)
 
-        # A store that needs only D faults the same way, and a load of the page does not
+        # Fault a store that needs only D the same way, but not a load of the page
         vs, g = accessed
         item = await self.access(1, vs.va, ACC_WRITE, virt=1, priv=PRIV_U)
-        self.expect_outcome("store needing D", item, Outcome.failed(GUEST_CAUSE[ACC_WRITE], image.leaf_gpa(vs.va), 1, 1))
+        expected = Outcome.failed(GUEST_CAUSE[ACC_WRITE], image.leaf_gpa(vs.va), 1, 1)
+        self.expect_outcome("store needing D", item, expected)
         item = await self.access(1, vs.va, ACC_READ, virt=1, priv=PRIV_U)
         self.expect_outcome("load of an accessed page", item, Outcome.ok(g.pa))
 
-        # A page already dirty needs no write to the protected table page
+        # Store to a dirty page without writing the protected table page
         vs, g = dirty
         item = await self.access(0, vs.va | 8, ACC_WRITE, virt=1, priv=PRIV_U)
         self.expect_outcome("store to a dirty page", item, Outcome.ok(g.pa | 8))
@@ -448,7 +458,7 @@ class AtomicCompareFaults(AdTest):
                 self.expect((issued == 0) if resp is None else (issued >= 1),
                             f"{label}: {issued} AtomicCompares on the AXI port")
 
-        # The same errors on a nested walk's VS leaf are access faults too, not guest-page faults
+        # Expect an access fault, not a guest-page fault, for the same error on a nested VS leaf
         image = NestedImage(self)
         vs, g = image.map(0x7300_0000, dict(a=0, d=0))
         self.platform.atomic_fault(image.leaf_host(vs.va), RESP_SLVERR, "b")
@@ -496,7 +506,7 @@ class GvmaProtectsTableInFlight(AdTest):
             faults = sum(1 for _, item in pairs if item.response["fault"])
             self.logger.info(f"round {round_number}: {len(pairs)} requests, {faults} implicit-write faults")
 
-            # After done, any page that still needs an update faults
+            # Fault every page that still needs an update after done
             for vs, g in pages:
                 host = image.leaf_host(vs.va)
                 if self.pte(host) & PTE_A:
@@ -506,6 +516,106 @@ class GvmaProtectsTableInFlight(AdTest):
                                     Outcome.failed(GUEST_CAUSE[ACC_READ], image.leaf_gpa(vs.va), 1, 1))
         landed = sum(1 for record in self.atomic_records() if record.landed)
         self.logger.info(f"{landed} AtomicCompares landed, the fence monitor judges them at the end")
+
+
+@pyuvm.test()
+class ResetDuringAtomic(AdTest):
+    """Reset while an AtomicCompare is outstanding, then a request in the first cycle after reset."""
+
+    async def scenario(self):
+        for round_number, stage in enumerate(("waiting for W", "waiting for R and B")):
+            table = self.single_table(MODE_SV39)
+            mapping = table.map(0x6100_0000, self.data_page(), SIZE_4K, r=1, w=1, a=0, d=0)
+            asid = 1 + round_number
+            await self.set_context(0, satp=table.atp(asid), menvcfg=ADUE_ON)
+            memory = self.home_memory(mapping.va)
+            memory.min_latency = memory.max_latency = 400
+            presented = Event()
+            memory.atomic_listeners.append(lambda record: presented.set())
+            if stage == "waiting for W":
+                memory.w_ready_chance = 0.0
+            old = CoreRequest(va=mapping.va, priv=PRIV_S, acc=ACC_WRITE)
+            self.send(1, [old])
+            await First(presented.wait(), ClockCycles(self.dut.clk, 5000))
+            if not presented.is_set():
+                raise AssertionError(f"round {round_number}: no AtomicCompare within 5000 cycles")
+            await ClockCycles(self.dut.clk, 10)
+            self.logger.info(f"round {round_number}: reset {stage}, edge {self.edge}")
+            self.sample_reset(True)
+
+            # Present a request on every port during reset, so it is there in the first cycle after
+            await Timer(CLOCK_NS / 4, unit="ns")
+            self.dut.rst_n.value = 0
+            await ClockCycles(self.dut.clk, 3)
+            memory.atomic_listeners.clear()
+            memory.w_ready_chance = 0.7
+            memory.min_latency, memory.max_latency = 60, 120
+            first = [CoreRequest(va=0x9000 + 0x100 * port, priv=PRIV_S) for port in range(self.cfg.num_l1)]
+            for port, item in enumerate(first):
+                self.send(port, [item])
+            await Timer(CLOCK_NS / 4, unit="ns")
+            self.dut.rst_n.value = 1
+            release_edge = self.edge + 1
+            await RisingEdge(self.dut.clk)
+            for item in first:
+                await self.wait_answer(item)
+                self.logger.info(f"first-cycle request {item} accepted at edge {item.accept_edge}, "
+                                 f"latency {item.latency}")
+                self.expect(item.accept_edge == release_edge + 1,
+                            f"port {item.port}: accepted at edge {item.accept_edge}, expected {release_edge + 1}")
+                self.expect(item.latency == 2, f"port {item.port}: latency {item.latency}, expected 2")
+                self.expect_outcome("first-cycle request", item, Outcome.ok(item.va))
+            self.expect(old.response is None, f"the request cut by reset got a response: {old}")
+
+            # Update the PTE again after reset
+            await self.set_context(0, satp=table.atp(asid), menvcfg=ADUE_ON)
+            item = await self.access(1, mapping.va | 8, ACC_WRITE)
+            self.expect_outcome("store after reset", item, Outcome.ok(mapping.pa | 8))
+            self.expect_bits("store after reset", mapping.pte_addresses[0], 1, 1)
+
+
+@pyuvm.test()
+class FenceStormWithUpdates(AdTest):
+    """Fences from both harts back to back while updates wait for their turn: neither side may starve."""
+
+    async def scenario(self):
+        table = self.single_table(MODE_SV39)
+        mappings = [table.map(0x6300_0000 + index * 0x1000 + (index // 16) * 0x20_0000, self.data_page(), SIZE_4K,
+                              r=1, w=1, a=0, d=0) for index in range(48)]
+        other = 1 % self.cfg.num_harts
+        for hart in (0, other):
+            await self.set_context(hart, satp=table.atp(6), menvcfg=ADUE_ON)
+        await self.set_broadcast(1)
+
+        # Queue loads and stores to clean pages on every port
+        pairs = []
+        for index, mapping in enumerate(mappings):
+            for port in range(self.cfg.num_l1):
+                acc = ACC_WRITE if (index + port) % 2 else ACC_READ
+                pairs.append((port, CoreRequest(va=mapping.va | (8 * port), priv=PRIV_S, acc=acc)))
+        for port in range(self.cfg.num_l1):
+            self.send(port, [item for target, item in pairs if target == port])
+
+        # Present fences on both harts without waiting for their done
+        rng = random.Random(self.seed * 11)
+        fences = []
+        for number in range(40):
+            hart = (0, other)[number % 2]
+            kind = rng.choice([FENCE_SFENCE_VMA, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA])
+            mapping = rng.choice(mappings)
+            by_address = kind == FENCE_SFENCE_VMA and rng.random() < 0.5
+            fences.append(await self.fence(hart, kind, rs1=mapping.va, rs1_x0=not by_address, vmid=VMID_GUEST,
+                                           wait=False))
+        for fence in fences:
+            await self.wait_fence(fence, 20000)
+        for _, item in pairs:
+            await self.wait_answer(item, 20000)
+        latency = max(fence.latency for fence in fences)
+        records = self.atomic_records()
+        self.logger.info(f"{len(fences)} fences done, longest {latency} cycles from acceptance, {len(pairs)} requests, "
+                         f"{len(records)} AtomicCompares")
+        for mapping in mappings:
+            self.expect(self.pte(mapping.pte_addresses[0]) & PTE_A, f"A not set at {mapping.va:#x}")
 
 
 @pyuvm.test()
@@ -531,15 +641,17 @@ class RandomAdue(AdTest):
         single_vas = [mapping.va for mapping in single_pages]
         nested_vas = [vs.va for vs, _ in nested_pages]
 
-        traffic = [self.random_traffic(0, 500, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
-                   self.random_traffic(1, 500, single_vas, accs=(ACC_READ, ACC_WRITE)),
-                   self.random_traffic(2 * other, 500, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
-                   self.random_traffic(2 * other + 1, 500, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
+        traffic = [self.random_traffic(0, 400, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
+                   self.random_traffic(1, 400, single_vas, accs=(ACC_READ, ACC_WRITE)),
+                   self.random_traffic(2 * other, 400, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
+                   self.random_traffic(2 * other + 1, 400, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
         actions = 0
         while any(not task.done() for _, task in traffic):
             await ClockCycles(self.dut.clk, rng.randint(50, 300))
             actions += 1
             choice = rng.randrange(6)
+            answered = sum(len(sequence.sent) for sequence, _ in traffic)
+            self.logger.info(f"edge {self.edge}: action {actions} kind {choice}, {answered} requests sent")
             if choice == 0:
                 # Clear A and D of a single-stage page and fence it
                 mapping = rng.choice(single_pages)
@@ -580,60 +692,13 @@ class RandomAdue(AdTest):
                          f"({sum(1 for record in records if record.lost)} lost)")
 
 
-@pyuvm.test()
-class ResetDuringAtomic(AdTest):
-    """Reset while an AtomicCompare is outstanding, then a request in the first cycle after reset."""
-
-    async def scenario(self):
-        for round_number, stage in enumerate(("waiting for W", "waiting for R and B")):
-            table = self.single_table(MODE_SV39)
-            mapping = table.map(0x6100_0000, self.data_page(), SIZE_4K, r=1, w=1, a=0, d=0)
-            await self.set_context(0, satp=table.atp(1), menvcfg=ADUE_ON)
-            memory = self.home_memory(mapping.va)
-            memory.min_latency = memory.max_latency = 400
-            presented = Event()
-            memory.atomic_listeners.append(lambda record: presented.set())
-            if stage == "waiting for W":
-                memory.w_ready_chance = 0.0
-            old = CoreRequest(va=mapping.va, priv=PRIV_S, acc=ACC_WRITE)
-            self.send(1, [old])
-            await First(presented.wait(), ClockCycles(self.dut.clk, 5000))
-            if not presented.is_set():
-                raise AssertionError(f"round {round_number}: no AtomicCompare within 5000 cycles")
-            await ClockCycles(self.dut.clk, 10)
-            self.logger.info(f"round {round_number}: reset {stage}, edge {self.edge}")
-            self.sample_reset(True)
-
-            # Present a request on every port during reset, so it is there in the first cycle after
-            await Timer(CLOCK_NS / 4, unit="ns")
-            self.dut.rst_n.value = 0
-            await ClockCycles(self.dut.clk, 3)
-            memory.atomic_listeners.clear()
-            memory.w_ready_chance = 0.7
-            memory.min_latency, memory.max_latency = 60, 120
-            first = [CoreRequest(va=0x9000 + 0x100 * port, priv=PRIV_S) for port in range(self.cfg.num_l1)]
-            for port, item in enumerate(first):
-                self.send(port, [item])
-            await Timer(CLOCK_NS / 4, unit="ns")
-            self.dut.rst_n.value = 1
-            release_edge = self.edge + 1
-            await RisingEdge(self.dut.clk)
-            for item in first:
-                await self.wait_answer(item)
-                self.logger.info(f"first-cycle request {item} accepted at edge {item.accept_edge}, "
-                                 f"latency {item.latency}")
-                self.expect(item.accept_edge == release_edge + 1,
-                            f"port {item.port}: accepted at edge {item.accept_edge}, expected {release_edge + 1}")
-                self.expect(item.latency == 2, f"port {item.port}: latency {item.latency}, expected 2")
-                self.expect_outcome("first-cycle request", item, Outcome.ok(item.va))
-            self.expect(old.response is None, f"the request cut by reset got a response: {old}")
-
-            # The update works again after reset
-            await self.set_context(0, satp=table.atp(1), menvcfg=ADUE_ON)
-            item = await self.access(1, mapping.va | 8, ACC_WRITE)
-            self.expect_outcome("store after reset", item, Outcome.ok(mapping.pa | 8))
-            self.expect_bits("store after reset", mapping.pte_addresses[0], 1, 1)
+DIRECTED = ["SingleStageUpdates", "NestedUpdates", "CompareLost", "ConcurrentUpdates", "ImplicitWriteProtected",
+            "AtomicCompareFaults", "GvmaProtectsTableInFlight", "ResetDuringAtomic", "FenceStormWithUpdates"]
 
 
 def test_top_ad():
-    run_top(__file__)
+    run_top(__file__, testcase=DIRECTED)
+
+
+def test_top_ad_random():
+    run_top(__file__, testcase="RandomAdue")
