@@ -479,7 +479,11 @@ class GvmaProtectsTableInFlight(AdTest):
         harts = range(self.cfg.num_harts)
         for hart in harts:
             await self.set_context(hart, vsatp=vsatp, hgatp=hgatp, menvcfg=ADUE_ON, henvcfg=ADUE_ON)
-        for round_number, delay in enumerate((0, 20, 60, 100, 140, 200)):
+
+        raced = 0
+
+        # Spread the protection over the walks, which reach their AtomicCompares 450 to 2,000 cycles in
+        for round_number, delay in enumerate((0, 200, 450, 520, 600, 800, 1000, 1300, 1600, 1900)):
             base = 0x7400_0000 + round_number * 0x20_0000
             pages = [image.map(base + index * 0x1000, dict(a=0, d=0)) for index in range(12)]
             leaf_table = image.table_leaf(image.leaf_gpa(base))
@@ -504,6 +508,7 @@ class GvmaProtectsTableInFlight(AdTest):
             for _, item in pairs:
                 await self.wait_answer(item, 20000)
             faults = sum(1 for _, item in pairs if item.response["fault"])
+            raced += int(0 < faults < len(pairs))
             self.logger.info(f"round {round_number}: {len(pairs)} requests, {faults} implicit-write faults")
 
             # Fault every page that still needs an update after done
@@ -515,7 +520,8 @@ class GvmaProtectsTableInFlight(AdTest):
                 self.expect_outcome(f"round {round_number}, load after the fence", item,
                                     Outcome.failed(GUEST_CAUSE[ACC_READ], image.leaf_gpa(vs.va), 1, 1))
         landed = sum(1 for record in self.atomic_records() if record.landed)
-        self.logger.info(f"{landed} AtomicCompares landed, the fence monitor judges them at the end")
+        self.logger.info(f"{landed} AtomicCompares landed, {raced} rounds had updates on both sides of the fence")
+        self.expect(raced > 0, "no round had updates both before and after the fence")
 
 
 @pyuvm.test()
