@@ -324,9 +324,8 @@ A flop (``l1_up_q``) is cleared by ``rst_n`` and set at every clock edge.
 both fall with ``rst_n``, stay low in the first cycle after reset and rise at
 the first clock edge after the release. A context write presented in the
 first cycle is not taken. A request presented then is accepted in the second
-cycle and gets the Bare translation two cycles later. In the synthesized
-48-entry L1, OpenSTA finds no path from ``rst_n`` to any output other than
-through the asynchronous reset of a flop.
+cycle and gets the Bare translation two cycles later. OpenSTA finds no
+timing path from ``rst_n`` to any output of the synthesized 48-entry L1.
 
 Permission check (bsw_chk)
 --------------------------
