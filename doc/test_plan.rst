@@ -376,8 +376,13 @@ waived, each with its reason. The runner writes every row's outcome,
 line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a full run.
 
-The rows that survived their test in the last runs are listed below with
-the case that would catch them. A survivor that cannot be caught needs a
+In the runs recorded in ``dv/mutants/results.tsv``, 20 rows were killed,
+row 23 was proved equivalent and 9 rows survived. The rows were run in
+groups, two at a time, with ``dv/mutants/runner.py --ids``, and the file holds
+each row's last outcome. Row 1 is waived as equivalent, with its reason in
+the table, so ``make mutants`` fails on the other 8 survivors until they get
+a test or a proof. They are listed below with the case that would catch
+them. A survivor that cannot be caught needs a
 sequential equivalence proof instead, because eqy's SAT strategy cannot show
 that a reset value is never read.
 
