@@ -11,7 +11,10 @@ LONGEST = ["top/test_top_targets.py", "top/test_top_perf.py"]
 
 def weight(item):
     """Rank a test by how long it runs: 0 for the longest, 3 for a quick one."""
-    relative = Path(str(item.fspath)).resolve().relative_to(DV).as_posix()
+    try:
+        relative = Path(item.path).resolve().relative_to(DV).as_posix()
+    except ValueError:
+        return 3
     if relative in LONGEST:
         return LONGEST.index(relative) * 0.1
     if relative.startswith("top/") or relative.startswith("unit/"):
