@@ -138,8 +138,7 @@ class ResetUnderTraffic(TopTest):
             await self.map_identity_sv39()
 
 
-# Expected to fail until every ready output is driven from a flop
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class FirstCycleAfterReset(TopTest):
     """Requests and a fence presented through a reset release are taken in the second cycle after it."""
 

@@ -103,8 +103,7 @@ async def smoke_reset_and_id(dut):
     assert error == 0 and data == expected, f"CONFIG read 0x{data:08x}, expected 0x{expected:08x}"
 
 
-# Expected to fail until every ready output is driven from a flop
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def first_cycle_after_reset(dut):
     """Present a request in the first cycle after reset and expect it taken in the second."""
     await hold_reset(dut)

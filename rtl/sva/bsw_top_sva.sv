@@ -5,7 +5,7 @@ module bsw_top_sva #(
     parameter NUM_WALK = 4,
     // Environment limits: PTE read, AtomicCompare and PMA/PMP check latency, the
     // longest core stall of a presented response, the largest fence latency and the
-    // AtomicCompares of one request that lose to concurrent stores
+    // AtomicCompares of the request's slice that lose to concurrent stores
     parameter LAT_READ = 120,
     parameter LAT_ATOMIC = 120,
     parameter LAT_PMP = 8,
@@ -13,15 +13,17 @@ module bsw_top_sva #(
     parameter FENCE_LATENCY = 128,
     parameter LOST_COMPARES = 0,
     // A request accepted in cycle t is presented by t + ANSWER_BOUND, where
-    //   Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8), R = 24, U = 6
+    //   Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8), R = 24, U = 7
     //   Ttry  = (ceil((M - 1) / E) + 1) * Twalk + 64, M = 4 * NUM_L1, E = NUM_WALK
-    //   N     = BSW_RETRY_LIMIT + F + C + 1, F = 4 * NUM_HARTS + 4
-    //   ANSWER_BOUND = N * Ttry + 16 * S
+    //   N     = BSW_RETRY_LIMIT + F + 1, F = 4 * NUM_HARTS + 4
+    //   ANSWER_BOUND = N * Ttry + C * Twalk + 16 * S
     parameter ANSWER_BOUND =
-        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + LOST_COMPARES + 1) *
+        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + 1) *
         (((8 * NUM_HARTS - 1 + NUM_WALK - 1) / NUM_WALK + 1) *
-         (24 * (LAT_PMP + 2 * LAT_READ + 8) + 6 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
-         64) + 16 * CORE_STALL,
+         (24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
+         64) +
+        LOST_COMPARES * (24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
+        16 * CORE_STALL,
     // A fence is done within FENCE_BOUND cycles of acceptance
     parameter FENCE_BOUND = (4 * NUM_HARTS + 4) * FENCE_LATENCY
 ) (
