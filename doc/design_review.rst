@@ -201,13 +201,15 @@ Second review
        copies the PTE with D clear, and the late AtomicCompare then sets D in
        the page being migrated.
      - high
-     - Not built yet. Hardware A/D update with AtomicCompare is the next
-       step. The interface specification states the rule: no AtomicCompare
-       issues while a fence is presented, a fence is accepted only with no
-       AtomicCompare outstanding, and held AtomicCompares issue before the
-       next fence is accepted.
-     - Planned: top-level write-protect during an A/D update, with the
-       memory model checking that no AtomicCompare lands after done
+     - Fixed in the design. ``bsw_shoot`` holds every slice's AtomicCompares
+       while a fence is presented or in flight, accepts a fence only when no
+       AtomicCompare is outstanding in any slice, and gives held
+       AtomicCompares a turn before the next fence is accepted.
+     - ``dv/top/test_top_ad.py`` GvmaProtectsTableInFlight and
+       FenceStormWithUpdates, with the memory model checking that no
+       AtomicCompare lands after the done of a fence that covers it, and
+       the ``bsw_shoot_sva`` check ``a_ac_accept`` that no AtomicCompare is outstanding when a
+       fence is accepted
    * - 6
      - A VA maps to page a under ASID 1 without G and to page b under ASID 2
        with G. The L1 holds the ASID 1 entry when the global entry is filled,
