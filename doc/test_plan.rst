@@ -118,8 +118,40 @@ Test files
      - Coalesced misses from several L1s, hits under four outstanding misses,
        and random traffic on every port with stalls, faults, denials, AXI
        errors and context switches.
+   * - ``dv/top/test_top_ad.py``
+     - Hardware A/D update. A and D set on loads and stores in one stage and
+       in both stages of a nested walk, a store to a clean page already in
+       the L1 and L2, an AtomicCompare that loses to a concurrent store, a
+       VS-stage update whose guest table page is write-protected in the
+       G-stage, PMA/PMP denials and SLVERR and DECERR on R and on B, an
+       HFENCE.GVMA that write-protects a guest table page while updates are
+       in flight, a fence storm against waiting updates, reset with an
+       AtomicCompare outstanding, and random traffic with ADUE on in either
+       or both stages mixed with fences and context switches. The AC_ISSUED
+       and AC_LOST counters are checked against the memory model.
+   * - ``dv/top/test_top_spaces.py``
+     - Random traffic over global pages shared by the harts of one SPACE,
+       with remaps, fences, ASID switches and ASID fences.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
+   * - ``dv/top/test_top_perf.py``
+     - On the full-size build, memory reads per miss with warm walk caches
+       (Sv48 over Sv48x4, random 4 KiB pages over a 64 MiB guest footprint
+       mapped with 4 KiB host pages), and lookups per cycle of the slices on
+       NAPOT-mapped against 4 KiB-mapped traffic.
+   * - ``dv/unit/mem/test_mem.py``
+     - ``bsw_mem`` against its own model of the AXI and PMA/PMP rules.
+       Orders of AW, W, B and R, backpressure on AW and W each alone, SLVERR
+       and DECERR, a write denial where the read is allowed, abandon before
+       and after issue, ID reuse, eight reads on consecutive cycles, the
+       fence hold, and reset in mid-traffic.
+   * - ``dv/env/test_memory_rules.py``
+     - The memory model's AtomicCompare checks and fence rules, driven pin
+       by pin.
+   * - ``dv/model/test_spaces.py``
+     - The shared-SPACE acceptance model. Separate spaces, a shared global
+       entry, a private entry never shared, a refill after a covering fence,
+       a donor that has left its context, and a SPACE change.
    * - ``dv/model/test_model.py``
      - The reference model's own tests. Walks in every mode, leaf and
        non-leaf rules, PBMT, A/D, privilege and MXR per stage, nested and
@@ -128,13 +160,13 @@ Test files
        TLB that applies fences correctly is accepted and that one that skips
        fences is caught.
    * - ``dv/secondref/test_secondref.py``
-     - The model against QEMU on 42 images (4,113 loads, stores and fetches,
-       single-stage, nested, HLV and HLVX). The four known QEMU 10.0
+     - The model against a second reference over the same page-table
+       images. Spike runs the 16 single-stage images, and QEMU runs the
+       two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
 
-The tests below are expected failures, because hardware A/D update is not
-built yet. They stay in the suite and are listed as known issues in the
-README.
+The test below is an expected failure. It stays in the suite and is listed
+as a known issue in the README.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +174,10 @@ README.
 
    * - Test
      - Reason
-   * - ``dv/top/test_top_modes.py`` HardwareAccessDirty
-     - A and D are not set by AtomicCompare yet
-   * - ``dv/top/test_top_modes.py`` SecondReferenceImagesAdue
-     - The images with ADUE set need hardware A/D update
+   * - ``dv/top/test_top_perf.py`` NapotLookupRate
+     - Under steady traffic some NAPOT pages are walked again and never
+       installed, because a waiting NAPOT install is dropped when another
+       walk of its slice ends
 
 Cover points
 ------------
@@ -190,6 +222,18 @@ group.
      - Mode field Bare, Sv39 and Sv48 (Sv39x4 and Sv48x4 for hgatp)
    * - ``top.reset.with_traffic``
      - Reset with the block idle or busy
+   * - ``top.ad.update``
+     - single, vs, g-final, g-implicit-read, g-implicit-write
+   * - ``top.ad.bits``
+     - a, ad, d
+   * - ``top.ad.stage_x_bits``
+     - Cross of the two above, without the bins that cannot occur
+       (implicit-read ad and d, implicit-write a)
+   * - ``top.ad.compare``
+     - landed, lost, R first, B first, same cycle
+   * - ``top.ad.fault``
+     - PMA/PMP denial, SLVERR on R, SLVERR on B, DECERR on R, DECERR on B,
+       guest-page fault on the implicit write
 
 Code coverage
 -------------
@@ -502,6 +546,10 @@ list of the README.
    * - Full flush, accept to done, same traffic
      - 128 cycles
      - ``dv/top/test_top_targets.py`` FullFlushLatency
+   * - Warm walk caches, Sv48 over Sv48x4 misses to random 4 KiB pages
+       across a 64 MiB guest footprint mapped with 4 KiB host pages
+     - 2.5 memory reads per miss
+     - ``dv/top/test_top_perf.py`` WarmCacheReads
 
 The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
 its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
@@ -834,23 +882,6 @@ The items below are not tested yet.
 
    * - Item
      - Plan
-   * - Second-review case 5
-     - A walk issues an AtomicCompare to set A or D in a guest table page
-       just before a fence that write-protects that page. The memory model
-       checks that no AtomicCompare lands after the fence's done. This needs
-       hardware A/D update.
-   * - Hardware A/D update
-     - HardwareAccessDirty and SecondReferenceImagesAdue become passing tests
-       once AtomicCompare is built. Until then they are expected failures.
-   * - Warm walk-cache memory reads
-     - Sv48 over Sv48x4 misses to random 4 KiB pages across a 64 MiB guest
-       footprint mapped with 4 KiB host pages, after one warming pass, must
-       average at most 2.5 memory reads. This is not measured at the top
-       level.
-   * - Design-review case 11
-     - Lookups per cycle of a slice on NAPOT-mapped traffic at the top level.
-       The scrub rules are covered by the slice unit tests, but the
-       throughput is not measured.
    * - Formal proofs at the top level
      - The invariants at two L1s, two slices and one walker on
        ``bsw_top_formal``, with the AXI and PMA/PMP ports abstracted, and
