@@ -114,6 +114,14 @@ Test files
        split guest superpage, a stream of HFENCE.GVMA, and a nested walk from
        a cached VS pointer whose table page is moved and fenced with
        HFENCE.GVMA.
+   * - ``dv/top/test_top_corners.py``
+     - Walk-cache, fence and register corners. Nested Sv39 and Sv48 walks
+       whose guest table pages each sit in their own 2 MiB G-stage leaf run
+       cold and then from the G-stage leaf cache. A by-address fence outside
+       the 2 MiB region of a walk in flight must not retry the walk. A second
+       single-stage miss in a 2 MiB region reads only its leaf, and
+       WALK_READS matches the reads on the AXI port. SHOOT_LAST and SHOOT_MAX
+       of every slice are checked against the fence latency at the hart port.
    * - ``dv/top/test_top_traffic.py``
      - Coalesced misses from several L1s, hits under four outstanding misses,
        and random traffic on every port with stalls, faults, denials, AXI
