@@ -168,7 +168,7 @@ class SingleStageWalkCacheReuse(CornerTest):
             await self.reg_write(counter, 0)
             cleared = self.edge
 
-            # cold miss, then a miss to another page of the region
+            # miss cold, then on another page of the region
             for label, mapping, expected in (("first", first, MODE_LEVELS[mode]), ("second", second, 1)):
                 start = self.edge
                 item = await self.translate(1, mapping.va | 0x2A8, priv=PRIV_U)
@@ -208,7 +208,7 @@ class ShootdownLatencyRegisters(CornerTest):
             (1 % self.cfg.num_harts, FENCE_HFENCE_VVMA, dict(virt=1, vmid=2)),
             (0, FENCE_HFENCE_GVMA, dict(rs2=2, rs2_x0=False, virt=1)),
         ]
-        latest = 0
+        longest = 0
         for busy in (False, True):
             await self.set_broadcast((1 << self.cfg.num_harts) - 1 if busy else 0)
             traffic = []
@@ -222,7 +222,7 @@ class ShootdownLatencyRegisters(CornerTest):
                 if busy:
                     await self.edges(40)
                 fence = await self.fence(hart, kind, **operands)
-                latest = max(latest, fence.latency)
+                longest = max(longest, fence.latency)
                 for index in slices:
                     last = await self.reg_read(self.slice_register(index, REG_SHOOT_LAST))
                     largest = await self.reg_read(self.slice_register(index, REG_SHOOT_MAX))
@@ -230,8 +230,8 @@ class ShootdownLatencyRegisters(CornerTest):
                                      f"SHOOT_LAST {last}, SHOOT_MAX {largest}")
                     self.expect(1 <= last <= fence.latency, f"slice {index} SHOOT_LAST {last} after {fence}, "
                                                             f"which took {fence.latency} cycles at the hart port")
-                    self.expect(last <= largest <= latest, f"slice {index} SHOOT_MAX {largest}, SHOOT_LAST {last}, "
-                                                           f"longest fence so far {latest} cycles")
+                    self.expect(last <= largest <= longest, f"slice {index} SHOOT_MAX {largest}, SHOOT_LAST {last}, "
+                                                           f"longest fence so far {longest} cycles")
             await self.stop_traffic(traffic)
             await self.drain()
 
