@@ -46,3 +46,21 @@ def pytest_configure(config):
     if worker and "BSW_SECONDREF_DIR" not in os.environ:
         root = Path(os.environ.get("BSW_BUILD_DIR", DV.parent / "build"))
         os.environ["BSW_SECONDREF_DIR"] = str(root / f"secondref_{worker}")
+
+
+def targets_file():
+    return Path(os.environ.get("BSW_BUILD_DIR", DV.parent / "build")) / "targets.txt"
+
+
+def pytest_sessionstart(session):
+    """Clear the target lines of an earlier run, once, in the controlling process."""
+    if not os.environ.get("PYTEST_XDIST_WORKER") and targets_file().is_file():
+        targets_file().unlink()
+
+
+def pytest_terminal_summary(terminalreporter):
+    """Print the measured targets, which the passing tests' logs do not show."""
+    if targets_file().is_file():
+        terminalreporter.section("measured targets")
+        for line in targets_file().read_text().splitlines():
+            terminalreporter.write_line(line)

@@ -1,5 +1,8 @@
 """Base test with page-table images and the reference model"""
 
+import os
+from pathlib import Path
+
 from cocotb.triggers import ClockCycles
 
 from model.memory import Memory
@@ -28,6 +31,14 @@ from .bsw_scoreboard import BswScoreboard
 
 TABLE_PPNS = (0x80000, 0x8FFFF)
 DATA_PPNS = (0x100000, 0x3FFFFF)
+
+
+def record_target(line):
+    """Append a target line to targets.txt in the build folder, which make test prints at its end."""
+    root = Path(os.environ.get("BSW_BUILD_DIR", Path(__file__).resolve().parents[2] / "build"))
+    root.mkdir(parents=True, exist_ok=True)
+    with (root / "targets.txt").open("a") as targets:
+        targets.write(line + "\n")
 
 
 class TopTest(BswBaseTest):

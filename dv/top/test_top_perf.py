@@ -16,7 +16,7 @@ from env.bsw_config import (
     REG_WALK_READS,
 )
 from env.bsw_core import CoreRequest
-from env.bsw_tests import TopTest
+from env.bsw_tests import TopTest, record_target
 
 WARM_READS_TARGET = 2.5
 
@@ -178,8 +178,10 @@ class WarmCacheReads(PerfTest):
 
         average = reads / len(measured)
         verdict = "PASS" if average <= WARM_READS_TARGET else "FAIL"
-        self.logger.info(f"TARGET warm_cache_reads: measured {average:.2f} reads per miss, target "
-                         f"{WARM_READS_TARGET}: {verdict} ({reads} reads for {len(measured)} misses)")
+        line = (f"TARGET warm_cache_reads: measured {average:.2f} reads per miss, target "
+                f"{WARM_READS_TARGET}: {verdict} ({reads} reads for {len(measured)} misses)")
+        self.logger.info(line)
+        record_target(line)
         self.expect(average <= WARM_READS_TARGET,
                     f"target warm_cache_reads missed: {average:.2f} reads per miss, target {WARM_READS_TARGET}")
 
@@ -247,8 +249,10 @@ class NapotLookupRate(PerfTest):
             results[name] = await self.steady_traffic(name, mappings, ports)
         napot_rate, napot_walked = results["64 KiB NAPOT"]
         small_rate, small_walked = results["4 KiB"]
-        self.logger.info(f"L2 lookup rate: {napot_rate:.3f} per cycle per slice on NAPOT pages, "
-                         f"{small_rate:.3f} on 4 KiB pages")
+        line = (f"MEASURED l2_lookup_rate: {napot_rate:.3f} per cycle per slice on NAPOT pages, "
+                f"{small_rate:.3f} on 4 KiB pages, {len(napot_walked)} NAPOT pages walked again")
+        self.logger.info(line)
+        record_target(line)
 
         # Fail on any NAPOT page walked again after the warm-up, whose install never landed
         self.expect(not napot_walked, f"{len(napot_walked)} NAPOT pages were walked again after "

@@ -6,7 +6,7 @@ import pyuvm
 from top_build import run_top
 from model.pagetable import MODE_SV39, SIZE_4K
 from env.bsw_config import ACC_READ, ACC_WRITE, FENCE_SFENCE_VMA, PRIV_U
-from env.bsw_tests import TopTest
+from env.bsw_tests import TopTest, record_target
 
 TARGETS = {"l1_hit": 2, "l2_hit": 12, "fence_by_address": 96, "fence_full": 128}
 
@@ -15,7 +15,9 @@ class TargetTest(TopTest):
     def report_target(self, name, measured, detail=""):
         target = TARGETS[name]
         verdict = "PASS" if measured <= target else "FAIL"
-        self.logger.info(f"TARGET {name}: measured {measured} cycles, target {target}: {verdict} {detail}")
+        line = f"TARGET {name}: measured {measured} cycles, target {target}: {verdict} {detail}"
+        self.logger.info(line)
+        record_target(line)
         self.expect(measured <= target, f"target {name} missed: {measured} cycles, target {target}")
 
     def build_image(self, pages):
