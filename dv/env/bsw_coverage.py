@@ -14,6 +14,20 @@ AD_NEVER = [("g-implicit-read", "ad"), ("g-implicit-read", "d"), ("g-implicit-wr
 AD_RESULTS = ["landed", "lost", "r-first", "b-first", "same-cycle"]
 AD_FAULTS = ["pmp-deny", "slverr-r", "slverr-b", "decerr-r", "decerr-b", "guest-implicit-write"]
 
+# Impossible mode and outcome pairs
+# A page fault needs a single-stage or VS-stage walk, and a guest-page fault needs a G-stage walk, so Bare
+# gives neither, V 0 and VS-stage-only modes give no guest-page fault, and G-stage-only gives no page fault.
+PAGE_OUTCOMES = ["inst-page", "load-page", "store-page"]
+GUEST_OUTCOMES = ["inst-guest", "load-guest", "store-guest"]
+OUTCOME_NEVER = ([("bare", outcome) for outcome in PAGE_OUTCOMES + GUEST_OUTCOMES]
+                 + [(mode, outcome) for mode in ("sv39", "sv48", "vs-sv39", "vs-sv48") for outcome in GUEST_OUTCOMES]
+                 + [(mode, outcome) for mode in ("g-sv39x4", "g-sv48x4") for outcome in PAGE_OUTCOMES])
+
+# Impossible fence operand forms
+# SFENCE.W.INVAL and SFENCE.INVAL.IR have no operands ("Svinval Extension for Fine-Grained
+# Address-Translation Cache Invalidation"), so only their x0,x0 form can be issued.
+FENCE_NEVER = [(kind, operands) for kind in ("sfence.w.inval", "sfence.inval.ir") for operands in FENCE_OPERANDS[1:]]
+
 
 def latency_bin(latency):
     if latency <= 2:
@@ -30,7 +44,8 @@ def latency_bin(latency):
 @CoverPoint("top.response.size", xf=lambda info: info["size"], bins=SIZES)
 @CoverPoint("top.response.access", xf=lambda info: info["acc"], bins=[0, 1, 2])
 @CoverPoint("top.response.latency", xf=lambda info: latency_bin(info["latency"]), bins=LATENCY_BINS)
-@CoverCross("top.response.mode_x_outcome", items=["top.response.mode", "top.response.outcome"])
+@CoverCross("top.response.mode_x_outcome", items=["top.response.mode", "top.response.outcome"],
+            ign_bins=OUTCOME_NEVER)
 def sample_response(info):
     pass
 
@@ -39,7 +54,7 @@ def sample_response(info):
 @CoverPoint("top.fence.operands", xf=lambda info: info["operands"], bins=FENCE_OPERANDS)
 @CoverPoint("top.fence.broadcast", xf=lambda info: info["bcast"], bins=[0, 1])
 @CoverPoint("top.fence.virt", xf=lambda info: info["virt"], bins=[0, 1])
-@CoverCross("top.fence.kind_x_operands", items=["top.fence.kind", "top.fence.operands"])
+@CoverCross("top.fence.kind_x_operands", items=["top.fence.kind", "top.fence.operands"], ign_bins=FENCE_NEVER)
 def sample_fence(info):
     pass
 
