@@ -137,6 +137,12 @@ Test files
        AtomicCompare outstanding, and random traffic with ADUE on in either
        or both stages mixed with fences and context switches. The AC_ISSUED
        and AC_LOST counters are checked against the memory model.
+   * - ``dv/top/test_top_cover.py``
+     - Directed cases for cover-point bins that the other files leave unhit.
+       Bare addresses above 56 bits in M-mode, S-mode and V 1, PMA/PMP
+       denials and SLVERR on VS-stage-only, Sv48x4 and nested walks,
+       SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA with one operand given, and
+       reset with the block idle.
    * - ``dv/top/test_top_spaces.py``
      - Random traffic over global pages shared by the harts of one SPACE,
        with remaps, fences, ASID switches and ASID fences.
@@ -213,7 +219,8 @@ group.
    * - ``top.response.latency``
      - 2, 3 to 12, 13 to 200 and over 200 cycles from acceptance
    * - ``top.response.mode_x_outcome``
-     - Cross of mode and outcome
+     - Cross of mode and outcome, without the pairs that cannot occur (see
+       below)
    * - ``top.fence.kind``
      - The eight fence types
    * - ``top.fence.operands``
@@ -223,7 +230,8 @@ group.
    * - ``top.fence.virt``
      - ``fence_virt`` 0 or 1
    * - ``top.fence.kind_x_operands``
-     - Cross of fence type and operands
+     - Cross of fence type and operands, without operands for SFENCE.W.INVAL
+       and SFENCE.INVAL.IR
    * - ``top.context.write``
      - satp, vsatp, hgatp, menvcfg, henvcfg
    * - ``top.context.mode``
@@ -242,6 +250,53 @@ group.
    * - ``top.ad.fault``
      - PMA/PMP denial, SLVERR on R, SLVERR on B, DECERR on R, DECERR on B,
        guest-page fault on the implicit write
+
+The crosses leave out the bins that the architecture rules out, so that an
+unhit bin always names a case that a test still has to reach. A page fault
+needs a single-stage or VS-stage walk and a guest-page fault needs a G-stage
+walk. Bare mode therefore has neither, the V 0 and VS-stage-only modes have
+no guest-page fault, and the G-stage-only modes have no page fault.
+SFENCE.W.INVAL and SFENCE.INVAL.IR take no operands ("Svinval Extension for
+Fine-Grained Address-Translation Cache Invalidation"), so only their ``x0,x0``
+form is counted. Access faults stay in every mode, because a Bare address
+above 56 bits and a denied or failed PTE read give one.
+
+The bound checkers also hold ``cover property`` statements for the corner
+cases below. Verilator counts them through ``--coverage-user``, and a
+property is hit when any instance of its checker hits it, in a unit test or
+at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Property
+     - Checker
+     - Case
+   * - ``c_fence_at_walk_fill``
+     - ``bsw_l2_sva``
+     - A fence reaches the L2 in the cycle a walk result is taken from the
+       MSHR
+   * - ``c_fence_over_ac``
+     - ``bsw_shoot_sva``
+     - A fence is accepted while an AtomicCompare waits for ``ac_hold`` to
+       drop
+   * - ``c_ac_lost``
+     - ``bsw_walk_sva``
+     - An AtomicCompare loses and the walk restarts
+   * - ``c_implicit_guest_fault``
+     - ``bsw_top_sva``
+     - A response carries a guest-page fault on an implicit VS-stage PTE
+       access
+   * - ``c_slots_full_replay``
+     - ``bsw_l1_sva``
+     - Every L1 miss slot is busy and the replay register holds a request
+   * - ``c_full``
+     - ``bsw_mshr_sva``
+     - Every MSHR entry is in use
+   * - ``c_reset_busy``
+     - ``bsw_top_sva``
+     - Reset is asserted while an L1 has a request outstanding
 
 Code coverage
 -------------

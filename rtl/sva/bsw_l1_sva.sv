@@ -200,6 +200,10 @@ module bsw_l1_sva #(
       !(al_valid && (replay_valid == 2'b11) && !slots_free))
   else $error("bsw_l1: replay overflow");
 
+  // Corner cases
+  c_slots_full_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) !slots_free && replay_valid != 2'b00);
+
   // No two entries match one lookup
   int lookup_matches;
 

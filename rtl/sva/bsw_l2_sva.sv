@@ -150,6 +150,10 @@ module bsw_l2_sva #(
   wire miss_fire = miss_valid && miss_ready;
   wire fill_fire = fill_valid && fill_ready;
 
+  // Corner cases
+  c_fence_at_walk_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_valid && mshr_rsp_valid && mshr_rsp_ready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_ids <= '0;

@@ -75,6 +75,10 @@ module bsw_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc_valid |-> mshr_alloc_ready)
   else $error("bsw_mshr: allocation without a free entry");
 
+  // Corner cases
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) is_free == '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

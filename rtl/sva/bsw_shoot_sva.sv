@@ -124,6 +124,10 @@ module bsw_shoot_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) held < WAIT_BOUND)
   else $error("bsw_shoot: AtomicCompare held back for %0d cycles", held);
 
+  // Corner cases
+  c_fence_over_ac :
+  cover property (@(posedge clk) disable iff (!rst_n) |(fence_valid & fence_ready) && ac_waiting != '0);
+
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fence_done))
   else $error("bsw_shoot: two done pulses in one cycle");

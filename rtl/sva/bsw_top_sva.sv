@@ -243,6 +243,24 @@ module bsw_top_sva #(
         end
       end
     end
+
+    // Corner cases
+    wire [NUM_IDS-1:0] answered = NUM_IDS'(trsp_valid[i] && trsp_ready[i]) << trsp_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W];
+    wire [NUM_IDS-1:0] accepted = NUM_IDS'(treq_valid[i] && treq_ready[i]) << treq_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W];
+
+    // Keep the outstanding flags after this edge's handshakes, because the asynchronous reset
+    // clears them before the next edge samples them
+    /* verilator lint_off PROCASSINIT */
+    logic busy_before = 1'b0;
+    /* verilator lint_on PROCASSINIT */
+    always_ff @(posedge clk) busy_before <= ((pending & ~answered) | accepted) != '0;
+
+    c_implicit_guest_fault :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        trsp_valid[i] && trsp_ready[i] && trsp_fault[i] && trsp_implicit[i]);
+
+    c_reset_busy :
+    cover property (@(posedge clk) !rst_n && reset_seen == 1'b0 && busy_before);
   end
 
   // Check the context and fence ports of each hart

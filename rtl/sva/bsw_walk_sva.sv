@@ -202,6 +202,10 @@ module bsw_walk_sva #(
   ) && walk_ac_lost == (|eng_ac_lost))
   else $error("bsw_walk: lost compares not counted one by one");
 
+  // Corner cases
+  c_ac_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_ac_lost);
+
   // First PTE address of a walk from its root, computed from the request alone
   function automatic logic [BSW_PA_W-1:0] root_address(input logic [BSW_WREQ_W-1:0] msg);
     logic [BSW_MISS_W-1:0] miss;
