@@ -707,4 +707,4 @@ def test_top_ad():
 
 
 def test_top_ad_random():
-    run_top(__file__, testcase="RandomAdue")
+    run_top(__file__, testcase="RandomAdue", run_name="test_top_ad_random")

@@ -35,12 +35,15 @@ def top_sources():
     return read_filelist("bsw_full.f") + read_filelist("bsw_sva.f") + [DV / "top" / "bsw_tb_top.sv"]
 
 
-def run_top(test_file, size="small", testcase=None, seed=1, sources=None):
-    """Build the small or the full top with its checkers and run the cocotb tests of one file."""
+def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_name=None):
+    """Build the small or the full top with its checkers and run the cocotb tests of one file.
+
+    Two runs of one file need their own run_name, because each run folder keeps one run's coverage.
+    """
     sizes = FULL_SIZE if size == "full" else SMALL_SIZE
     module = Path(test_file).stem
     build_dir = build_root() / f"top_{size}"
-    test_dir = build_root() / f"top_{size}_{module}"
+    test_dir = build_root() / f"top_{size}_{run_name or module}"
     runner = TopVerilator()
     build(
         runner,
