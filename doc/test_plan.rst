@@ -339,10 +339,9 @@ The target fails when lines or branches are below 90% in total. It also
 fails when no run was recorded, when a recorded run left no
 ``coverage.dat`` or a top-level run left no cover-point file, when a line of
 the merged file or a cover-point file cannot be parsed, and when an exclusion
-is malformed. Unhit SVA cover properties and test-plan bins are listed in the
-report, but they do not fail the target, because the crosses hold
-combinations that cannot occur (a page fault in Bare mode, for example) and
-the cover model does not mark them yet.
+is malformed, and when an SVA cover property or a test-plan bin is unhit.
+Bins that cannot occur by the specification (a page fault in Bare mode, for
+example) are left out of the cover model, with the reason beside each.
 
 The figures below were measured by ``make coverage`` after every test file
 except ``dv/top/test_top_targets.py`` had run once, one file at a time, on the

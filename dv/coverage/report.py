@@ -305,6 +305,10 @@ def main():
         f"SVA cover properties {sva_hit}/{sva_total}, test-plan bins {plan_hit}/{plan_total}")
     if line_total < GOAL or branch_total < GOAL:
         failures.append("line or branch coverage is below the goal")
+    if sva_hit < sva_total:
+        failures.append(f"{sva_total - sva_hit} SVA cover properties are unhit")
+    if plan_hit < plan_total:
+        failures.append(f"{plan_total - plan_hit} test-plan bins are unhit")
     for failure in failures:
         say(f"FAILED: {failure}")
     return 1 if failures else 0
