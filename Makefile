@@ -135,5 +135,17 @@ synth:
 pnr:
 	$(SYN_MAKE)
 
+# Time the synthesized netlist with OpenSTA. STA_CORNER is SS for setup or FF for hold.
+STA_CORNER ?= SS
+STA_MACROS ?= fakeram7_64x256
+STA_NETLIST = $(SYN_WORK)/results/asap7/bandsaw_$(SYN_TOP)/base/1_2_yosys.v
+
+.PHONY: sta
+sta: syn-check
+	@test -f $(STA_NETLIST) || { echo "sta: no netlist, run make synth first: $(STA_NETLIST)" >&2; exit 1; }
+	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 STA_CORNER=$(STA_CORNER) \
+		STA_NETLIST=$(STA_NETLIST) STA_TOP=$(SYN_TOP) STA_SDC=syn/constraint.sdc \
+		SYN_MACROS="$(STA_MACROS)" sta -exit syn/sta.tcl
+
 clean:
 	rm -rf $(BUILD)
