@@ -381,17 +381,49 @@ Checkers
 Timing
 ------
 
-The slice was synthesized at full size with the bank words in
-``fakeram7_64x256`` macros (``make synth SYN_TOP=bsw_slice``) and timed with
-OpenSTA (``syn/sta.tcl``) at the slow corner, 600 MHz, ideal clock and no wire
-delay. These are post-synthesis figures. It has 262,108 cells and a worst
-setup slack of 223 ps, on the 18-level path from the fence queue read pointer
-through the probe arbitration and ``new_ok`` to ``miss_ready`` (after the 30 %
-output delay). ``scrub_due`` is a flop, so the scrub priority adds one AND
-input to that path. The deepest MSHR path (21 levels, from ``eng_mask``
-through the waiter check to ``free_ptr``) has 420 ps of slack. Placement and
-routing have not been run, and these two paths are the first to check after
-placement.
+The slice is synthesized at full size, with the bank words in
+``fakeram7_64x256`` macros, and timed with OpenSTA at 600 MHz. You get the
+figures below with these commands:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=bsw_slice
+   make sta SYN_TOP=bsw_slice
+   make sta SYN_TOP=bsw_slice STA_CORNER=FF
+
+These are post-synthesis figures with an ideal clock and no wire delay.
+Placement and routing have not been run. The port budgets are those of
+``syn/constraint.sdc``, so a path that ends at an output has only 70 % of the
+period.
+
+.. list-table:: Slice timing after synthesis
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 274,278
+   * - Worst setup slack, slow corner
+     - +180 ps, 19 levels
+   * - Worst path
+     - Fence queue read pointer (``u_l2.u_fence``) to ``miss_ready``
+   * - Worst register-to-register setup slack
+     - +393 ps, 23 levels
+   * - Worst hold slack, fast corner
+     - -49 ps, at the data inputs of the RAM macros
+
+The worst path runs from the fence queue read pointer through the queue head,
+the slot choice (fence probe, install, fill and parked miss) and ``new_ok``
+to ``miss_ready``. The register-to-register path starts at the same pointer.
+The queue head is ``sf_msg`` while the fence unit is idle, so the path
+continues through the fence cover compare of a walk engine and
+``mem_req_abandon`` into the AW and W registers of ``bsw_mem``. These two paths
+are the first to check after placement.
+
+The hold figure is for information only. The worst hold failure is smaller
+than the 50 ps clock uncertainty, which is charged to hold checks too, and hold
+is repaired after the clock tree is built.
 
 Slice pipeline testbench
 ------------------------
