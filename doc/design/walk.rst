@@ -564,10 +564,7 @@ Only one AtomicCompare is presented on AW and W at a time, and the next one is
 decided only after both W beats of the last have been taken. Several can be
 outstanding on R and B. A finished AtomicCompare that waits for the response
 data bus holds new reads for a cycle or more. Both cost latency only in the
-rare cycles in which updates meet. ``bsw_mem`` synthesizes to 8,381 cells at
-four engines, with +359 ps of setup slack at 600 MHz after synthesis alone
-(slow corner, ideal clock, ``make synth SYN_TOP=bsw_mem`` and OpenSTA). It has
-not been placed.
+rare cycles in which updates meet.
 
 Checker
 ~~~~~~~
@@ -727,6 +724,50 @@ each compared PTE from the walk request and checks that the access is
 allowed, that ``mem_req_set_d`` matches a write, and that the stage's ADUE bit
 is set.
 
+Timing
+------
+
+The walk unit and the memory port are synthesized alone at four engines and
+timed with OpenSTA at 600 MHz, slow corner for setup and fast corner for hold.
+You get the figures below with these commands (the same with ``bsw_mem``):
+
+.. code-block:: sh
+
+   make synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK 4"
+   make sta SYN_TOP=bsw_walk
+   make sta SYN_TOP=bsw_walk STA_CORNER=FF
+
+These are post-synthesis figures with an ideal clock and no wire delay, and
+neither unit has been placed. The port budgets of ``syn/constraint.sdc`` leave
+a path from an input to an output 40 % of the period, less the clock
+uncertainty.
+
+.. list-table:: Walk unit and memory port timing after synthesis
+   :header-rows: 1
+   :widths: 16 12 22 50
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``bsw_walk``
+     - 27,769
+     - +78 ps, 11 levels
+     - ``sf_msg`` (a VPN bit) through the fence cover compare of an engine
+       and the result selection to ``walk_rsp_msg``
+   * - ``bsw_mem``
+     - 8,381
+     - +359 ps, 7 levels
+     - ``mem_req_valid`` through the request arbiter to ``mem_req_ready``
+
+Both worst paths run from an input to an output. The worst
+register-to-register slack is +841 ps in ``bsw_walk`` and +976 ps in
+``bsw_mem``, and the worst hold slacks at the fast corner (-19 ps and -16 ps)
+are smaller than the 50 ps clock uncertainty. In the slice, ``sf_msg`` is the
+fence queue head of the L2, so the walk path above is part of the slice's
+register-to-register path into ``bsw_mem`` (see "L2 TLB, MSHR and slice
+fence sequencing", Timing).
+
 Limitations
 -----------
 
@@ -737,5 +778,6 @@ Limitations
   faulted walk they need not.
 * HFENCE.GVMA by address abandons every walk of its VMID that started from
   the walk cache, whatever the address.
-* The walk unit, walk cache and memory port have not yet been synthesized
-  and timed at 600 MHz.
+* The walk unit, walk cache and memory port have been synthesized and timed
+  at 600 MHz only before placement (see `Timing`_), and the walk cache only as
+  part of the slice.
