@@ -136,11 +136,8 @@ register of their slice and compete from there, so they wait at most
 exactly while its fill skid register is full, in reset and in the first cycle
 after it.
 
-Synthesized alone with ``make synth SYN_TOP=bsw_net`` at full size and timed
-with OpenSTA on the netlist (slow corner, ideal clock, no wires, the port
-budgets of ``syn/constraint.sdc``), the network has 321 ps of setup slack at
-600 MHz in 55,323 cells. Its worst path runs from a miss input through the home
-fold and a slice arbiter into a buffer entry. Both readies are flop outputs.
+Both readies of the network are flop outputs. Its timing is given in
+`Timing`_.
 
 Miss age
 ~~~~~~~~
@@ -167,10 +164,7 @@ Shootdown
 ---------
 
 ``bsw_shoot`` takes the fence ports, orders and broadcasts the fences, collects
-the acknowledgments and keeps A/D updates apart from fences. Synthesized alone
-with ``make synth SYN_TOP=bsw_shoot`` and timed the same way as the network,
-it has 582 ps of setup slack in 19,730 cells. Its worst path ends in the
-broadcast register.
+the acknowledgments and keeps A/D updates apart from fences.
 
 Fence ports
 ~~~~~~~~~~~
@@ -317,6 +311,56 @@ cycle *t* + 2 or later. The shootdown latency arrives registered from
 
 The broadcast enables and SPACE fields go from their flops straight to
 ``bsw_shoot`` and the L1s.
+
+Timing
+------
+
+The network, the shootdown unit and the register block are synthesized alone
+at full size (eight harts, sixteen L1s, four slices and four walk engines) and
+timed with OpenSTA at 600 MHz, slow corner for setup and fast corner for hold.
+You get the figures below with these commands, and with the same two
+``make sta`` lines for ``bsw_shoot`` and ``bsw_regs``:
+
+.. code-block:: sh
+
+   make synth SYN_TOP=bsw_net SYN_PARAMS="NUM_L1 16 NUM_SLICES 4"
+   make synth SYN_TOP=bsw_shoot SYN_PARAMS="NUM_HARTS 8 NUM_SLICES 4"
+   make synth SYN_TOP=bsw_regs SYN_PARAMS="NUM_HARTS 8 NUM_SLICES 4 NUM_WALK 4"
+   make sta SYN_TOP=bsw_net
+   make sta SYN_TOP=bsw_net STA_CORNER=FF
+
+These are post-synthesis figures with an ideal clock and no wire delay, with
+the port budgets of ``syn/constraint.sdc``. None of the three units has been
+placed.
+
+.. list-table:: Cluster unit timing after synthesis
+   :header-rows: 1
+   :widths: 14 11 20 55
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst path
+   * - ``bsw_net``
+     - 55,323
+     - +322 ps, 17 levels
+     - ``l1_miss_msg`` through the home fold and the arbiter of slice 2 into
+       a buffer entry (``net_buf_head_q``)
+   * - ``bsw_shoot``
+     - 19,730
+     - +582 ps, 14 levels
+     - ``miss_aged`` through the broadcast decision into the broadcast
+       message register (``fb_msg``)
+   * - ``bsw_regs``
+     - 5,342
+     - +602 ps, 10 levels
+     - ``s_apb_paddr`` through the address decode into the AC_ISSUED counter
+       of slice 2
+
+Every worst path starts at an input. The worst register-to-register slacks are
++721 ps (network), +808 ps (shootdown) and +998 ps (registers). The worst hold
+slacks at the fast corner (-13 ps, -17 ps and -12 ps) are smaller than the
+50 ps clock uncertainty, which is charged to hold checks too.
 
 Checkers
 --------
