@@ -764,9 +764,10 @@ Both worst paths run from an input to an output. The worst
 register-to-register slack is +841 ps in ``bsw_walk`` and +976 ps in
 ``bsw_mem``, and the worst hold slacks at the fast corner (-19 ps and -16 ps)
 are smaller than the 50 ps clock uncertainty. In the slice, ``sf_msg`` is the
-fence queue head of the L2 while no fence runs, so the walk path above is part
-of the slice's worst register-to-register path into ``bsw_mem`` (see "L2 TLB,
-MSHR and slice fence sequencing", Timing).
+fence queue head of the L2 while no fence runs. The same cover compare lies
+on the slice's worst register-to-register path, which continues through
+``mem_req_abandon`` into ``bsw_mem`` (see "L2 TLB, MSHR and slice fence
+sequencing", Timing).
 
 Limitations
 -----------
