@@ -62,3 +62,11 @@ report_worst max 20
 report_worst min 5
 report_tns -digits 1
 report_wns -digits 1
+
+# Check that rst_n reaches no output through logic
+set flops [get_lib_cells */DFFASRHQNx1_ASAP7_75t_R]
+set_disable_timing -from SETN -to QN $flops
+set_disable_timing -from RESETN -to QN $flops
+set reset_ends [find_timing_paths -from [get_ports rst_n] -to [all_outputs] -group_path_count 100000 -endpoint_path_count 1 -unconstrained]
+puts "sta: rst_n reaches [llength $reset_ends] outputs through logic"
+foreach path_end $reset_ends { puts "sta: rst_n -> [get_full_name [get_property $path_end endpoint]]" }
