@@ -1,0 +1,54 @@
+# Row 18, eng_g_table reset value
+
+# Elaborate without opt_merge, which would share the state decode of the case
+# statement with output ports and cut the state machine apart
+[gold]
+read_verilog -I gold/rtl/include gold/rtl/chk/bsw_chk.v gold/rtl/walk/bsw_walk_pte.v gold/rtl/walk/bsw_walk_cover.v gold/rtl/walk/bsw_walk_engine.v
+hierarchy -top bsw_walk_engine
+proc
+flatten
+opt_clean
+
+[gate]
+read_verilog -I gate/rtl/include gate/rtl/chk/bsw_chk.v gate/rtl/walk/bsw_walk_pte.v gate/rtl/walk/bsw_walk_cover.v gate/rtl/walk/bsw_walk_engine.v
+hierarchy -top bsw_walk_engine
+proc
+flatten
+opt_clean
+
+# Cut at the ports and the named engine signals, and leave the G-stage table
+# pointer unmatched. The nomatch line must come first, because the name pattern
+# would otherwise claim it.
+[match bsw_walk_engine]
+nodefault
+gold-nomatch eng_g_table
+gold-match /clk|rst_n|sf_.*|eng_.*/
+
+# Keep the state register with the PTE address it steers, so the proof sees
+# that the pointer is read only after a walk has started and loaded it
+[partition bsw_walk_engine]
+merge eng_pte_addr eng_state
+
+# Join the per-bit output partitions, since sby starts once per partition
+merge eng_rsp_msg eng_rsp_valid
+merge eng_glookup_key eng_gkey
+merge eng_read_pte eng_read_set_d
+merge eng_key eng_idle
+merge eng_read_addr eng_read_valid
+merge eng_install_ppn eng_install_valid
+merge eng_install_key eng_install_kind
+
+# Try k-induction first, because PDR stalls on the wide fence-compare cone.
+# The sat strategy is left out because it passes non-equivalent sequential
+# partitions.
+[strategy induction]
+use sby
+depth 2
+engine smtbmc yices
+timeout 20
+
+# Find the busy-implies-loaded invariant that induction misses
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 60

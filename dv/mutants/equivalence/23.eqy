@@ -1,0 +1,32 @@
+# Row 23, shoot_flight_q reset width
+
+[gold]
+read_verilog -I gold/rtl/include gold/rtl/common/bsw_fifo.v gold/rtl/common/bsw_rr_arb.v gold/rtl/shoot/bsw_shoot.v
+chparam -set NUM_HARTS 8 -set NUM_SLICES 4 bsw_shoot
+prep -top bsw_shoot
+flatten
+
+[gate]
+read_verilog -I gate/rtl/include gate/rtl/common/bsw_fifo.v gate/rtl/common/bsw_rr_arb.v gate/rtl/shoot/bsw_shoot.v
+chparam -set NUM_HARTS 8 -set NUM_SLICES 4 bsw_shoot
+prep -top bsw_shoot
+flatten
+
+# Cut only at input ports and registers
+[match bsw_shoot]
+nodefault
+gold-match /clk|rst_n|fence_valid|fence_type|fence_rs.*|fence_virt|fence_vmid|bcast_en|starve|l1_ack|slice_ack|ac_.*|miss_aged/
+gold-match /.*_q|.*fifo_.*|.*arb_mask/
+
+# Join the per-bit output partitions, since sby starts once per partition
+[partition bsw_shoot]
+merge fb_msg fb_valid
+merge lat_cycles lat_valid
+merge fence_ready fence_done
+merge fence_next_seq ac_hold
+
+# Use PDR. The sat strategy is left out because it passes non-equivalent
+# sequential partitions.
+[strategy pdr]
+use sby
+engine abc pdr
