@@ -366,10 +366,52 @@ tree, and a failure there turns a kill into ``baseline-failed``. Set
 
 Only ``killed`` counts as a kill. A row whose fault leaves the logic
 unchanged names ``eqy`` in its test column. The runner then proves the module
-that holds the line against the committed one with eqy's SAT strategy at
-depth 5, with a limit of 900 s, instead of running a test. This proves a
-different width of a zero constant, for example, but not a reset value that
-is always overwritten before it is read, which needs a sequential argument.
+that holds the line against the committed one with eqy, using SymbiYosys
+k-induction at depth 5 on every partition and a limit of 900 s, instead of
+running a test. eqy's own ``sat`` strategy is not used, because with the
+installed tools it passes sequential partitions that are not equivalent (a
+flop loaded with ``x`` against one loaded with ``~x``).
+
+A reset value that is always overwritten before it is read needs a proof of
+its own. Such a row names ``eqy:dv/mutants/equivalence/<row>.eqy`` in its test
+column, and the runner runs that configuration in the row's folder, where
+``gold/`` is the committed tree and ``gate/`` the mutated copy, with a limit of
+360 s on one core. Each configuration flattens the unit and cuts it only at
+its ports and named registers. The mutated register is left unmatched, and it
+is kept in one partition with the registers that guard its read (the live
+bits for row 30, the state register for row 18). The per-bit partitions of
+wide outputs are joined, because SymbiYosys starts once per partition. Each
+partition is proved with SymbiYosys, by k-induction where that is enough and
+otherwise with the ABC ``pdr`` engine, which finds the invariant that
+k-induction misses (for row 30, that every live fence has had its hart
+written). Row 18 is elaborated without ``opt_merge``, because a state decode
+shared with an output port would otherwise cut the state machine apart and
+give a false counterexample. A proof that fails, is undecided or runs past
+the limit leaves the row a survivor. Before you commit a configuration, check
+that it fails on a real fault in the same register, such as a write of the
+inverted value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Row
+     - Test column
+     - Unit and size proved
+   * - 18
+     - ``eqy:dv/mutants/equivalence/18.eqy``
+     - ``bsw_walk_engine``, which has no parameters
+   * - 23
+     - ``eqy:dv/mutants/equivalence/23.eqy``
+     - ``bsw_shoot`` at the full top configuration (8 harts, 4 slices)
+   * - 30
+     - ``eqy:dv/mutants/equivalence/30.eqy``
+     - ``bsw_shoot`` at the full top configuration (8 harts, 4 slices)
+
+When several lines hold a row's old text and the drawn line does not, the
+runner takes the one nearest the drawn line and names every candidate in the
+note of ``dv/mutants/results.tsv``.
+
 ``make mutants`` fails unless every row is killed, proved equivalent or
 carries a waiver in the table's last column, and at most two rows may be
 waived, each with its reason. The runner writes every row's outcome,
@@ -377,14 +419,15 @@ line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a full run.
 
 In the runs recorded in ``dv/mutants/results.tsv``, 20 rows were killed,
-row 23 was proved equivalent and 9 rows survived. The rows were run in
+row 23 was proved equivalent and 9 rows survived. Row 23 was proved then
+with eqy's ``sat`` strategy, which is no longer trusted, and its own
+configuration now proves it again. The rows were run in
 groups, two at a time, with ``dv/mutants/runner.py --ids``, and the file holds
 each row's last outcome. Row 1 is waived as equivalent, with its reason in
 the table, so ``make mutants`` fails on the other 8 survivors until they get
 a test or a proof. They are listed below with the case that would catch
 them. A survivor that cannot be caught needs a
-sequential equivalence proof instead, because eqy's SAT strategy cannot show
-that a reset value is never read.
+sequential equivalence proof instead, as described above.
 
 .. list-table::
    :header-rows: 1
@@ -408,15 +451,20 @@ that a reset value is never read.
      - The fault only restarts walks. A by-address fence outside the region
        of a walk in flight, checking that the walk is not restarted (walk
        reads or latency).
-   * - 17, 30
+   * - 17
      - shoot
-     - Reset value of a fence's stamp or hart
-     - None found. Both are written when the fence is issued, before they
-       are read.
-   * - 18, 26
+     - Reset value of a fence's stamp
+     - None at the top level, where a slice acknowledges only a fence that
+       was broadcast. ``bsw_shoot`` alone is not equivalent, because a slice
+       acknowledgment with no fence in flight reads the reset stamp into
+       ``lat_cycles``.
+   * - 26
      - walk
-     - Reset value of a walk engine's G-stage table or G-stage R bit
-     - None found. Both are written when a walk starts, before they are read.
+     - Reset value of a walk engine's G-stage R bit
+     - None at the top level. The bit is written only by a walk that ends in
+       an entry, so a fault or retry result before the first such walk
+       carries the reset value on ``eng_rsp_msg``. The MSHR, the L2 and the
+       L1 read the G-stage permissions of entry results only.
    * - 21
      - walk
      - The VS walk-cache lookup is made for Bare walks instead of

@@ -196,8 +196,8 @@ def apply_and_run(base, row, work, timeout):
             proved = prove_equivalent(base, copy, row, folder, log, config)
             source = f"eqy with {config}" if config else "eqy"
             if proved:
-                return "equivalent", line, " ".join(filter(None, [note, f"proved by {source}"]))
-            return "survived", line, " ".join(filter(None, [note, f"{source} found no proof"]))
+                return "equivalent", line, ", ".join(filter(None, [note, f"proved by {source}"]))
+            return "survived", line, ", ".join(filter(None, [note, f"{source} found no proof"]))
 
         code, cases = run_pytest(copy, row["test"], folder / "build", folder, timeout, log)
     if code is None:
@@ -205,10 +205,10 @@ def apply_and_run(base, row, work, timeout):
     failed = sorted(name for name, passed in cases.items() if not passed)
     if failed:
         shown = ", ".join(failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
-        return "killed", line, " ".join(filter(None, [note, f"failed: {shown}"]))
+        return "killed", line, ", ".join(filter(None, [note, f"failed: {shown}"]))
     if code == 0 and cases:
         return "survived", line, note
-    return "test-error", line, " ".join(filter(None, [note, f"pytest exit {code}, no failed case recorded"]))
+    return "test-error", line, ", ".join(filter(None, [note, f"pytest exit {code}, no failed case recorded"]))
 
 
 def is_proof(test):

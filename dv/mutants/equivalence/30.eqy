@@ -2,13 +2,11 @@
 
 [gold]
 read_verilog -I gold/rtl/include gold/rtl/common/bsw_fifo.v gold/rtl/common/bsw_rr_arb.v gold/rtl/shoot/bsw_shoot.v
-chparam -set NUM_HARTS 8 -set NUM_SLICES 4 bsw_shoot
 prep -top bsw_shoot
 flatten
 
 [gate]
 read_verilog -I gate/rtl/include gate/rtl/common/bsw_fifo.v gate/rtl/common/bsw_rr_arb.v gate/rtl/shoot/bsw_shoot.v
-chparam -set NUM_HARTS 8 -set NUM_SLICES 4 bsw_shoot
 prep -top bsw_shoot
 flatten
 
