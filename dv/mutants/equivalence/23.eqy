@@ -13,7 +13,7 @@ flatten
 # Cut only at input ports and registers
 [match bsw_shoot]
 nodefault
-gold-match /clk|rst_n|fence_valid|fence_type|fence_rs.*|fence_virt|fence_vmid|bcast_en|starve|l1_ack|slice_ack|ac_.*|miss_aged/
+gold-match /clk|rst_n|fence_.*|bcast_en|starve|fb_.*|l1_ack|slice_ack|lat_.*|ac_.*|miss_aged/
 gold-match /.*_q|.*fifo_.*|.*arb_mask/
 
 # Join the per-bit output partitions, since sby starts once per partition
