@@ -482,10 +482,10 @@ A reset value that is always overwritten before it is read needs a proof of
 its own. Such a row names ``eqy:dv/mutants/equivalence/<row>.eqy`` in its test
 column, and the runner runs that configuration in the row's folder, where
 ``gold/`` is the committed tree and ``gate/`` the mutated copy, with a limit of
-360 s on one core. Each configuration flattens the unit and cuts it only at
+900 s. Each configuration flattens the unit and cuts it only at
 its ports and named registers. The mutated register is left unmatched, and it
 is kept in one partition with the registers that guard its read (the live
-bits for row 30, the state register for row 18). The per-bit partitions of
+bits for rows 17 and 30, the state register for row 18). The per-bit partitions of
 wide outputs are joined, because SymbiYosys starts once per partition. Each
 partition is proved with SymbiYosys, by k-induction where that is enough and
 otherwise with the ABC ``pdr`` engine, which finds the invariant that
@@ -504,6 +504,9 @@ inverted value.
    * - Row
      - Test column
      - Unit and size proved
+   * - 17
+     - ``eqy:dv/mutants/equivalence/17.eqy``
+     - ``bsw_shoot`` at the full top configuration (8 harts, 4 slices)
    * - 18
      - ``eqy:dv/mutants/equivalence/18.eqy``
      - ``bsw_walk_engine``, which has no parameters

@@ -293,8 +293,8 @@ module bsw_shoot #(
           shoot_lat_valid_q <= 1'b0;
           shoot_lat_q       <= {LAT_W{1'b0}};
         end else begin
-          shoot_lat_valid_q <= shoot_ack_q[NUM_L1+g];
-          if (shoot_ack_q[NUM_L1+g]) begin
+          shoot_lat_valid_q <= shoot_ack_q[NUM_L1+g] && shoot_live_q[entry];
+          if (shoot_ack_q[NUM_L1+g] && shoot_live_q[entry]) begin
             shoot_lat_q <= shoot_time_q - shoot_stamp_q[entry*LAT_W+:LAT_W] - 1'b1;
           end
         end
