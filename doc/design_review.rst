@@ -208,8 +208,8 @@ Second review
      - ``dv/top/test_top_ad.py`` GvmaProtectsTableInFlight and
        FenceStormWithUpdates, with the memory model checking that no
        AtomicCompare lands after the done of a fence that covers it, and
-       the ``bsw_shoot_sva`` check ``a_ac_accept`` that no AtomicCompare is outstanding when a
-       fence is accepted
+       the ``bsw_shoot_sva`` check ``a_ac_accept`` that no AtomicCompare is
+       outstanding when a fence is accepted
    * - 6
      - A VA maps to page a under ASID 1 without G and to page b under ASID 2
        with G. The L1 holds the ASID 1 entry when the global entry is filled,

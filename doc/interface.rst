@@ -1160,9 +1160,9 @@ Starvation guard
 ----------------
 
 A stream of fences could otherwise abandon the walk of one request again and
-again. Each L1 counts the retries of each of its miss slots. While any slot
-has been retried ``BSW_RETRY_LIMIT`` (4) times, ``fence_ready`` is low on every
-hart. Fences already accepted still complete. The guard opens again when that
+again. Each L1 counts the retries of each of its miss slots. From the cycle
+after any slot has been retried ``BSW_RETRY_LIMIT`` (4) times, ``fence_ready``
+is low on every hart. Fences already accepted still complete. The guard opens again when that
 request has been answered.
 
 Address spaces

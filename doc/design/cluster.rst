@@ -292,6 +292,8 @@ When a slice's acknowledgment is registered, the unit subtracts the fence's
 acceptance stamp from the current cycle count and reports the difference on
 ``lat_valid`` and ``lat_cycles`` in the next cycle. The value is the number of
 cycles from the acceptance cycle to the acknowledgment cycle, modulo 65,536.
+An acknowledgment is reported only while its fence entry is live, so a stray
+acknowledgment can never report the stamp of a free entry.
 
 Registers
 ---------
