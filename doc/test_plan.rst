@@ -527,64 +527,50 @@ waived, each with its reason. The runner writes every row's outcome,
 line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a full run.
 
-In the runs recorded in ``dv/mutants/results.tsv``, 20 rows were killed,
-row 23 was proved equivalent and 9 rows survived. Row 23 was proved then
-with eqy's ``sat`` strategy, which is no longer trusted, and its own
-configuration now proves it again. The rows were run in
-groups, two at a time, with ``dv/mutants/runner.py --ids``, and the file holds
-each row's last outcome. Row 1 is waived as equivalent, with its reason in
-the table, so ``make mutants`` fails on the other 8 survivors until they get
-a test or a proof. They are listed below with the case that would catch
-them. A survivor that cannot be caught needs a
-sequential equivalence proof instead, as described above.
+``dv/mutants/results.tsv`` holds the outcome of every row from the last full
+``make mutants`` (the last clean ``.ci/run``, 8 rows at a time, 769 s). 24 rows were killed by their tests, rows 17, 18, 23 and 30 were proved equivalent by eqy, and rows 1 and 26 survived with a waiver. Row 1 (``park_counted``) and
+row 26 (the G-stage R bit of a walk engine) are waived as equivalent, each with
+its reason in the table. Row 26 was shown equivalent at the top level by
+reading the RTL: the bit is written by every walk that ends in an entry, and
+no unit reads the G-stage permissions of a fault or retry result. eqy cannot
+prove it at the walk engine, whose result message carries the bit.
+
+Four rows were caught only after cases were added for them, and their test
+column names the case.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 10 36 46
+   :widths: 8 10 40 42
 
    * - Row
      - Unit
      - Fault
-     - Case needed
+     - Case that catches it
    * - 5
      - pwc
      - The 2 MiB page mask of the G-stage leaf cache is cleared
-     - Nested walks whose guest page-table pages lie in different 2 MiB
-       guest-physical pages, each mapped by a 2 MiB G-stage leaf. No
-       top-level test maps a table page that way (the line is also unhit in
-       the coverage report).
+     - ``dv/top/test_top_corners.py`` NestedTablePagesInSuperpages
    * - 14
      - walk
      - A walk in a 2 MiB region is covered by every by-address fence of its
        context
-     - The fault only restarts walks. A by-address fence outside the region
-       of a walk in flight, checking that the walk is not restarted (walk
-       reads or latency).
-   * - 17
-     - shoot
-     - Reset value of a fence's stamp
-     - None at the top level, where a slice acknowledges only a fence that
-       was broadcast. ``bsw_shoot`` alone is not equivalent, because a slice
-       acknowledgment with no fence in flight reads the reset stamp into
-       ``lat_cycles``.
-   * - 26
-     - walk
-     - Reset value of a walk engine's G-stage R bit
-     - None at the top level. The bit is written only by a walk that ends in
-       an entry, so a fault or retry result before the first such walk
-       carries the reset value on ``eng_rsp_msg``. The MSHR, the L2 and the
-       L1 read the G-stage permissions of entry results only.
+     - ``dv/top/test_top_corners.py`` AddressFenceOutsideWalkRegion
    * - 21
      - walk
      - The VS walk-cache lookup is made for Bare walks instead of
        single-stage ones
-     - The fault only loses walk-cache hits. The warm-cache memory-read
-       target (2.5 reads per miss) would catch it.
+     - ``dv/top/test_top_corners.py`` SingleStageWalkCacheReuse
    * - 28
      - shoot
      - The shootdown latency adds the stamp instead of subtracting it
-     - A fence of known latency followed by a read of ``SHOOT_LAST`` and
-       ``SHOOT_MAX``, compared with the latency seen at the hart port
+     - ``dv/top/test_top_corners.py`` ShootdownLatencyRegisters
+
+Row 17 (the reset value of a fence's stamp) was not equivalent in
+``bsw_shoot`` alone, because a slice acknowledgment with no fence in flight
+read the reset stamp into ``lat_cycles``. A slice acknowledges only a fence
+that was broadcast, so this could not be seen at the top level. The latency
+capture now takes an acknowledgment only for a live fence entry, and eqy
+proves the row equivalent.
 
 Continuous integration
 ----------------------
@@ -599,38 +585,39 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-A full ``.ci/run`` with these targets has not been run yet. The times below
-are estimates from single runs of each part on a shared and busy machine, so
-they are upper figures for a machine of your own. ``make formal`` was not
-timed here.
+The last clean ``.ci/run``, on an 8-core machine with an empty ``HOME``,
+passed every target in 1,855 s, with 153 tests passed and 4 expected
+failures (the known QEMU deviations).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 36
+   :widths: 28 18 54
 
    * - Target
-     - 8 cores
-     - 2 cores
-     - Basis
-   * - ``lint`` and ``elab``
-     - 4 min
-     - 5 min
-     - Unchanged, from the last full run
+     - Time (8 cores)
+     - Note
+   * - ``lint``
+     - 72 s
+     -
    * - ``test``
-     - 9 min
-     - 25 min
-     - The full-size build (575 CPU seconds with coverage) and the
-       full-size run set the length on 8 cores. The longest reduced file
-       (``test_top_fences.py``) runs 6.3 minutes.
+     - 810 s
+     - The full-size build and the serial full-size run of
+       ``dv/top/test_top_perf.py`` set the length
+   * - ``elab``
+     - 137 s
+     -
    * - ``coverage``
-     - 1 min
-     - 1 min
-     - Merge and annotation of 12 coverage files
+     - 2 s
+     -
+   * - ``formal``
+     - 62 s
+     -
    * - ``mutants``
-     - 12 min
-     - 45 min
-     - 29 simulated rows of 2 to 6 minutes each on one core, 5 baselines
-       and one eqy proof of 4 minutes
+     - 770 s
+     - 30 rows, 8 at a time
+
+A 2-core machine was not measured. From the CPU time of each target, it
+should take about 80 minutes, inside the 120-minute limit of CI.
 
 Measured targets
 ----------------

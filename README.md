@@ -57,7 +57,7 @@ reduced build (two harts, two slices) unless a unit test is named.
 - Every fence form, local and broadcast, with traffic in flight, including
   ASID and VMID reuse and mode changes with misses outstanding. The shootdown
   unit holds fences back while a miss stamped 64 fences earlier still waits
-  in the network, so sequence numbers never wrap under a miss.
+  in the network.
 - The review cases: per-hart address spaces (SPACE), a fence during a leaf
   read, the starvation guard under a fence storm, global entries over other
   ASIDs and across VMIDs, G-stage write protection, a split superpage fenced
@@ -80,8 +80,7 @@ The reference model in `dv/model` predicts every response. As the second
 reference, Spike (the PyPI package `spike`, which needs `dtc` from Debian's
 `device-tree-compiler`) runs the model's single-stage images, and QEMU
 (`qemu-system-riscv64` from Debian's `qemu-system-misc`) runs the two-stage
-ones, because the Spike package runs single-stage programs only in this
-flow. Programs are built with `gcc-riscv64-unknown-elf`.
+ones. Programs are built with `gcc-riscv64-unknown-elf`.
 
 ## Running the checks
 
@@ -121,4 +120,71 @@ configuration in `syn/`, because the full block is well past 40,000 cells.
 Choose the unit and its parameters with `SYN_TOP` and `SYN_PARAMS`, for
 example `make synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"`.
 
-@@RESULTS@@
+## Measured results
+
+The latency, fence and walk-cache figures are printed at the end of
+`make test` ("measured targets"). They come from `dv/top/test_top_targets.py`
+and `dv/top/test_top_perf.py` on the full configuration (8 harts, 4 slices,
+4 walk engines) with seed 1. The fence figures are the largest of the
+by-address fences and full flushes of their test, with all 16 ports issuing
+random traffic, memory latency of 60 to 120 cycles and core response stalls
+of up to 16 cycles.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| L1 hit latency | 2 cycles | 2 cycles | `make test` |
+| L1 miss, L2 hit, idle cluster | 12 cycles | 11 cycles | `make test` |
+| Broadcast by-address fence, done after acceptance | 96 cycles | 20 cycles (mean 14.4) | `make test` |
+| Full flush, done after acceptance | 128 cycles | 15 cycles (mean 10.1) | `make test` |
+| Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,085 reads for 1,500 misses) | `make test` |
+| Line and branch coverage | 90% | 98.6% of lines, 98.4% of branches, 7 of 7 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
+| Formal proofs | the three invariants | 11 proofs pass on the L1, L2 CAM and walk caches (see known issues) | `make formal` |
+| Worst setup and hold slack at 600 MHz | 0 or more | not measured after layout (post-synthesis figures below) | `make pnr` (not run) |
+
+Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
+measured unit by unit with `make synth SYN_TOP=<unit> SYN_PARAMS="..."` and
+`make sta SYN_TOP=<unit>` (slow corner for setup, `STA_CORNER=FF` for hold),
+at full size with the L2 bank words in `fakeram7_64x256` macros. These are
+post-synthesis figures until layout runs. Every unit meets setup at 1,667 ps,
+and `make sta` finds no path from `rst_n` to an output through logic. Hold is
+negative by up to 49 ps before placement, within the 50 ps clock uncertainty
+that the constraints also charge to hold, and is left to the hold repair of
+layout. The whole top was synthesized only at the reduced size of the
+top-level tests, and before the A/D update logic landed.
+
+| Unit (`SYN_PARAMS`) | Cells | Worst setup slack (ps) | Levels | Worst hold slack, fast corner (ps) |
+|---|---|---|---|---|
+| `bsw_l1` (`ENTRIES 48`) | 59,065 | +325 | 17 | -12 |
+| `bsw_l1` (`ENTRIES 32`) | 47,284 | +274 | 18 | -13 |
+| `bsw_slice` (defaults) | 274,278 | +180 | 19 | -49 |
+| `bsw_walk` (`NUM_WALK 4`) | 27,769 | +78 | 11 | -19 |
+| `bsw_mem` (`NUM_WALK 4`) | 8,381 | +359 | 7 | -16 |
+| `bsw_net` | 55,323 | +322 | 17 | -13 |
+| `bsw_shoot` | 19,730 | +582 | 14 | -17 |
+| `bsw_regs` | 5,342 | +602 | 10 | -12 |
+| `bsw_top`, reduced size, before A/D update | 313,154 | +441 | 14 | -49 |
+
+`bsw_shoot` was timed before its slice latency capture was gated by the fence's
+live bit, which adds one gate to a path with over 500 ps of slack.
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
+| Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
+| NAPOT pages under steady traffic can be walked again and never installed | The NAPOT scrub now takes a lookup slot after 16 cycles of waiting, but a waiting NAPOT install is still dropped when another walk of its slice ends. `NapotLookupRate` in `dv/top/test_top_perf.py` runs as an expected failure (in the last CI run, 0.838 lookups per cycle per slice on NAPOT pages against 0.903 on 4 KiB pages, with 20 NAPOT pages walked again). |
+| Some L2 installs are dropped, and some fences abandon more walks than they cover | A 4 KiB fill inside a scrub range and a fill meeting a full fill queue are not installed. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
+| A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
+| One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
+| Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
+| The sequence-number limit covers the network only | A miss stamped 64 fences back holds fences while it waits in the network, but its time inside the L1 before it is presented is not bounded by this. No top-level test makes the network's age flag fire, and done can exceed the fence targets while it is raised. |
+| Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
+| Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
+| Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
+| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
+| The L1 checker uses the full-configuration answer bound in every build, and the L2 checker's bound is 50,000 cycles | The first is looser than needed in small builds. The second is below the worst case of the specification's formula. |
+| QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
+| The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
+| CI takes about 31 minutes on 8 cores (1,855 s in the last clean run of `.ci/run`) | The half-hour aim is just missed. `make test` takes 13.5 minutes, most of it the full-size build and the serial full-size performance run, and `make mutants` 13 minutes. From the CPU time of each target, a 2-core machine should take about 80 minutes, inside the 120-minute limit, but that was not measured. |
