@@ -866,7 +866,8 @@ their checkers one by one and do not bind them.
    * - Each request answered once
      - ``a_answer_once`` and ``a_id_unique`` in ``bsw_l1_sva``
    * - Answer bound
-     - ``a_answer_bound`` in ``bsw_l1_sva`` (20,000 cycles)
+     - ``a_answer_bound`` in ``bsw_l1_sva`` (from the formula of the interface
+       specification at the full configuration)
 
 Results
 ~~~~~~~
