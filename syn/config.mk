@@ -43,3 +43,13 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
+
+# Timing repair
+# Setup and hold are repaired to 20 ps above zero, because repair sees global-route parasitics
+# and the final figures are taken on the extracted parasitics of the detailed route.
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 20
+
+# Final report
+# Add the worst slack of each corner and a count of unrouted nets to the flow's own reports.
+export POST_FINAL_REPORT_TCL = $(BSW_ROOT)/syn/corner_report.tcl
