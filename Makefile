@@ -135,6 +135,14 @@ synth:
 pnr:
 	$(SYN_MAKE)
 
+# Print the layout figures of each unit in PNR_DIRS, failing on a missing or unreadable report
+PNR_UNITS ?= bsw_regs bsw_mem bsw_shoot bsw_pwc bsw_mshr bsw_walk bsw_l1 bsw_net bsw_l2
+PNR_DIRS ?= $(addprefix $(BUILD)/syn/,$(PNR_UNITS))
+
+.PHONY: pnr-report
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIRS)
+
 # Time the synthesized netlist with OpenSTA. STA_CORNER is SS for setup or FF for hold.
 STA_CORNER ?= SS
 STA_MACROS ?= fakeram7_64x256
