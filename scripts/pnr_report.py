@@ -18,7 +18,7 @@ CELL_ROW = re.compile(r"^  (\S.*?)\s+([0-9]+)\s+([0-9.]+)$")
 ELAPSED = re.compile(
     r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\. .*Peak memory: ([0-9]+)KB\.$"
 )
-PHYSICAL_ROWS = ("Fill cell", "Tap cell", "Tie cell")
+PHYSICAL_ROWS = ("Fill cell", "Tap cell")
 COLUMNS = (
     ("unit", "{}"),
     ("cells", "{:,}"),
@@ -89,7 +89,7 @@ def read_final(path):
     if area is None:
         raise ReportError(f"{path}: no design area")
 
-    # Read the cell usage table, leaving out fill, tap and tie cells
+    # Read the cell usage table, leaving out fill and tap cells
     try:
         start = max(index for index, line in enumerate(lines) if line.startswith("Cell type report"))
     except ValueError:
@@ -109,7 +109,7 @@ def read_final(path):
 
 
 def read_run_time(log_dir):
-    logs = sorted(path for path in log_dir.glob("*.log") if not path.name.endswith(".tmp.log"))
+    logs = sorted(path for path in log_dir.glob("[0-9]_*.log") if not path.name.endswith(".tmp.log"))
     if not logs:
         raise ReportError(f"no logs in {log_dir}")
     seconds = 0.0
