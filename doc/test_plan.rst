@@ -79,6 +79,18 @@ Test files
        row, global overlap, the fill and fence race, NAPOT scrubs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR and reset under
        traffic.
+   * - ``dv/unit/slice/test_slice_napot.py``
+     - NAPOT installs in the slice pipeline testbench, with the checkers
+       bound and hot lookups in every cycle. Four NAPOT results back to back,
+       twelve NAPOT walks in a row among 4 KiB fills and by-address fence
+       probes, a by-address fence that covers a pending install at points
+       across its scrubs while a second range waits behind it, 4 KiB entries
+       of a range (one of them global) in the L2 when the range is walked as
+       NAPOT, and reset at points across an install. A page of an uncovered
+       range looked up once the install bound has passed after the walk's
+       answer must hit with the NAPOT translation, a covered range must walk,
+       and after reset every page of the range must walk. Each case runs as
+       its own pytest case.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
@@ -146,6 +158,18 @@ Test files
    * - ``dv/top/test_top_spaces.py``
      - Random traffic over global pages shared by the harts of one SPACE,
        with remaps, fences, ASID switches and ASID fences.
+   * - ``dv/top/test_top_age.py``
+     - The sequence-number limit. The R channel of slice 1 is held while a
+       hart presents 160 local SFENCE.VMA of an ASID that no translation uses.
+       In the first case every port misses into both slices. In the second,
+       hart 0's DTLB has four misses out to the held slice and a fifth in its
+       replay register while the other ports miss into slice 0 and hart 1
+       streams the fences. The slice is released once the aged hold has been
+       high for 400 cycles, the stream has been accepted, or no fence has been
+       accepted for 1,500 cycles. Every translation is checked against the
+       model, every fence must reach done, and the hold must have risen. The
+       fence latencies from acceptance to done are printed for fences that
+       saw the hold and for the others.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
    * - ``dv/top/test_top_perf.py``

@@ -207,6 +207,7 @@ class AxiMemory(uvm_component):
         self.atomic_listeners = []
         self.held = set()
         self.held_reads = []
+        self.hold_all = False
         self.pmp = None
         self.edge = 0
         self.busy_ids = {}
@@ -300,7 +301,7 @@ class AxiMemory(uvm_component):
         callback = self.watch.pop(pa, None)
         if callback is not None:
             callback(self.edge)
-        if pa in self.held:
+        if self.hold_all or pa in self.held:
             self.held_reads.append((pa, int(ar.arid), data, resp, self.reads))
             return
         self.schedule(int(ar.arid), data, resp, self.reads)
@@ -315,6 +316,22 @@ class AxiMemory(uvm_component):
         keep = []
         for entry in self.held_reads:
             if entry[0] != pa:
+                keep.append(entry)
+                continue
+            _, axi_id, data, resp, order_tag = entry
+            self.schedule(axi_id, data, resp, order_tag, due=self.edge)
+        self.held_reads = keep
+
+    def hold_every(self):
+        """Keep the R beat of every later read of this slice until release_every."""
+        self.hold_all = True
+
+    def release_every(self):
+        """Send every held read in the next cycle, except those still held by address."""
+        self.hold_all = False
+        keep = []
+        for entry in self.held_reads:
+            if entry[0] in self.held:
                 keep.append(entry)
                 continue
             _, axi_id, data, resp, order_tag = entry
@@ -529,6 +546,7 @@ class AxiMemory(uvm_component):
         self.scheduled.clear()
         self.held.clear()
         self.held_reads.clear()
+        self.hold_all = False
         self.id_due.clear()
         self.busy_ids.clear()
         self.w_pending.clear()

@@ -433,6 +433,10 @@ module bsw_tb_top #(
     end
   endgenerate
 
+  // Aged-miss flag of the network, read by the age tests. Its value is only observed and never
+  // decides an expected result.
+  wire obs_miss_aged = u_top.u_net.miss_aged;
+
   bsw_top #(
       .NUM_HARTS(NUM_HARTS),
       .NUM_SLICES(NUM_SLICES),

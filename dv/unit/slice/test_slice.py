@@ -167,6 +167,7 @@ class SliceBench:
         self.retire_seq = {}
         self.retired_at = {}
         self.resent = 0
+        self.answer_log = []
 
     # Stimulus helpers
     def send_miss(self, ctx, vpn, acc=ACC_READ, priv=PRIV_S, **extra):
@@ -304,6 +305,7 @@ class SliceBench:
             req, sent_at = self.board.outstanding.get(fill["id"], (None, 0))
             self.last_latency = now - sent_at
             self.board.answer(fill, now)
+            self.answer_log.append((now, req, fill))
             if fill["kind"] == KIND_RETRY and req is not None and self.resend:
                 self.resends.append((fill["seq"], req))
                 self.resent += 1
@@ -994,18 +996,27 @@ async def test_reset_mid_traffic(dut):
     fresh.finish("reset mid-traffic")
 
 
-def test_slice_unit():
-    """Build the slice pipeline testbench and run every case."""
+def run_slice_unit(test_module, run_name, testcase=None):
+    """Build the slice pipeline testbench with its bound checkers and run the cases of one module."""
     from bsw_runner import REPO, build_root, run
     sources = [HERE / "bsw_slice_unit_tb.v"]
     sources += sorted((REPO / "rtl" / "l2").glob("*.v"))
     sources += sorted((REPO / "rtl" / "mshr").glob("*.v"))
     sources += [REPO / "rtl" / "chk" / "bsw_chk.v"]
     sources += sorted((REPO / "rtl" / "common").glob("*.v"))
+
+    # Fail rather than run without the checkers, which hold the single-match and answer checks
     sva = [REPO / "rtl" / "sva" / name for name in ("bsw_l2_sva.sv", "bsw_mshr_sva.sv", "bsw_bind_l2.sv")]
-    sources += [path for path in sva if path.exists()]
-    run_dir = build_root() / "slice_unit_run"
+    missing = [path.name for path in sva if not path.exists()]
+    assert not missing, f"slice checkers missing: {missing}"
+    sources += sva
+    run_dir = build_root() / run_name
     run_dir.mkdir(parents=True, exist_ok=True)
     path = os.pathsep.join(filter(None, [str(HERE), str(HERE.parents[1]), os.environ.get("PYTHONPATH", "")]))
-    run("slice_unit", "bsw_slice_unit_tb", sources, "test_slice", parameters=PARAMS, test_dir=str(run_dir),
-        extra_env={"PYTHONPATH": path}, build_args=["-CFLAGS", "-O0"])
+    run("slice_unit", "bsw_slice_unit_tb", sources, test_module, parameters=PARAMS, test_dir=str(run_dir),
+        testcase=testcase, extra_env={"PYTHONPATH": path}, build_args=["-CFLAGS", "-O0"])
+
+
+def test_slice_unit():
+    """Build the slice pipeline testbench and run every case."""
+    run_slice_unit("test_slice", "slice_unit_run")
