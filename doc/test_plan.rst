@@ -203,7 +203,7 @@ Test files
        two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
 
-The test below is an expected failure. It stays in the suite and is listed
+The tests below are expected failures. Each stays in the suite and is listed
 as a known issue in the README.
 
 .. list-table::
@@ -216,6 +216,15 @@ as a known issue in the README.
      - Under steady traffic some NAPOT pages are walked again and never
        installed, because a waiting NAPOT install is dropped when another
        walk of its slice ends
+   * - ``dv/unit/slice/test_slice_napot.py``, every case
+     - The NAPOT install waits in a one-entry register for 16 scrubs, which
+       under steady lookups takes far longer than the install bound. A NAPOT
+       result that finds the register busy is not installed, and a waiting
+       install is dropped when another walk of the slice ends.
+   * - ``dv/top/test_top_age.py`` AgedMissInL1
+     - The fifth miss waits in the replay register while every fence of the
+       stream is accepted, and the L1 checker then finds a fill count outside
+       the window of its miss
 
 Cover points
 ------------

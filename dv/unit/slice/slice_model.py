@@ -107,6 +107,11 @@ SEQ_MOD = 1 << D["BSW_SEQ_W"]
 # Cycles from the slice's answer to a miss that walked a 64 KiB page until a miss anywhere in its range
 # hits the L2, when no other walk result or fence reaches the slice meanwhile, whatever the lookup load
 NAPOT_INSTALL_BOUND = 300
+
+# Cycles from the slice's answer to a miss that walked a translation of any size until a miss to its page,
+# or to any page of its NAPOT range, hits the L2, under any load, unless a covering fence reaches the
+# slice first or the result is not cacheable
+INSTALL_BOUND = 24
 WALK_WINDOW = 300
 
 

@@ -57,7 +57,7 @@ class Probe:
             return None
         if walked:
             return (f"{self.label}: vpn {self.vpn:#x} walked again, sent in cycle {self.sent_at}, "
-                    f"{sm.NAPOT_INSTALL_BOUND} cycles after the NAPOT answer")
+                    f"{sm.INSTALL_BOUND} cycles after the NAPOT answer")
         if fill["kind"] != KIND_ENTRY or fill["size"] != SIZE_64K or fill["ppn"] != self.ppn | (self.vpn & 0xF):
             return (f"{self.label}: vpn {self.vpn:#x} answered kind {fill['kind']} size {fill['size']} "
                     f"ppn {fill['ppn']:#x}, not the NAPOT translation {self.ppn | (self.vpn & 0xF):#x}")
@@ -109,7 +109,7 @@ class NapotBench(SliceBench):
             leader["answered"] = now
             page = leader["page"]
             for offset in leader["pages"]:
-                self.probes.append(Probe(leader["ctx"], page.vpn + offset, now + sm.NAPOT_INSTALL_BOUND, True,
+                self.probes.append(Probe(leader["ctx"], page.vpn + offset, now + sm.INSTALL_BOUND, True,
                                          page.ppn, f"range {page.vpn:#x}"))
 
     async def steady(self, cycles, until_done=False):
@@ -162,8 +162,8 @@ async def test_napot_back_to_back(dut):
             page = bench.map_page(CTX_A, vpn, SIZE_64K, 0x2000000 + 0x100 * row)
             bench.lead(page, vpn + 1 + slot, delay=20 + spacing * slot)
         bench.log.info(f"round {round_index}: four NAPOT walks ending {spacing} cycles apart")
-        await bench.steady(sm.NAPOT_INSTALL_BOUND + 200, until_done=True)
-    await bench.steady(sm.NAPOT_INSTALL_BOUND + 100, until_done=True)
+        await bench.steady(sm.INSTALL_BOUND + 200, until_done=True)
+    await bench.steady(sm.INSTALL_BOUND + 100, until_done=True)
     bench.close("napot back to back")
     await bench.drain()
     bench.finish("napot back to back")
@@ -192,7 +192,7 @@ async def test_napot_full_queue(dut):
             state["fences"] += 1
 
     bench.extra.append(mix)
-    await bench.steady(sm.NAPOT_INSTALL_BOUND + 1500, until_done=True)
+    await bench.steady(sm.INSTALL_BOUND + 1500, until_done=True)
     bench.close("napot full queue")
     await bench.drain()
     bench.finish("napot full queue")
@@ -228,7 +228,7 @@ async def test_napot_fence_mid_scrub(dut):
         bench.log.info(f"round {round_index}: fence {offset} cycles after the NAPOT answer acknowledged "
                        f"in cycle {bench.cycle}")
         bench.probes.append(Probe(CTX_A, covered_vpn + 9, bench.cycle, False, label=f"covered {covered_vpn:#x}"))
-        await bench.steady(sm.NAPOT_INSTALL_BOUND + 200, until_done=True)
+        await bench.steady(sm.INSTALL_BOUND + 200, until_done=True)
     bench.close("napot fence mid-scrub")
     await bench.drain()
     bench.finish("napot fence mid-scrub")
@@ -263,7 +263,7 @@ async def test_napot_over_l2_4k(dut):
                 bench.send_miss(CTX_B if choice == 12 and bench.rng.random() < 0.5 else CTX_A, vpn + choice)
 
         bench.extra = [old_lookups]
-        await bench.steady(sm.NAPOT_INSTALL_BOUND + 300, until_done=True)
+        await bench.steady(sm.INSTALL_BOUND + 300, until_done=True)
         bench.extra = []
     bench.close("napot over 4 KiB entries")
     await bench.drain()
@@ -319,7 +319,7 @@ async def test_napot_reset_mid_scrub(dut):
         fresh.send_fence(use_asid=1, asid=CTX_A.fields["asid"])
         await fresh.drain()
         fresh.lead(again, vpn + 2, delay=8)
-        await fresh.steady(sm.NAPOT_INSTALL_BOUND + 200, until_done=True)
+        await fresh.steady(sm.INSTALL_BOUND + 200, until_done=True)
         fresh.close(f"napot after reset {round_index}")
         await fresh.drain()
         fresh.finish(f"napot reset mid-scrub {round_index}")
@@ -328,14 +328,16 @@ async def test_napot_reset_mid_scrub(dut):
 
 
 # Known failures, each with its reason
-DROPPED = ("a NAPOT result that finds the one-entry NAPOT register busy is not installed, and a waiting "
-           "install is dropped when another walk of the slice ends")
+SLOW = ("the NAPOT install waits in a one-entry register for 16 scrubs, which under steady lookups takes far "
+        "longer than the install bound")
+DROPPED = ("a NAPOT result that finds the NAPOT register busy is not installed, and a waiting install is "
+           "dropped when another walk of the slice ends")
 CASES = {
     "test_napot_back_to_back": DROPPED,
     "test_napot_full_queue": DROPPED,
-    "test_napot_fence_mid_scrub": "the uncovered range queued behind the covered one is not installed: " + DROPPED,
-    "test_napot_over_l2_4k": None,
-    "test_napot_reset_mid_scrub": None,
+    "test_napot_fence_mid_scrub": "the uncovered range behind the covered one is not installed in time: " + SLOW,
+    "test_napot_over_l2_4k": SLOW,
+    "test_napot_reset_mid_scrub": "the install after reset is late: " + SLOW,
 }
 
 
