@@ -32,6 +32,8 @@ class AgeTest(TopTest):
         self.aged_run = 0
         self.aged_rises = 0
         self.held_edges = 0
+        self.recent = [0, 0]
+        self.taken_under_flag = []
         self.stream = []
         self.env.pins.edge_hooks.append(self.watch)
 
@@ -39,7 +41,14 @@ class AgeTest(TopTest):
         pins = self.env.pins
         if pins.in_reset:
             return
-        if read_int(self.dut.obs_miss_aged):
+        aged = read_int(self.dut.obs_miss_aged)
+        taken = pins.fence_valid_driven & pins.fence_ready.sample()
+
+        # Check that no fence is accepted once the flag has been high for two cycles
+        if taken and aged and all(self.recent):
+            self.taken_under_flag.append(edge)
+        self.recent = [self.recent[1], aged]
+        if aged:
             if not self.aged_run:
                 self.aged_rises += 1
                 self.logger.info(f"edge {edge}: aged flag rises, {self.accepted()} stream fences accepted")
@@ -127,6 +136,8 @@ class AgeTest(TopTest):
                          f"{len(self.aged_edges)} cycles, a presented fence was held for {self.held_edges} cycles")
         self.expect(self.aged_rises > 0, f"{label}: the aged flag never rose, so the fence stream was not held by "
                                          f"the sequence-number limit")
+        self.expect(not self.taken_under_flag, f"{label}: fences accepted while the aged flag was high, at edges "
+                                               f"{self.taken_under_flag[:8]}")
 
 
 @pyuvm.test()
@@ -154,6 +165,9 @@ class AgedMissInNetwork(AgeTest):
         task = cocotb.start_soon(self.fence_stream(0, STREAM_FENCES))
         await self.stall_until_held(memory)
         await self.finish_stream(task)
+
+        # Keep the traffic running after the stream, so translations after the hold are checked too
+        await self.edges(1000)
         await self.stop_traffic(traffic)
         await self.drain()
         self.report("misses across the network")
