@@ -20,6 +20,7 @@ HOT_BASE = 0x130000
 FIRST_GIB = 0x200000
 SECOND_GIB = 0x240000
 PROBE_PAGES = (0, 7, 15)
+WALK_CONTEXT = ("space", "virt", "vmid", "asid")
 
 
 def region_vpn(base, index, row):
@@ -39,10 +40,12 @@ class Probe:
         self.req = None
 
     def send(self, bench):
+        """Queue the probe right behind the miss being presented, so it reaches the slice when due."""
         if not bench.send_miss(self.ctx, self.vpn):
             return False
         self.sent_at = bench.cycle
-        self.req = bench.misses[-1]
+        self.req = bench.misses.pop()
+        bench.misses.insert(1, self.req)
         return True
 
     def judge(self, bench):
@@ -50,7 +53,9 @@ class Probe:
         if answer is None:
             return f"{self.label}: probe of vpn {self.vpn:#x} sent in cycle {self.sent_at} was never answered"
         now, fill = answer
-        walked = any(self.sent_at <= cycle <= now for cycle, vpn in bench.walk_log if vpn == self.vpn)
+        context = tuple(self.ctx.fields[name] for name in WALK_CONTEXT)
+        walked = any(self.sent_at <= cycle <= now and vpn == self.vpn and walk_context == context
+                     for cycle, vpn, walk_context in bench.walk_log)
         if not self.expect_hit:
             if not walked:
                 return f"{self.label}: vpn {self.vpn:#x} answered from the L2 in cycle {now} after a covering fence"
@@ -77,11 +82,15 @@ class NapotBench(SliceBench):
         self.leaders = []
         self.probes = []
         self.extra = []
+        accept = self.walker.accept
 
-    def step(self):
-        walks = len(self.walker.walked)
-        super().step()
-        self.walk_log += [(self.cycle, vpn) for vpn in self.walker.walked[walks:]]
+        # Log every walk with the context of its miss
+        def logged(word, now, stamp):
+            accept(word, now, stamp)
+            req = self.walker.engines[-1]["req"]
+            self.walk_log.append((now, req["vpn"], tuple(req[name] for name in WALK_CONTEXT)))
+
+        self.walker.accept = logged
 
     async def warm(self):
         self.hot = [self.map_page(CTX_A, HOT_BASE + ROW_STRIDE * k, SIZE_4K, 0x1900000 + k) for k in range(3)]
@@ -90,16 +99,27 @@ class NapotBench(SliceBench):
             await self.drain()
 
     def lead(self, page, vpn, delay=None, pages=PROBE_PAGES, ctx=CTX_A):
-        """Send the miss that walks page at vpn; probe pages of its range once the bound has passed."""
+        """Send the miss that walks page at vpn, as soon as the queue takes it, and probe pages of its
+        range once the bound has passed after its answer."""
         if delay is not None:
             self.walker.fixed[vpn] = delay
-        self.send_miss(ctx, vpn)
-        self.leaders.append(dict(req=self.misses[-1], page=page, pages=pages, ctx=ctx, answered=None))
+        self.leaders.append(dict(req=None, vpn=vpn, page=page, pages=pages, ctx=ctx, answered=None))
+        self.send_leaders()
+
+    def send_leaders(self):
+        for leader in self.leaders:
+            if leader["req"] is None:
+                if not self.send_miss(leader["ctx"], leader["vpn"]):
+                    return
+                leader["req"] = self.misses[-1]
 
     def answered_at(self, req):
+        if req is None:
+            return None
         return next((now for now, answered, _ in self.answer_log if answered is req), None)
 
     def schedule(self):
+        self.send_leaders()
         for leader in self.leaders:
             if leader["answered"] is not None:
                 continue
@@ -185,14 +205,16 @@ async def test_napot_full_queue(dut):
     state = dict(cold=list(cold), fences=0)
 
     def mix(bench):
-        if state["cold"] and bench.cycle % 7 == 0:
-            bench.send_miss(CTX_A, state["cold"].pop().vpn)
-        if state["fences"] < 10 and bench.cycle % 23 == 0:
+        if state["cold"] and bench.cycle % 3 == 0 and bench.send_miss(CTX_A, state["cold"][-1].vpn):
+            state["cold"].pop()
+        if state["fences"] < 10 and bench.cycle % 11 == 0:
             bench.send_fence(use_addr=1, vpn=0x7000000 + state["fences"])
             state["fences"] += 1
 
     bench.extra.append(mix)
+    await bench.steady(120)
     await bench.steady(sm.INSTALL_BOUND + 1500, until_done=True)
+    assert not state["cold"] and state["fences"] == 10, f"the mix did not finish: {state}"
     bench.close("napot full queue")
     await bench.drain()
     bench.finish("napot full queue")
