@@ -13,8 +13,6 @@ from env.bsw_core import CoreRequest
 from env.bsw_pins import read_int
 from env.bsw_tests import TopTest
 
-# Fences behind the last broadcast at which a waiting miss holds the fence ports
-AGE_LIMIT = 64
 STREAM_FENCES = 160
 ASID = 1
 IDLE_ASID = 7
