@@ -167,9 +167,10 @@ Test files
        streams the fences. The slice is released once the aged hold has been
        high for 400 cycles, the stream has been accepted, or no fence has been
        accepted for 1,500 cycles. Every translation is checked against the
-       model, every fence must reach done, and the hold must have risen. The
-       fence latencies from acceptance to done are printed for fences that
-       saw the hold and for the others.
+       model, every fence must reach done, the hold must have risen, and no
+       fence may be accepted once it has been high for two cycles. The fence
+       latencies from acceptance and from presentation to done are printed
+       for fences that saw the hold and for the others.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
    * - ``dv/top/test_top_perf.py``
