@@ -21,7 +21,11 @@ Modules
      - Contents
    * - ``bsw_l2``
      - P0 arbitration, stage registers, P3 outcome with ``bsw_chk``, fill
-       queue, park buffer, NAPOT scrub sequence
+       queue
+   * - ``bsw_l2_park``
+     - Park buffer of misses that wait for an MSHR entry or for a fence
+   * - ``bsw_l2_napot``
+     - NAPOT install register, scrub counter and ``scrub_due``
    * - ``bsw_l2_sa``
      - The two set-associative banks (one ``bsw_ram_sp`` each), per-entry
        flops, tag compare, victim choice, row merge and write, flash clear

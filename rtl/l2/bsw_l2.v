@@ -41,11 +41,6 @@ module bsw_l2 #(
 
   localparam ROW_W = $clog2(L2_ROWS);
   localparam FQ_W = BSW_FILL_W + BSW_MISS_W;
-  localparam PARK_IDX_W = 2;
-  localparam AGE_W = 4;
-  localparam SCRUB_W = 5;
-  localparam WAIT_W = $clog2(BSW_L2_SCRUB_WAIT);
-  localparam integer WAIT_LAST = BSW_L2_SCRUB_WAIT - 1;
   localparam [1:0] RSP_NONE = 2'd0;
   localparam [1:0] RSP_ENTRY = 2'd1;
   localparam [1:0] RSP_FAULT = 2'd2;
@@ -249,38 +244,53 @@ module bsw_l2 #(
 
   wire [BSW_FILL_W-1:0] fq_fill = fq_head[BSW_FILL_W-1:0];
   wire [BSW_MISS_W-1:0] fq_miss = fq_head[BSW_FILL_W+:BSW_MISS_W];
-  wire [BSW_VPN_W-1:0] fq_vpn = fq_miss[BSW_MISS_VPN_LSB+:BSW_VPN_W];
+  wire [ BSW_VPN_W-1:0] fq_vpn = fq_miss[BSW_MISS_VPN_LSB+:BSW_VPN_W];
   wire [BSW_SIZE_W-1:0] fq_size = fq_fill[BSW_FILL_SIZE_LSB+:BSW_SIZE_W];
-  wire fq_is_4k = (fq_size == BSW_SIZE_4K);
-  wire fq_is_napot = (fq_size == BSW_SIZE_64K);
-  wire fq_is_cam = !fq_is_4k && !fq_is_napot;
+  wire                  fq_is_4k = (fq_size == BSW_SIZE_4K);
+  wire                  fq_is_napot = (fq_size == BSW_SIZE_64K);
+  wire                  fq_is_cam = !fq_is_4k && !fq_is_napot;
 
-  // Parked misses, each aged by the fences started since it was parked
-  reg [BSW_MISS_W-1:0] park_msg[0:BSW_L2_PARK_DEPTH-1];
-  reg [AGE_W-1:0] park_age[0:BSW_L2_PARK_DEPTH-1];
-  reg [BSW_L2_PARK_DEPTH-1:0] park_counted;
-  reg [BSW_L2_PARK_DEPTH-1:0] park_ahead;
-  reg [PARK_IDX_W-1:0] park_head;
-  reg [PARK_IDX_W-1:0] park_tail;
-  reg [PARK_IDX_W:0] park_count;
-  wire park_push;
-  wire park_pop;
-  wire [BSW_MISS_W-1:0] park_head_msg = park_msg[park_head];
-  wire park_head_stale = &park_age[park_head];
-  wire [BSW_SEQ_W-1:0] park_head_lead = park_head_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] - sf_seq;
-  wire park_head_early = (park_head_lead != 0) && !park_head_lead[BSW_SEQ_W-1];
+  // Parked misses
+  wire                  p3_early;
+  wire                  park_push;
+  wire                  park_pop;
+  wire [           2:0] park_count;
+  wire [BSW_MISS_W-1:0] park_head_msg;
+  wire                  park_head_counted;
+  wire                  park_head_ahead;
+  wire                  park_head_stale;
+  wire                  park_head_early;
 
-  // NAPOT install waiting for its scrubs
-  reg pend_valid;
-  reg [BSW_VPN_W-1:0] pend_vpn;
-  reg [BSW_L2E_W-1:0] pend_key;
-  reg [BSW_SEQ_W-1:0] pend_seq;
-  reg [SCRUB_W-1:0] pend_scrubbed;
-  reg pend_issued;
-  wire [BSW_VPN_W-1:0] scrub_vpn = {pend_vpn[BSW_VPN_W-1:4], pend_scrubbed[3:0]};
-  wire scrubs_done = pend_scrubbed[SCRUB_W-1];
-  reg [WAIT_W-1:0] scrub_wait;
-  reg scrub_due;
+  bsw_l2_park u_park (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .park_push        (park_push),
+      .park_push_msg    (p3_miss),
+      .park_push_counted(p3_counted || !p3_early),
+      .park_push_ahead  (p3_early),
+      .park_pop         (park_pop),
+      .park_fence_start (sf_start_valid),
+      .park_finished_seq(sf_seq),
+      .park_count       (park_count),
+      .park_head_msg    (park_head_msg),
+      .park_head_counted(park_head_counted),
+      .park_head_ahead  (park_head_ahead),
+      .park_head_stale  (park_head_stale),
+      .park_head_early  (park_head_early)
+  );
+
+  // NAPOT installs
+  wire take_napot;
+  wire issue_scrub;
+  wire issue_install;
+  wire pend_valid;
+  wire [BSW_VPN_W-1:0] pend_vpn;
+  wire [BSW_L2E_W-1:0] pend_key;
+  wire [BSW_SEQ_W-1:0] pend_seq;
+  wire install_req;
+  wire scrub_req;
+  wire [BSW_VPN_W-1:0] scrub_vpn;
+  wire scrub_due;
 
   // Rows that fills in P1 to P3 will write
   wire [ROW_W:0] p1_write_loc = (p1_op == BSW_L2_OP_INSTALL) ? loc_napot(p1_vpn) : loc_4k(p1_vpn);
@@ -342,24 +352,22 @@ module bsw_l2 #(
   );
 
   wire issue_probe = fence_probe_req && !ram_bubble && !fence_vpn_busy;
-  wire issue_install = !issue_probe && pend_valid && scrubs_done && !pend_issued &&
-                       !ram_bubble && !pend_vpn_busy;
+  assign issue_install = !issue_probe && install_req && !ram_bubble && !pend_vpn_busy;
   wire issue_fill = !issue_probe && !issue_install && !fq_empty && fq_is_4k && !ram_bubble &&
                     !fq_vpn_busy;
   wire issue_cam_fill = !issue_probe && !issue_install && !fq_empty && fq_is_cam && !cam_fill_busy;
-  wire take_napot = !fq_empty && fq_is_napot;
+  assign take_napot = !fq_empty && fq_is_napot;
   wire slot_taken = issue_probe || issue_install || issue_fill || issue_cam_fill;
   // A parked miss waits for a free MSHR entry, or for the finished count to reach its own
-  wire park_wake = park_head_stale ||
-                   (!park_head_early && (mshr_alloc_ready || park_ahead[park_head]));
+  wire park_wake = park_head_stale || (!park_head_early && (mshr_alloc_ready || park_head_ahead));
   // A scrub that has waited its limit holds lookups back until it issues
   wire issue_park = !slot_taken && (park_count != 0) && park_wake && !ram_bubble && rsp_room &&
                     !scrub_due;
   wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room &&
                 !scrub_due;
   wire issue_new = new_ok && miss_valid;
-  wire issue_scrub = !slot_taken && !issue_park && !issue_new && pend_valid && !scrubs_done &&
-                     !ram_bubble && !scrub_vpn_busy;
+  assign issue_scrub = !slot_taken && !issue_park && !issue_new && scrub_req && !ram_bubble &&
+                       !scrub_vpn_busy;
 
   assign miss_ready = new_ok;
   assign fence_probe_grant = issue_probe;
@@ -415,7 +423,7 @@ module bsw_l2 #(
       l2_live  <= 1'b1;
       p1_valid <= issue_any;
       p1_op    <= p0_op;
-      p1_counted <= issue_park && park_counted[park_head];
+      p1_counted <= issue_park && park_head_counted;
       p1_stale <= issue_park && park_head_stale;
     end
   end
@@ -592,7 +600,7 @@ module bsw_l2 #(
   wire hit_serve = hit_any && chk_qualify;
   // A miss stamped ahead of the finished count waits, so no answer predates a fence its L1 applied
   wire [BSW_SEQ_W-1:0] p3_lead = p3_miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] - p3_stamp;
-  wire p3_early = p3_look && (p3_lead != 0) && !p3_lead[BSW_SEQ_W-1];
+  assign p3_early = p3_look && (p3_lead != 0) && !p3_lead[BSW_SEQ_W-1];
   wire to_walk = p3_look && !p3_early && !hit_fault && !hit_serve && !p3_retry;
   reg [1:0] rsp_kind;
   always @(*) begin
@@ -675,74 +683,26 @@ module bsw_l2 #(
       .fill_msg      (fill_msg)
   );
 
-  // Park buffer
-  always @(posedge clk or negedge rst_n) begin : park_state
-    integer i;
-    if (!rst_n) begin
-      park_head <= {PARK_IDX_W{1'b0}};
-      park_tail <= {PARK_IDX_W{1'b0}};
-      park_count <= {(PARK_IDX_W + 1) {1'b0}};
-      park_counted <= {BSW_L2_PARK_DEPTH{1'b0}};
-      park_ahead <= {BSW_L2_PARK_DEPTH{1'b0}};
-      for (i = 0; i < BSW_L2_PARK_DEPTH; i = i + 1) park_age[i] <= {AGE_W{1'b0}};
-    end else begin
-      for (i = 0; i < BSW_L2_PARK_DEPTH; i = i + 1) begin
-        if (sf_start_valid && !(&park_age[i])) park_age[i] <= park_age[i] + 1'b1;
-      end
-      if (park_push) begin
-        park_age[park_tail] <= {AGE_W{1'b0}};
-        park_counted[park_tail] <= p3_counted || !p3_early;
-        park_ahead[park_tail] <= p3_early;
-        park_tail <= park_tail + 1'b1;
-      end
-      if (park_pop) park_head <= park_head + 1'b1;
-      if (park_push && !park_pop) park_count <= park_count + 1'b1;
-      else if (!park_push && park_pop) park_count <= park_count - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (park_push) park_msg[park_tail] <= p3_miss;
-  end
-
   // NAPOT scrub sequence
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid    <= 1'b0;
-      pend_scrubbed <= {SCRUB_W{1'b0}};
-      pend_issued   <= 1'b0;
-      pend_vpn      <= {BSW_VPN_W{1'b0}};
-      pend_key      <= {BSW_L2E_W{1'b0}};
-      pend_seq      <= {BSW_SEQ_W{1'b0}};
-    end else begin
-      if (p3_install) begin
-        pend_valid <= 1'b0;
-      end else if (take_napot && !pend_valid) begin
-        pend_valid    <= 1'b1;
-        pend_scrubbed <= {SCRUB_W{1'b0}};
-        pend_issued   <= 1'b0;
-        pend_vpn      <= fq_vpn;
-        pend_key      <= make_key(fq_miss, fq_fill, 1'b1);
-        pend_seq      <= fq_fill[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
-      end
-      if (issue_scrub) pend_scrubbed <= pend_scrubbed + 1'b1;
-      if (issue_install) pend_issued <= 1'b1;
-    end
-  end
-
-  // Count the cycles a scrub has waited
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_wait <= {WAIT_W{1'b0}};
-      scrub_due  <= 1'b0;
-    end else if (!pend_valid || scrubs_done || issue_scrub) begin
-      scrub_wait <= {WAIT_W{1'b0}};
-      scrub_due  <= 1'b0;
-    end else if (!scrub_due) begin
-      scrub_wait <= scrub_wait + 1'b1;
-      scrub_due  <= (scrub_wait == WAIT_LAST[WAIT_W-1:0]);
-    end
-  end
+  bsw_l2_napot u_napot (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .napot_take         (take_napot),
+      .napot_take_vpn     (fq_vpn),
+      .napot_take_key     (make_key(fq_miss, fq_fill, 1'b1)),
+      .napot_take_seq     (fq_fill[BSW_FILL_SEQ_LSB+:BSW_SEQ_W]),
+      .napot_scrub_issue  (issue_scrub),
+      .napot_install_issue(issue_install),
+      .napot_install_p3   (p3_install),
+      .napot_pend_valid   (pend_valid),
+      .napot_pend_vpn     (pend_vpn),
+      .napot_pend_key     (pend_key),
+      .napot_pend_seq     (pend_seq),
+      .napot_install_req  (install_req),
+      .napot_scrub_req    (scrub_req),
+      .napot_scrub_vpn    (scrub_vpn),
+      .napot_scrub_due    (scrub_due)
+  );
 
   /* verilator lint_off UNUSEDSIGNAL */  // fields the slice does not use
   wire unused_signals = &{1'b0, fq_count, fence_busy, cam_hits_p2, sa_hits_p2, chk_s2_deny,
