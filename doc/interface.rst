@@ -384,7 +384,7 @@ low while any of the following holds:
   after it closes,
 * A/D updates are being issued, or an AtomicCompare was outstanding in the
   previous cycle (see `A/D updates and fences`_),
-* a miss is held in the network too long (see `Sequence-number limit`_).
+* the aged hold is raised (see `Sequence-number limit`_).
 
 Before you present a fence, every store that the hart made to a page table
 must be visible at the AXI ports. This is the memory-ordering part of the
@@ -399,14 +399,88 @@ Sequence-number limit
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every miss carries the number of fences its L1 had applied when the request
-was accepted, and a slice compares that number with its own count modulo 256.
-The comparison is exact only while fewer than 128 fences separate the two.
-When a miss that waits for its slice was stamped 64 or more fences before the
-last fence broadcast, the block stops broadcasting and accepting fences until
-that miss has entered its slice. Accepted fences still wait in their queues,
-so their done can come later than the targets of `Answer bound and targets`_
-state. This happens only when a slice refuses misses for the time of 64
-fences.
+was accepted, and every fill and walk result carries the count at which its
+data is known to be current. These numbers are ``BSW_SEQ_W`` (8) bits wide
+and are compared modulo 256, which is exact only while fewer than 128 fences
+separate the two. The block keeps every compared distance below 76.
+
+Every place where a miss, a fill or a walk result can wait for a time that
+depends on other traffic compares the number it holds with its own unit's
+fence count. An entry whose number is 64 (``BSW_AGE_LIMIT``) or more fences
+behind that count is aged. While any entry anywhere is aged, the block
+raises its aged hold, one register in the shootdown unit, and neither
+broadcasts nor accepts fences.
+
+.. list-table:: Places that report aged entries
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Place
+     - Number
+     - Compared with
+   * - L1 miss slots not yet sent, replay entries and the miss register
+     - The miss's number
+     - The L1's applied count
+   * - L1 fill buffers
+     - The fill's number
+     - The L1's applied count
+   * - Network: misses presented by an L1, skid registers, slice buffers
+     - The miss's number
+     - The last number broadcast
+   * - Slice park buffer
+     - The miss's number
+     - The slice's finished count
+   * - L2 fill queue, NAPOT install and response queue
+     - The result's number
+     - The slice's started or finished count
+   * - MSHR result being answered and its answer register
+     - The result's number
+     - The slice's finished count
+   * - Walk engines
+     - The walk's number
+     - The slice's finished count
+
+A number ahead of the count (a miss stamped with a fence its slice has not
+finished, or a RETRY naming a fence its L1 has not applied) is never aged.
+A walk engine takes the number of every fence that finishes without covering
+its walk, so only a result that the MSHR has been shown and has not yet taken
+can fall behind. Pipeline registers between these places always advance
+within eight cycles and do not report.
+
+The worst case follows from three facts. A unit's count is never more than
+four fences behind the last number broadcast, because at most four fences
+are broadcast and not done. The aged flag of a place reaches the hold two
+cycles after the entry becomes aged, so at most two more fences are
+broadcast. A count advances by at most one fence per cycle. An entry that
+waits in a reporting place is therefore at most 64 + 4 + 2 = 70 fences
+behind the last number broadcast, and an entry that leaves a reporting place
+not yet aged and crosses up to eight cycles of pipeline is at most
+63 + 4 + 8 = 75 behind when it is compared. The bound checkers assert at
+every reporting place and every compare that a number is less than 96 fences
+behind the count it meets and at most eight fences ahead of it. Since a
+count moves by one fence at a time, a number that wrapped would have to pass
+through that window first.
+
+While the hold is raised, ``fence_ready`` is low on every hart and the fences
+already broadcast complete normally. The hold drops once no entry is aged.
+No aged entry needs a new fence to leave its place: a miss waits only for a
+slot, an MSHR entry, a park slot, a walk or the network, a RETRY and a miss
+ahead of its slice wait only for fences already broadcast, a fill buffer
+waits only for the L1's fence queue to empty and the core to take a
+response, and A/D update turns start while the hold is raised (see `A/D
+updates and fences`_). The starvation guard closes the fence ports only, so
+it cannot keep an aged entry in place either.
+
+Accepted fences wait in their queues while the hold is raised, so the fence
+latency targets of `Answer bound and targets`_ do not hold while it is
+raised. The done of a fence accepted before or during the hold comes later
+by up to the time the hold stays raised. That time is bounded by the answer
+bound of the aged request, because the hold drops when the request leaves
+its place. The hold is raised only when an entry waits in one place for the
+time of 64 fences, for example a request that waits in the replay register
+behind four long walks while another hart issues a stream of fences. The
+fence-latency check of the top-level checker does not count the cycles in
+which the hold is raised.
 
 AXI5 manager
 ------------
@@ -1244,8 +1318,9 @@ answer-bound checkers use. It is far above what the block normally takes.
    * - ``S``
      - Largest number of cycles that the core holds a presented response
    * - ``D``
-     - Largest number of cycles from acceptance to done of a fence (at most
-       128 under the conditions of the targets)
+     - Largest number of cycles from acceptance to done of a fence, not
+       counting cycles with the aged hold raised (at most 128 under the
+       conditions of the targets)
    * - ``n1``, ``n2``
      - Levels of the VS or single stage and of the G-stage (3 for Sv39 and
        Sv39x4, 4 for Sv48 and Sv48x4, 0 for Bare)

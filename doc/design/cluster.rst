@@ -71,7 +71,7 @@ bits of its ID.
      - ``NUM_L1``
      - Translation port *i*, the context port and SPACE field of hart
        ``i / 2``, miss and fill channel *i* of the network, the fence
-       broadcast, its own acknowledgment and starve flag
+       broadcast, its own acknowledgment, starve flag and aged flag
    * - ``u_net`` (``bsw_net``)
      - 1
      - Every miss and fill channel, the next sequence number and the aged
@@ -80,11 +80,11 @@ bits of its ID.
      - ``NUM_SLICES``
      - Slice channel *s* of the network, AXI manager *s*, PMA/PMP port *s*,
        the fence broadcast, its acknowledgment, ``ac_hold``, its own
-       ``ac_issued`` and ``ac_waiting``, and event counts
+       ``ac_issued``, ``ac_waiting`` and aged flag, and event counts
    * - ``u_shoot`` (``bsw_shoot``)
      - 1
-     - Every fence port, the broadcast enables, every acknowledgment and
-       starve flag, the latency reports, the A/D hold and the aged flag
+     - Every fence port, the broadcast enables, every acknowledgment,
+       starve flag and aged flag, the latency reports and the A/D hold
    * - ``u_regs`` (``bsw_regs``)
      - 1
      - The APB4 port, the broadcast enables and SPACE fields, the event
@@ -139,26 +139,44 @@ after it.
 Both readies of the network are flop outputs. Its timing is given in
 `Timing`_.
 
-Miss age
-~~~~~~~~
+Stamp age
+~~~~~~~~~
 
-Each miss carries its L1's applied fence count (``BSW_MISS_SEQ``), and the
-slice compares it with its own count modulo 256, which is exact only below 128
-fences apart. The network compares the stamp of every miss that an L1
-presents, that waits in a skid register or that sits in a slice buffer with
-the next sequence number of ``bsw_shoot``. If any miss was stamped 64 or more
-fences before the last broadcast, it raises ``miss_aged`` from a flop in the
-next cycle, and ``bsw_shoot`` neither broadcasts nor accepts fences while the
-flag is high. Up to two more fences can be broadcast before the flag takes
-effect, so a miss reaches its slice at most 66 fences behind, which leaves the
-slice's own pipeline a wide margin below 128. The check starts when the L1
-presents the miss, so the time a miss spends inside its L1 before that must
-stay short, which the L1 is responsible for.
+The rule, the places that report and the worst case are given in the
+interface document (Sequence-number limit). Each unit compares the numbers it
+holds with its own count, marks an entry aged when it is 64
+(``BSW_AGE_LIMIT``) or more fences behind, and drives the OR of its aged
+entries from a flop. The compare is an 8-bit subtraction whose two top bits
+are ``01``, so numbers ahead of the count are never aged.
 
-The flag is released only when the slice takes the miss, which it does once
-an MSHR entry or park slot is free. While the flag is high, the fences already
-broadcast still complete, and A/D turns may start with fences in the queues
-(see `A/D updates`_), so the walks that hold MSHR entries can finish.
+.. list-table:: Aged flags
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Flag
+     - Entries
+   * - ``aged`` of each ``bsw_l1``
+     - Slots that wait to send, replay entries and the miss register
+       against the applied count, and fill buffers against the same count
+   * - ``miss_aged`` of ``bsw_net``
+     - Misses presented by an L1, skid registers and both entries of every
+       slice buffer against ``fence_next_seq``, the next number of
+       ``bsw_shoot``
+   * - ``aged`` of each ``bsw_slice``
+     - The OR of ``l2_aged`` (park buffer, fill queue, NAPOT install and
+       response queue), ``mshr_aged`` (the result being answered and the
+       answer register) and ``walk_aged`` (every busy engine), each a flop
+       in its unit
+
+``bsw_shoot`` registers the OR of all flags in ``shoot_aged_q``, the aged
+hold, which ``bsw_top`` also carries as ``top_aged_hold`` for the checker
+and the testbench. The hold therefore rises two cycles after an entry becomes
+aged, and each OR tree starts and ends at a flop, so no unit boundary adds
+to a combinational path. The hold drops two cycles after the last aged
+entry has left its place. While it is high,
+the fences already broadcast still complete, and A/D turns may start with
+fences in the queues (see `A/D updates`_), so the walks that hold MSHR
+entries can finish.
 
 Shootdown
 ---------
@@ -172,7 +190,7 @@ Fence ports
 Each hart has a four-entry queue. ``fence_ready`` is a flop, loaded in each
 cycle with whether the queue will have room in the next cycle and whether the
 port may accept then. The port may accept when no L1 raises ``starve``,
-``miss_aged`` is low, no A/D turn is running or due (see `A/D updates`_), and
+the aged hold is low, no A/D turn is running or due (see `A/D updates`_), and
 no slice raises ``ac_issued``. The starve flags therefore close the ports one
 cycle after they rise. A fence is decoded into its broadcast message when it
 is accepted, and the message is stored together with the hart's ``bcast_en``
@@ -218,7 +236,7 @@ Broadcast
 
 A round-robin arbiter over the non-empty queues picks one fence per cycle
 while fewer than four fences are broadcast and not yet acknowledged by every
-target, ``miss_aged`` is low, ``ac_hold`` has been high in this and the last
+target, the aged hold is low, ``ac_hold`` has been high in this and the last
 cycle and no slice raised ``ac_issued`` in the last cycle. The last two
 conditions hold by themselves except after a turn that started with fences in
 the queues. The fence receives the next sequence number and is loaded into the
@@ -265,7 +283,7 @@ The hold is high except in a turn. A turn is due when any slice raises
 ``ac_waiting`` and no presented fence is owed an acceptance. While a turn is
 due, no fence is accepted. The turn starts when no fence is broadcast and not
 done, no fence is being accepted and every queue is empty, or when
-``miss_aged`` is high and the queues cannot drain. The hold is then low for
+the aged hold is high and the queues cannot drain. The hold is then low for
 at least two cycles and until every ``ac_waiting`` is low. Every hart that
 presents a fence when the turn ends is owed its acceptance, and the next turn
 waits until each of those fences has been accepted, so a steady stream of A/D
@@ -278,7 +296,7 @@ lets a launched one finish on the bus after the slice has acknowledged. An
 AtomicCompare launched between acceptance and abandonment could therefore
 write the PTE after done. The cost is that an A/D update waits for the fences
 in flight, at most the fence latency, which the answer bound already counts
-once per AtomicCompare. When ``miss_aged`` lets a turn start with fences still
+once per AtomicCompare. When the aged hold lets a turn start with fences still
 queued, those fences are broadcast only after the turn's AtomicCompares have
 completed, so none of them can land after a done either.
 
@@ -352,7 +370,8 @@ placed.
      - 19,730
      - +582 ps, 14 levels
      - ``miss_aged`` through the broadcast decision into the broadcast
-       message register (``fb_msg``)
+       message register (``fb_msg``), measured before the aged flags were
+       registered in ``shoot_aged_q``
    * - ``bsw_regs``
      - 5,342
      - +602 ps, 10 levels
@@ -386,14 +405,15 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        request channels. Each request ID of each port answered exactly once,
        with ``trsp_valid`` raised within ``ANSWER_BOUND`` cycles of
        acceptance. At most eight fences of a hart open, none done without an
-       open fence, and the oldest done within ``FENCE_BOUND`` cycles. The two
+       open fence, and the oldest done within ``FENCE_BOUND`` cycles not
+       counting the cycles with the aged hold raised. The two
        context readies of each hart equal.
    * - ``bsw_net_sva``
      - Miss and fill channels held until taken, each miss at the slice given
        by the fold, miss IDs naming their own L1, fills at the L1 named by
        their ID, no miss or fill lost or invented, nothing taken in reset,
-       every miss taken by a slice less than 128 fences behind the last
-       broadcast
+       every miss that the network holds less than 96 fences behind the
+       last broadcast and at most eight ahead of it
    * - ``bsw_shoot_sva``
      - Broadcast messages equal to an independent decode of the accepted
        fences in per-hart order, sequence numbers consecutive from 1, at most
@@ -403,8 +423,8 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        slice's latency report equal to the cycles from acceptance to
        acknowledgment, no fence accepted while ``ac_issued`` is high or
        unless ``ac_hold`` was high in that cycle and the one before, no
-       broadcast after a cycle with ``ac_issued`` high or ``miss_aged``
-       high, and no AtomicCompare waiting with ``ac_hold`` high for longer
+       broadcast after a cycle with ``ac_issued`` high or the aged hold
+       high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high for longer
        than ``WAIT_BOUND`` cycles
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the

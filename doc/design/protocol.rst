@@ -125,6 +125,30 @@ NOCACHE is redundant at the L2 once the P1 check compares the stamp with the
 started count, because a walk's stamp is never newer than a fence that found
 its read outstanding. It is kept because the walk caches rely on it.
 
+Stamp age
+---------
+
+Counts are compared modulo 2\ :sup:`8` over half the range, so a stamp must
+never be 128 or more fences away from the count it meets. Two kinds of holder
+keep stamps fresh by design. A walk engine is restamped at every fence
+finish that does not abandon it, and an MSHR RETRY takes the finished count
+when it is sent. Every other holder that can wait on traffic (L1 slots,
+replay entries, miss register and fill buffers, the network, the park buffer,
+the L2 fill and response queues, the MSHR's result and answer register, and
+a walk result shown to the MSHR) marks an entry aged at 64 fences behind its
+unit's count. ``bsw_shoot`` broadcasts and accepts no fence while any entry
+is aged. A count is at most four fences behind the last broadcast, the flags
+reach ``bsw_shoot`` in two cycles, and the pipeline registers that do not
+report hold a stamp for at most eight cycles, so no compare meets a stamp
+more than 75 fences old. The limits and the hold are specified in the
+interface document (Sequence-number limit).
+
+Nothing an aged entry waits for is a new fence. A parked miss ahead of its
+slice and a RETRY held in an L1 wait for fences already broadcast, which
+still complete. A miss waits for slots, MSHR entries and walks, and walks
+get their A/D turns while fences are held. A fill buffer waits for its L1's
+fence queue, which drains because no new fence arrives.
+
 Message model
 -------------
 
@@ -170,11 +194,11 @@ translation, ASIDs, VMIDs, SPACE and contexts (so the old-root hazard of
 ASID reuse and rule 3's context check are only exercised as counts), page
 sizes and the scope of non-broadcast fences (an L1 outside a fence's scope
 treats it as a no-op fence, which the model contains), several slots per L1,
-A/D updates, and more than two fences or one store per run. Messages held in
-the network are delivered before the sequence number can wrap, because
-``bsw_shoot`` accepts no fence that would make a stamp in the network
-ambiguous. Holding structures that wait without bound are restamped or keep a
-sticky bit, as the RTL does.
+A/D updates, and more than two fences or one store per run. Counts and
+stamps are unbounded in the model. In the RTL they are 8 bits wide, and no
+stamp is compared after it has wrapped, because every place where a stamp can
+wait reports it to the aged hold of ``bsw_shoot`` once it is 64 fences old,
+and no further fence is broadcast until it has left (see `Stamp age`_).
 
 Slice pipeline model
 --------------------

@@ -29,6 +29,7 @@ localparam BSW_MISS_ID_W = BSW_L1_IDX_W + BSW_SLOT_W;
 localparam BSW_HART_W = 3;
 localparam BSW_SPACE_W = 3;
 localparam BSW_SEQ_W = 8;
+localparam BSW_AGE_LIMIT = 64;
 localparam BSW_FENCE_HIST = 8;
 localparam BSW_RETRY_LIMIT = 4;
 localparam BSW_MODE_W = 2;
