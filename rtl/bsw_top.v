@@ -166,6 +166,11 @@ module bsw_top #(
   wire [           NUM_SLICES-1:0] top_slice_ack;
   wire [            BSW_SEQ_W-1:0] top_fence_next_seq;
   wire                             top_miss_aged;
+  wire [               NUM_L1-1:0] top_l1_aged;
+  wire [           NUM_SLICES-1:0] top_slice_aged;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the top-level checker and the testbench
+  wire                             top_aged_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A/D updates against fences
   wire                             top_ac_hold;
@@ -227,7 +232,8 @@ module bsw_top #(
           .fence_valid       (top_fb_valid),
           .fence_msg         (top_fb_msg),
           .fence_ack         (top_l1_ack[g]),
-          .starve            (top_starve[g])
+          .starve            (top_starve[g]),
+          .aged              (top_l1_aged[g])
       );
     end
   endgenerate
@@ -285,6 +291,7 @@ module bsw_top #(
           .fence_valid  (top_fb_valid),
           .fence_msg    (top_fb_msg),
           .fence_ack    (top_slice_ack[g]),
+          .aged         (top_slice_aged[g]),
           .ac_hold      (top_ac_hold),
           .ac_issued    (top_ac_issued[g]),
           .ac_waiting   (top_ac_waiting[g]),
@@ -368,7 +375,10 @@ module bsw_top #(
       .ac_issued     (top_ac_issued),
       .ac_waiting    (top_ac_waiting),
       .fence_next_seq(top_fence_next_seq),
-      .miss_aged     (top_miss_aged)
+      .miss_aged     (top_miss_aged),
+      .l1_aged       (top_l1_aged),
+      .slice_aged    (top_slice_aged),
+      .aged_hold     (top_aged_hold)
   );
 
   // Registers

@@ -47,7 +47,8 @@ module bsw_l1 #(
     input  wire                     fence_valid,
     input  wire [   BSW_FMSG_W-1:0] fence_msg,
     output wire                     fence_ack,
-    output wire                     starve
+    output wire                     starve,
+    output wire                     aged
 );
 
   `include "bsw_defs.vh"
@@ -297,7 +298,8 @@ module bsw_l1 #(
       .miss_valid     (miss_valid),
       .miss_ready     (miss_ready),
       .miss_msg       (miss_msg),
-      .starve         (starve)
+      .starve         (starve),
+      .aged           (aged)
   );
 
   // Response buffer

@@ -37,7 +37,8 @@ module bsw_l1_slots #(
     output wire                                    miss_valid,
     input  wire                                    miss_ready,
     output wire [                  BSW_MISS_W-1:0] miss_msg,
-    output wire                                    starve
+    output wire                                    starve,
+    output wire                                    aged
 );
 
   `include "bsw_defs.vh"
@@ -591,6 +592,48 @@ module bsw_l1_slots #(
       end
     end
   end
+
+  // Flag a waiting stamp that is BSW_AGE_LIMIT or more fences behind the applied count
+  function automatic stamp_aged;
+    input [BSW_SEQ_W-1:0] count;
+    input [BSW_SEQ_W-1:0] stamp;
+    reg [BSW_SEQ_W-1:0] behind;
+    begin
+      behind = count - stamp;
+      stamp_aged = !behind[BSW_SEQ_W-1] && (behind >= BSW_AGE_LIMIT);
+    end
+  endfunction
+
+  reg sl_aged_s0;
+  reg sl_aged_q;
+
+  always @(*) begin : p_aged
+    integer e;
+    sl_aged_s0 = mo_valid_q && stamp_aged(fc_count, mo_msg_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]);
+    for (e = 0; e < NSLOT; e = e + 1) begin
+      if (sl_pend[e] && stamp_aged(fc_count, sl_seq[e])) begin
+        sl_aged_s0 = 1'b1;
+      end
+      if (fb_valid[e] && stamp_aged(fc_count, fb_msg[e][BSW_FILL_SEQ_LSB+:BSW_SEQ_W])) begin
+        sl_aged_s0 = 1'b1;
+      end
+    end
+    for (e = 0; e < BSW_L1_REPLAY; e = e + 1) begin
+      if (rp_valid[e] && stamp_aged(fc_count, rp_seq[e])) begin
+        sl_aged_s0 = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sl_aged_q <= 1'b0;
+    end else begin
+      sl_aged_q <= sl_aged_s0;
+    end
+  end
+
+  assign aged = sl_aged_q;
 
   // Raise the starvation guard
   reg [NSLOT-1:0] sl_starved;

@@ -25,7 +25,8 @@ module bsw_mshr #(
     input  wire [BSW_WRSP_W-1:0] walk_rsp_msg,
     input  wire                  sf_finish_valid,
     input  wire [BSW_FMSG_W-1:0] sf_msg,
-    input  wire [ BSW_SEQ_W-1:0] sf_seq
+    input  wire [ BSW_SEQ_W-1:0] sf_seq,
+    output wire                  mshr_aged
 );
 
   `include "bsw_defs.vh"
@@ -322,6 +323,23 @@ module bsw_mshr #(
       eng_lead_attr <= ent_miss[rsp_index][BSW_MISS_ACC_LSB+:ATTR_W];
     end
   end
+
+  // Flag a result or answer BSW_AGE_LIMIT or more fences behind the finished count
+  wire [BSW_SEQ_W-1:0] eng_behind = sf_seq - eng_result[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire [BSW_SEQ_W-1:0] out_behind = sf_seq - out_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire eng_aged = eng_busy && !eng_behind[BSW_SEQ_W-1] && (eng_behind >= BSW_AGE_LIMIT);
+  wire out_aged = out_valid && !out_behind[BSW_SEQ_W-1] && (out_behind >= BSW_AGE_LIMIT);
+  reg aged_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_q <= 1'b0;
+    end else begin
+      aged_q <= eng_aged || out_aged;
+    end
+  end
+
+  assign mshr_aged = aged_q;
 
   // Send installable results to the L2; an install is dropped when its queue is full
   wire rsp_install = rsp_take && (rsp_fill[BSW_FILL_KIND_LSB+:2] == BSW_FILL_ENTRY) &&

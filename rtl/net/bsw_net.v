@@ -28,10 +28,10 @@ module bsw_net #(
   localparam FOLD_LSB = 9;
   localparam FOLD_BITS = BSW_VPN_W - FOLD_LSB;
 
-  // A miss is aged once this many fences were broadcast after its stamp. The slices compare
-  // stamps in half the sequence space (128 fences), and the margin covers the two cycles the
-  // flag takes to stop the broadcast and the slice pipeline in front of the comparison.
-  localparam [BSW_SEQ_W-1:0] AGE_LIMIT = 64;
+  // A miss is aged once this many fences were broadcast after its stamp. Stamps are compared
+  // in half the sequence space (128 fences), and the margin covers the two cycles the flag
+  // takes to stop the broadcast and the pipelines in front of the comparisons.
+  localparam [BSW_SEQ_W-1:0] AGE_LIMIT = BSW_AGE_LIMIT;
 
   genvar g;
 

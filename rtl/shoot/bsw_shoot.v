@@ -32,7 +32,10 @@ module bsw_shoot #(
     input  wire [                NUM_SLICES-1:0] ac_issued,
     input  wire [                NUM_SLICES-1:0] ac_waiting,
     output wire [                 BSW_SEQ_W-1:0] fence_next_seq,
-    input  wire                                  miss_aged
+    input  wire                                  miss_aged,
+    input  wire [               2*NUM_HARTS-1:0] l1_aged,
+    input  wire [                NUM_SLICES-1:0] slice_aged,
+    output wire                                  aged_hold
 );
 
   `include "bsw_defs.vh"
@@ -305,9 +308,24 @@ module bsw_shoot #(
     end
   endgenerate
 
+  // Hold fences while any unit reports an aged stamp. Every flag comes from a flop in its
+  // unit, and the OR is registered again, so the hold takes effect two cycles after an entry
+  // ages. The age limit leaves room for the two fences that can still be broadcast.
+  reg shoot_aged_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shoot_aged_q <= 1'b0;
+    end else begin
+      shoot_aged_q <= miss_aged || (|l1_aged) || (|slice_aged);
+    end
+  end
+
+  assign aged_hold = shoot_aged_q;
+
   // A/D update turns. ac_hold is low only in a turn, and a turn starts only when every
   // accepted fence is done, so no walk that a fence abandons can launch an AtomicCompare after
-  // the fence was accepted. Fences queued behind an aged miss are the one exception. They are
+  // the fence was accepted. Fences queued behind an aged stamp are the one exception. They are
   // broadcast only after the AtomicCompares of the turn have completed.
   reg shoot_turn_q;
   reg shoot_turn_last_q;
@@ -315,9 +333,9 @@ module bsw_shoot #(
   reg shoot_ac_busy_q;
   wire shoot_ac_wait = |ac_waiting;
   wire shoot_accepted = |(fence_valid & fence_ready);
-  wire shoot_fence_open = !shoot_guard && !miss_aged;
+  wire shoot_fence_open = !shoot_guard && !shoot_aged_q;
   wire shoot_open_clear = (shoot_flight_q == {FLIGHT_W + 1{1'b0}}) && !shoot_accepted &&
-      ((&shoot_q_empty) || miss_aged);
+      ((&shoot_q_empty) || shoot_aged_q);
   wire shoot_owed = |shoot_owed_q;
   wire shoot_turn_start = !shoot_turn_q && shoot_ac_wait && !shoot_owed && shoot_open_clear;
   wire shoot_turn_end = shoot_turn_q && shoot_turn_last_q && !shoot_ac_wait;
@@ -347,7 +365,7 @@ module bsw_shoot #(
 
   // Broadcast only after a full cycle of hold with no AtomicCompare outstanding
   assign shoot_issue_ok = (shoot_flight_q < FLIGHT) && !shoot_turn_q && !shoot_turn_last_q &&
-      !shoot_ac_busy_q && !miss_aged;
+      !shoot_ac_busy_q && !shoot_aged_q;
   assign fence_next_seq = shoot_seq_q;
 
   // Open each fence port for the next cycle. The hold must be high in this cycle and the

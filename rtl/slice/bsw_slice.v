@@ -25,6 +25,7 @@ module bsw_slice #(
     input  wire                  fence_valid,
     input  wire [BSW_FMSG_W-1:0] fence_msg,
     output wire                  fence_ack,
+    output wire                  aged,
 
     // AtomicCompare hold for fences
     input  wire ac_hold,
@@ -156,6 +157,8 @@ module bsw_slice #(
   wire [               NUM_WALK-1:0] mem_req_set_d;
   wire [NUM_WALK*BSW_AXI_DATA_W-1:0] mem_req_pte;
   wire                               walk_ac_lost;
+  wire                               mshr_aged;
+  wire                               walk_aged;
 
   // Second-level TLB and slice fence sequencer
   bsw_l2 #(
@@ -218,7 +221,8 @@ module bsw_slice #(
       .walk_rsp_msg    (walk_rsp_msg),
       .sf_finish_valid (sf_finish_valid),
       .sf_msg          (sf_msg),
-      .sf_seq          (sf_seq)
+      .sf_seq          (sf_seq),
+      .mshr_aged       (mshr_aged)
   );
 
   // Walk engines
@@ -274,7 +278,8 @@ module bsw_slice #(
       .mem_rsp_valid          (mem_rsp_valid),
       .mem_rsp_fault          (mem_rsp_fault),
       .mem_rsp_data           (mem_rsp_data),
-      .walk_ac_lost           (walk_ac_lost)
+      .walk_ac_lost           (walk_ac_lost),
+      .walk_aged              (walk_aged)
   );
 
   // Walk caches
@@ -380,6 +385,9 @@ module bsw_slice #(
   );
 
   assign cnt_ac_lost = walk_ac_lost;
+
+  // Report aged stamps, each flag already a flop in its unit
+  assign aged = mshr_aged || walk_aged;
 
 endmodule
 

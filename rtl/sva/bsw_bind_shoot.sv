@@ -26,5 +26,8 @@ bind bsw_shoot bsw_shoot_sva #(
     .ac_hold     (ac_hold),
     .ac_issued   (ac_issued),
     .ac_waiting  (ac_waiting),
-    .miss_aged   (miss_aged)
+    .miss_aged   (miss_aged),
+    .l1_aged     (l1_aged),
+    .slice_aged  (slice_aged),
+    .aged_hold   (aged_hold)
 );

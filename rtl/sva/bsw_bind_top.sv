@@ -86,5 +86,6 @@ bind bsw_top bsw_top_sva #(
     .pmp_req_write      (pmp_req_write),
     .s_apb_pready       (s_apb_pready),
     .ac_hold            (top_ac_hold),
-    .ac_issued          (top_ac_issued)
+    .ac_issued          (top_ac_issued),
+    .aged_hold          (top_aged_hold)
 );

@@ -28,7 +28,10 @@ module bsw_shoot_sva #(
     input logic                                  ac_hold,
     input logic [                NUM_SLICES-1:0] ac_issued,
     input logic [                NUM_SLICES-1:0] ac_waiting,
-    input logic                                  miss_aged
+    input logic                                  miss_aged,
+    input logic [               2*NUM_HARTS-1:0] l1_aged,
+    input logic [                NUM_SLICES-1:0] slice_aged,
+    input logic                                  aged_hold
 );
 
   `include "bsw_defs.vh"
@@ -106,8 +109,17 @@ module bsw_shoot_sva #(
   else $error("bsw_shoot: fence broadcast while an AtomicCompare is outstanding");
 
   a_aged :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_aged |=> !fb_valid)
-  else $error("bsw_shoot: fence broadcast while an aged miss is in the network");
+  assert property (@(posedge clk) disable iff (!rst_n) aged_hold |=> !fb_valid)
+  else $error("bsw_shoot: fence broadcast while the aged hold is raised");
+
+  a_aged_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_aged || (|l1_aged) || (|slice_aged) |=> aged_hold)
+  else $error("bsw_shoot: an aged flag did not raise the hold");
+
+  a_aged_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) aged_hold |=> fence_ready == '0)
+  else $error("bsw_shoot: fence port open while the aged hold is raised");
 
   // Bound the wait of a held AtomicCompare
   int unsigned held;

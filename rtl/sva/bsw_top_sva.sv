@@ -111,7 +111,8 @@ module bsw_top_sva #(
     input logic [                NUM_SLICES-1:0] pmp_req_write,
     input logic                                  s_apb_pready,
     input logic                                  ac_hold,
-    input logic [                NUM_SLICES-1:0] ac_issued
+    input logic [                NUM_SLICES-1:0] ac_issued,
+    input logic                                  aged_hold
 );
 
   `include "bsw_defs.vh"
@@ -286,7 +287,8 @@ module bsw_top_sva #(
         $stable({fence_rs1_x0[h], fence_rs2_x0[h], fence_virt[h]}))
     else $error("bsw_top: fence of hart %0d dropped or changed while waiting", h);
 
-    // Keep the acceptance time of every fence not yet done
+    // Keep the acceptance time of every fence not yet done, counting only cycles in which
+    // the aged hold is low
     localparam FENCE_MAX = 8;
     int unsigned stamp[$];
     int unsigned now;
@@ -296,7 +298,7 @@ module bsw_top_sva #(
         stamp.delete();
         now <= 0;
       end else begin
-        now <= now + 1;
+        if (!aged_hold) now <= now + 1;
         if (fence_done[h]) begin
           assert (stamp.size() > 0)
           else $error("bsw_top: hart %0d got done with no fence outstanding", h);

@@ -53,7 +53,8 @@ module bsw_walk #(
     input  wire [               NUM_WALK-1:0] mem_rsp_valid,
     input  wire [               NUM_WALK-1:0] mem_rsp_fault,
     input  wire [         BSW_AXI_DATA_W-1:0] mem_rsp_data,
-    output wire                               walk_ac_lost
+    output wire                               walk_ac_lost,
+    output wire                               walk_aged
 );
 
   `include "bsw_defs.vh"
@@ -229,6 +230,33 @@ module bsw_walk #(
       );
     end
   endgenerate
+
+  // Flag a busy engine whose stamp is BSW_AGE_LIMIT or more fences behind the finished count
+  // Only a result shown to the MSHR can fall behind, because every other walk is restamped.
+  reg aged_s0;
+  reg aged_q;
+
+  always @(*) begin : p_aged
+    integer i;
+    reg [BSW_SEQ_W-1:0] behind;
+    aged_s0 = 1'b0;
+    for (i = 0; i < NUM_WALK; i = i + 1) begin
+      behind = sf_seq - eng_rsp_msg[i*BSW_WRSP_W+BSW_WRSP_FILL_LSB+BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+      if (!eng_idle[i] && !behind[BSW_SEQ_W-1] && (behind >= BSW_AGE_LIMIT)) begin
+        aged_s0 = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_q <= 1'b0;
+    end else begin
+      aged_q <= aged_s0;
+    end
+  end
+
+  assign walk_aged = aged_q;
 
   // Count lost compares
   // The memory port answers one engine per cycle, so at most one compare is judged in a cycle.
