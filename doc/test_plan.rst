@@ -297,6 +297,49 @@ at the top level.
    * - ``c_reset_busy``
      - ``bsw_top_sva``
      - Reset is asserted while an L1 has a request outstanding
+   * - ``c_aged_hold``
+     - ``bsw_shoot_sva``
+     - A fence is presented while the aged hold is raised
+
+Stamp age checks
+----------------
+
+``bsw_age_sva`` is bound once for each place that reports to the aged hold
+(see Sequence-number limit in the interface document) and for the fills that
+arrive at an L1. In every cycle it checks each valid entry's stamp against
+the count that the place compares it with, and fails when the stamp is 96 or
+more fences behind that count or more than eight ahead of it. Because a count
+moves by one fence at a time, a stamp cannot wrap without first failing the
+check. The instances are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Instance
+     - Entries
+     - Count
+   * - ``u_age_slot_sva``, ``u_age_replay_sva``, ``u_age_miss_sva``
+     - L1 slots not yet sent, replay entries, miss register
+     - The L1's applied count
+   * - ``u_age_fill_sva``, ``u_age_arrive_sva``
+     - L1 fill buffers, fills arriving from the network
+     - The L1's applied count
+   * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
+     - Network: presented misses, skid registers, slice buffer heads
+     - The last number broadcast
+   * - ``u_age_result_sva``, ``u_age_answer_sva``
+     - MSHR result being answered, answer register
+     - The slice's finished count
+   * - ``u_age_engine_sva``
+     - Busy walk engines
+     - The slice's finished count
+
+``bsw_shoot_sva`` checks that every aged flag raises the hold in the next
+cycle, that no fence is broadcast and no fence port is open in the cycle
+after the hold is high, and covers a fence presented while the hold is
+raised (``c_aged_hold``). ``bsw_top_sva`` leaves the cycles with the hold
+raised out of its fence-latency bound.
 
 Code coverage
 -------------

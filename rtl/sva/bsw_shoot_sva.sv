@@ -140,6 +140,9 @@ module bsw_shoot_sva #(
   c_fence_over_ac :
   cover property (@(posedge clk) disable iff (!rst_n) |(fence_valid & fence_ready) && ac_waiting != '0);
 
+  c_aged_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) aged_hold && fence_valid != '0);
+
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fence_done))
   else $error("bsw_shoot: two done pulses in one cycle");

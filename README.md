@@ -55,9 +55,12 @@ reduced build (two harts, two slices) unless a unit test is named.
   implicit and implicit-write flags, PMA/PMP denials, AXI SLVERR and DECERR on
   reads and AtomicCompares, and non-canonical addresses.
 - Every fence form, local and broadcast, with traffic in flight, including
-  ASID and VMID reuse and mode changes with misses outstanding. The shootdown
-  unit holds fences back while a miss stamped 64 fences earlier still waits
-  in the network.
+  ASID and VMID reuse and mode changes with misses outstanding. No fence
+  sequence number is compared after it has wrapped: every place where a miss,
+  fill or walk result can wait reports a stamp 64 fences old, and the
+  shootdown unit then holds new fences until it has left. The fence latency
+  targets do not hold while that hold is raised, because accepted fences wait
+  in their queues.
 - The review cases: per-hart address spaces (SPACE), a fence during a leaf
   read, the starvation guard under a fence storm, global entries over other
   ASIDs and across VMIDs, G-stage write protection, a split superpage fenced
@@ -179,7 +182,7 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
-| The sequence-number limit covers the network only | A miss stamped 64 fences back holds fences while it waits in the network, but its time inside the L1 before it is presented is not bounded by this. No top-level test makes the network's age flag fire, and done can exceed the fence targets while it is raised. |
+| Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere holds new fences until it has left its place, which can take as long as that request's answer bound. The hold is raised only while one request waits in one place for the time of 64 fences. |
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
 | Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
