@@ -402,7 +402,7 @@ Every miss carries the number of fences its L1 had applied when the request
 was accepted, and every fill and walk result carries the count at which its
 data is known to be current. These numbers are ``BSW_SEQ_W`` (8) bits wide
 and are compared modulo 256, which is exact only while fewer than 128 fences
-separate the two. The block keeps every compared distance below 76.
+separate the two. The block keeps every compared distance at most 71.
 
 Every place where a miss, a fill or a walk result can wait for a time that
 depends on other traffic compares the number it holds with its own unit's
@@ -418,7 +418,8 @@ broadcasts nor accepts fences.
    * - Place
      - Number
      - Compared with
-   * - L1 miss slots not yet sent, replay entries and the miss register
+   * - L1 miss slots from acceptance until the answer, replay entries and
+       the miss register
      - The miss's number
      - The L1's applied count
    * - L1 fill buffers
@@ -430,9 +431,9 @@ broadcasts nor accepts fences.
    * - Slice park buffer
      - The miss's number
      - The slice's finished count
-   * - L2 fill queue, NAPOT install and response queue
+   * - L2 response queue
      - The result's number
-     - The slice's started or finished count
+     - The slice's finished count
    * - MSHR result being answered and its answer register
      - The result's number
      - The slice's finished count
@@ -442,30 +443,36 @@ broadcasts nor accepts fences.
 
 A number ahead of the count (a miss stamped with a fence its slice has not
 finished, or a RETRY naming a fence its L1 has not applied) is never aged.
+Because a slot reports until its request is answered, no request stays
+outstanding across more than 70 fences, wherever its miss waits.
 A walk engine takes the number of every fence that finishes without covering
 its walk, so only a result that the MSHR has been shown and has not yet taken
-can fall behind. Pipeline registers between these places always advance
-within eight cycles and do not report.
+can fall behind. The places that do not report are pipeline registers that
+hold a number for at most four cycles after a reporting place, and the L2
+fill queue, which a walk result enters with the finished count and leaves
+within 32 cycles.
 
 The worst case follows from three facts. A unit's count is never more than
 four fences behind the last number broadcast, because at most four fences
 are broadcast and not done. The aged flag of a place reaches the hold two
 cycles after the entry becomes aged, so at most two more fences are
-broadcast. A count advances by at most one fence per cycle. An entry that
-waits in a reporting place is therefore at most 64 + 4 + 2 = 70 fences
-behind the last number broadcast, and an entry that leaves a reporting place
-not yet aged and crosses up to eight cycles of pipeline is at most
-63 + 4 + 8 = 75 behind when it is compared. The bound checkers assert at
-every reporting place and every compare that a number is less than 96 fences
-behind the count it meets and at most eight fences ahead of it. Since a
+broadcast. An entry that waits in a reporting place is therefore at most
+64 + 4 + 2 = 70 fences behind the last number broadcast. At most one fence is
+broadcast per cycle, so an entry that leaves a reporting place not yet aged
+and crosses up to four cycles of pipeline registers is at most
+63 + 4 + 4 = 71 behind when it is compared. A slice starts at most one fence
+in three cycles, so a fill that crosses the L2 fill queue is at most
+1 + 4 + 11 = 16 behind. The bound checkers assert at every reporting place
+and at the arrival of every fill at an L1 that a number is less than 96
+fences behind the count it meets and at most eight fences ahead of it. Since a
 count moves by one fence at a time, a number that wrapped would have to pass
 through that window first.
 
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
 No aged entry needs a new fence to leave its place: a miss waits only for a
-slot, an MSHR entry, a park slot, a walk or the network, a RETRY and a miss
-ahead of its slice wait only for fences already broadcast, a fill buffer
+slot, an MSHR entry, a park slot, a walk, its answer or the network, a RETRY
+and a miss ahead of its slice wait only for fences already broadcast, a fill buffer
 waits only for the L1's fence queue to empty and the core to take a
 response, and A/D update turns start while the hold is raised (see `A/D
 updates and fences`_). The starvation guard closes the fence ports only, so
@@ -476,11 +483,11 @@ latency targets of `Answer bound and targets`_ do not hold while it is
 raised. The done of a fence accepted before or during the hold comes later
 by up to the time the hold stays raised. That time is bounded by the answer
 bound of the aged request, because the hold drops when the request leaves
-its place. The hold is raised only when an entry waits in one place for the
-time of 64 fences, for example a request that waits in the replay register
-behind four long walks while another hart issues a stream of fences. The
-fence-latency check of the top-level checker does not count the cycles in
-which the hold is raised.
+its place. The hold is raised only when an entry waits for the time of 64
+fences, for example a request whose walk waits for memory, or that waits in
+the replay register behind four long walks, while another hart issues a
+stream of fences. The fence-latency check of the top-level checker does not
+count the cycles in which the hold is raised.
 
 AXI5 manager
 ------------

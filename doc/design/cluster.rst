@@ -156,15 +156,14 @@ are ``01``, so numbers ahead of the count are never aged.
    * - Flag
      - Entries
    * - ``aged`` of each ``bsw_l1``
-     - Slots that wait to send, replay entries and the miss register
+     - Busy slots until their answer, replay entries and the miss register
        against the applied count, and fill buffers against the same count
    * - ``miss_aged`` of ``bsw_net``
      - Misses presented by an L1, skid registers and both entries of every
        slice buffer against ``fence_next_seq``, the next number of
        ``bsw_shoot``
    * - ``aged`` of each ``bsw_slice``
-     - The OR of ``l2_aged`` (park buffer, fill queue, NAPOT install and
-       response queue), ``mshr_aged`` (the result being answered and the
+     - The OR of ``l2_aged`` (park buffer and response queue), ``mshr_aged`` (the result being answered and the
        answer register) and ``walk_aged`` (every busy engine), each a flop
        in its unit
 

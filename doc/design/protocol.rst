@@ -132,15 +132,12 @@ Counts are compared modulo 2\ :sup:`8` over half the range, so a stamp must
 never be 128 or more fences away from the count it meets. Two kinds of holder
 keep stamps fresh by design. A walk engine is restamped at every fence
 finish that does not abandon it, and an MSHR RETRY takes the finished count
-when it is sent. Every other holder that can wait on traffic (L1 slots,
-replay entries, miss register and fill buffers, the network, the park buffer,
-the L2 fill and response queues, the MSHR's result and answer register, and
-a walk result shown to the MSHR) marks an entry aged at 64 fences behind its
-unit's count. ``bsw_shoot`` broadcasts and accepts no fence while any entry
-is aged. A count is at most four fences behind the last broadcast, the flags
-reach ``bsw_shoot`` in two cycles, and the pipeline registers that do not
-report hold a stamp for at most eight cycles, so no compare meets a stamp
-more than 75 fences old. The limits and the hold are specified in the
+when it is sent. Every other holder that can wait on traffic (L1 slots until
+the answer, replay entries, miss register and fill buffers, the network, the
+park buffer, the L2 response queue, the MSHR's result and answer register,
+and a walk result shown to the MSHR) marks an entry aged at 64 fences behind
+its unit's count, and ``bsw_shoot`` broadcasts and accepts no fence while any
+entry is aged. The limits, the worst case and the hold are specified in the
 interface document (Sequence-number limit).
 
 Nothing an aged entry waits for is a new fence. A parked miss ahead of its

@@ -59,14 +59,10 @@ up to eight reads in flight. The states are:
    * - ``ST_CHECK``
      - Applies the PTE rules and moves to the next level, the next stage, an
        A/D update, or the result
-   * - ``ST_AC_REQ``
-     - Presents an AtomicCompare of the PTE to ``bsw_mem`` until it is taken
-   * - ``ST_AC_WAIT``
-     - Waits for the returned value and registers whether it equals the
-       compare value
-   * - ``ST_AC_CHECK``
-     - Goes on with the updated PTE, raises an access fault, or restarts the
-       walk after a lost compare
+   * - ``ST_UPDATE``
+     - Waits while ``bsw_walk_ad`` makes the AtomicCompare, then goes on with
+       the updated PTE, raises an access fault, or restarts the walk after a
+       lost compare
    * - ``ST_DONE``
      - Presents the result until the MSHR takes it
 
@@ -124,9 +120,14 @@ An update is one AtomicCompare of the leaf. ``mem_req_pte`` carries the PTE
 as the walk read it, and ``mem_req_set_d`` is high when the checked access is
 a write, so the swap value has A set and, for a write, D set as well. A
 non-leaf PTE, a PTE that fails any rule, and an abandoned walk never ask for
-an update. ``ST_AC_WAIT`` compares the returned value with the compare value
-in the cycle it arrives and registers the result, which keeps the 64-bit
-compare off the state decode. ``ST_AC_CHECK`` then acts on it:
+an update. The AtomicCompare itself is sequenced by ``bsw_walk_ad``, one in
+each engine, which the engine starts from ``ST_CHECK`` with the D request and
+cancels when a fence abandons the walk. It presents the AtomicCompare until
+``bsw_mem`` takes it (``AD_REQ``), compares the returned value with the
+compare value in the cycle it arrives and registers the result, which keeps
+the 64-bit compare off the state decode (``AD_WAIT``), and reports the
+outcome for one cycle (``AD_CHECK``). The engine waits in ``ST_UPDATE`` and
+acts on the outcome in that cycle:
 
 * equal, so the update landed: A (and D) are set in the engine's copy of the
   PTE and the engine goes back to ``ST_CHECK``, which now passes the leaf and
@@ -165,7 +166,7 @@ AtomicCompares per attempt: ``n1`` table-page leaves, the G-stage leaf for the
 implicit write, the VS-stage leaf and the final G-stage leaf.
 
 The compare of a lost walk is counted even when a fence abandons the walk in
-the ``ST_AC_CHECK`` cycle. An AtomicCompare whose walk is abandoned earlier
+the ``AD_CHECK`` cycle. An AtomicCompare whose walk is abandoned earlier
 is dropped or completed by ``bsw_mem`` and never judged, so it is not
 counted.
 

@@ -593,7 +593,8 @@ module bsw_l1_slots #(
     end
   end
 
-  // Flag a waiting stamp that is BSW_AGE_LIMIT or more fences behind the applied count
+  // Flag a stamp that is BSW_AGE_LIMIT or more fences behind the applied count. A busy slot
+  // counts until its answer, so no miss is outstanding long enough for its stamp to wrap.
   function automatic stamp_aged;
     input [BSW_SEQ_W-1:0] count;
     input [BSW_SEQ_W-1:0] stamp;
@@ -611,7 +612,7 @@ module bsw_l1_slots #(
     integer e;
     sl_aged_s0 = mo_valid_q && stamp_aged(fc_count, mo_msg_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]);
     for (e = 0; e < NSLOT; e = e + 1) begin
-      if (sl_pend[e] && stamp_aged(fc_count, sl_seq[e])) begin
+      if (sl_busy[e] && stamp_aged(fc_count, sl_seq[e])) begin
         sl_aged_s0 = 1'b1;
       end
       if (fb_valid[e] && stamp_aged(fc_count, fb_msg[e][BSW_FILL_SEQ_LSB+:BSW_SEQ_W])) begin

@@ -1,6 +1,6 @@
 // Stamp age checker bindings
 
-// L1 miss slots waiting to send, replay entries, miss register and fill buffers
+// L1 miss slots until their answer, replay entries, miss register and fill buffers
 bind bsw_l1_slots bsw_age_sva #(
     .NUM  (BSW_L1_SLOTS),
     .PLACE("L1 slot")
@@ -8,7 +8,7 @@ bind bsw_l1_slots bsw_age_sva #(
     .clk      (clk),
     .rst_n    (rst_n),
     .age_count(fc_count),
-    .age_valid(sl_pend),
+    .age_valid(sl_busy),
     .age_msg  ({sl_seq[3], sl_seq[2], sl_seq[1], sl_seq[0]})
 );
 
