@@ -19,7 +19,7 @@ gold-nomatch shoot_stamp_q
 gold-nomatch shoot_retire
 gold-nomatch shoot_complete_s0
 gold-nomatch shoot_live_q
-gold-match /clk|rst_n|fence_.*|bcast_en|starve|fb_.*|l1_ack|slice_ack|lat_.*|ac_.*|miss_aged/
+gold-match /clk|rst_n|fence_.*|bcast_en|starve|fb_.*|l1_ack|slice_ack|lat_.*|ac_.*|miss_aged|l1_aged|slice_aged|aged_hold/
 gold-match /.*_q|.*fifo_.*|.*arb_mask/
 
 # Join the per-bit output partitions, since sby starts once per partition

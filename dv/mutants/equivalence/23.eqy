@@ -13,7 +13,7 @@ flatten
 # Cut only at input ports and registers
 [match bsw_shoot]
 nodefault
-gold-match /clk|rst_n|fence_.*|bcast_en|starve|fb_.*|l1_ack|slice_ack|lat_.*|ac_.*|miss_aged/
+gold-match /clk|rst_n|fence_.*|bcast_en|starve|fb_.*|l1_ack|slice_ack|lat_.*|ac_.*|miss_aged|l1_aged|slice_aged|aged_hold/
 gold-match /.*_q|.*fifo_.*|.*arb_mask/
 
 # Join the per-bit output partitions, since sby starts once per partition
