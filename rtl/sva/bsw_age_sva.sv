@@ -12,11 +12,11 @@ module bsw_age_sva #(
     // nor more than this many ahead of it
     parameter AHEAD_LIMIT = 8
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [    BSW_SEQ_W-1:0] age_count,
-    input logic [          NUM-1:0] age_valid,
-    input logic [    NUM*MSG_W-1:0] age_msg
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [BSW_SEQ_W-1:0] age_count,
+    input logic [      NUM-1:0] age_valid,
+    input logic [NUM*MSG_W-1:0] age_msg
 );
 
   `include "bsw_defs.vh"
