@@ -262,8 +262,8 @@ joins the leader and waits in JOIN. The P2 compare runs against every leader
 and against the miss allocated in the cycle before, and P3 takes the free
 entry named by a one-hot pointer in flops.
 
-``bsw_mshr`` accepts one walk result at a time and answers its waiters one
-per cycle, freeing each entry. The leader receives the result as it is. A
+``bsw_mshr`` accepts one walk result at a time, only while the fill queue has
+room, and answers its waiters one per cycle, freeing each entry. The leader receives the result as it is. A
 joined miss is checked against its own access with ``bsw_chk``.
 
 .. list-table::

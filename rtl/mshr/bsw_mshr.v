@@ -135,7 +135,7 @@ module bsw_mshr #(
   reg  [    ATTR_W-1:0] eng_lead_attr;
   wire [     IDX_W-1:0] rsp_index = walk_rsp_msg[BSW_WRSP_MSHR_LSB+:IDX_W];
   wire [BSW_FILL_W-1:0] rsp_fill = walk_rsp_msg[BSW_WRSP_FILL_LSB+:BSW_FILL_W];
-  wire                  rsp_take = walk_rsp_valid && !eng_busy;
+  wire                  rsp_take = walk_rsp_valid && !eng_busy && mshr_fill_ready;
   wire [         N-1:0] rsp_waiters;
 
   generate
@@ -145,7 +145,7 @@ module bsw_mshr #(
     end
   endgenerate
 
-  assign walk_rsp_ready = !eng_busy;
+  assign walk_rsp_ready = !eng_busy && mshr_fill_ready;
 
   // Fence judgment of entries that have no walk yet
   wire [N-1:0] fence_cover;
@@ -341,7 +341,8 @@ module bsw_mshr #(
 
   assign mshr_aged = aged_q;
 
-  // Send installable results to the L2; an install is dropped when its queue is full
+  // Send installable results to the L2. A result is taken only while the fill queue has room,
+  // which drains without the MSHR, so no install is dropped.
   wire rsp_install = rsp_take && (rsp_fill[BSW_FILL_KIND_LSB+:2] == BSW_FILL_ENTRY) &&
                      !rsp_fill[BSW_FILL_NOCACHE_BIT];
   assign mshr_fill_valid = rsp_install;
@@ -434,7 +435,7 @@ module bsw_mshr #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // outputs of the shared check the MSHR does not use
-  wire unused_signals = &{1'b0, walk_rsp_msg[BSW_WRSP_MSHR_LSB+:BSW_WREQ_MSHR_W], mshr_fill_ready, chk_s2_deny, chk_s1_update, chk_s2_update,
+  wire unused_signals = &{1'b0, walk_rsp_msg[BSW_WRSP_MSHR_LSB+:BSW_WREQ_MSHR_W], chk_s2_deny, chk_s1_update, chk_s2_update,
                           chk_cause_guest, chk_cause_access, is_free};
   /* verilator lint_on UNUSEDSIGNAL */
 
