@@ -222,10 +222,6 @@ as a known issue in the README.
        under steady lookups takes far longer than the install bound. A NAPOT
        result that finds the register busy is not installed, and a waiting
        install is dropped when another walk of the slice ends.
-   * - ``dv/top/test_top_age.py`` AgedMissInL1
-     - The fifth miss waits in the replay register while every fence of the
-       stream is accepted, and the L1 checker then finds a fill count outside
-       the window of its miss
 
 Cover points
 ------------

@@ -433,9 +433,9 @@ module bsw_tb_top #(
     end
   endgenerate
 
-  // Aged-miss flag of the network, read by the age tests. Its value is only observed and never
+  // Aged hold of the shootdown unit, read by the age tests. Its value is only observed and never
   // decides an expected result.
-  wire obs_miss_aged = u_top.u_net.miss_aged;
+  wire obs_aged_hold = u_top.top_aged_hold;
 
   bsw_top #(
       .NUM_HARTS(NUM_HARTS),

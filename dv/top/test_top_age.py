@@ -3,7 +3,6 @@
 import bisect
 
 import cocotb
-import pytest
 import pyuvm
 
 from top_build import run_top
@@ -23,7 +22,7 @@ QUIET_LIMIT_CYCLES = 1500
 
 
 class AgeTest(TopTest):
-    """Stalls the R channel of one slice under a stream of local fences and watches the aged flag."""
+    """Stalls the R channel of one slice under a stream of local fences and watches the aged hold."""
 
     def setup_watch(self):
         self.aged_edges = []
@@ -31,7 +30,7 @@ class AgeTest(TopTest):
         self.aged_rises = 0
         self.held_edges = 0
         self.recent = [0, 0]
-        self.taken_under_flag = []
+        self.taken_under_hold = []
         self.stream = []
         self.env.pins.edge_hooks.append(self.watch)
 
@@ -39,21 +38,21 @@ class AgeTest(TopTest):
         pins = self.env.pins
         if pins.in_reset:
             return
-        aged = read_int(self.dut.obs_miss_aged)
+        aged = read_int(self.dut.obs_aged_hold)
         taken = pins.fence_valid_driven & pins.fence_ready.sample()
 
-        # Check that no fence is accepted once the flag has been high for two cycles
+        # Check that no fence is accepted once the hold has been high for two cycles
         if taken and aged and all(self.recent):
-            self.taken_under_flag.append(edge)
+            self.taken_under_hold.append(edge)
         self.recent = [self.recent[1], aged]
         if aged:
             if not self.aged_run:
                 self.aged_rises += 1
-                self.logger.info(f"edge {edge}: aged flag rises, {self.accepted()} stream fences accepted")
+                self.logger.info(f"edge {edge}: aged hold rises, {self.accepted()} stream fences accepted")
             self.aged_run += 1
             self.aged_edges.append(edge)
         elif self.aged_run:
-            self.logger.info(f"edge {edge}: aged flag falls after {self.aged_run} cycles")
+            self.logger.info(f"edge {edge}: aged hold falls after {self.aged_run} cycles")
             self.aged_run = 0
         if pins.fence_valid_driven & ~pins.fence_ready.sample():
             self.held_edges += 1
@@ -78,7 +77,7 @@ class AgeTest(TopTest):
             self.stream.append(item)
 
     async def stall_until_held(self, memory):
-        """Release the stalled slice once the flag has been high for a while, the fence stream has
+        """Release the stalled slice once the hold has been high for a while, the fence stream has
         ended or stopped without it, or the stall limit has passed."""
         start = self.edge
         last_count, last_edge = 0, self.edge
@@ -89,7 +88,7 @@ class AgeTest(TopTest):
             if count != last_count:
                 last_count, last_edge = count, self.edge
             if self.aged_run >= FLAG_HOLD_CYCLES:
-                reason = f"aged flag high for {self.aged_run} cycles"
+                reason = f"aged hold high for {self.aged_run} cycles"
                 break
             if count == STREAM_FENCES:
                 reason = "fence stream accepted in full"
@@ -121,7 +120,7 @@ class AgeTest(TopTest):
             raised = first < len(self.aged_edges) and self.aged_edges[first] <= item.done_edge
             presented = item.done_edge - item.present_edge if item.present_edge is not None else item.latency
             (under if raised else other).append((item.latency, presented))
-        for name, values in (("while the aged flag was raised", under), ("otherwise", other)):
+        for name, values in (("while the aged hold was raised", under), ("otherwise", other)):
             if not values:
                 self.logger.info(f"{label}: no fence {name}")
                 continue
@@ -130,12 +129,12 @@ class AgeTest(TopTest):
             self.logger.info(f"{label}: {len(values)} fences {name}, acceptance to done {min(accepted)} to "
                              f"{max(accepted)} cycles (mean {sum(accepted) / len(accepted):.1f}), presentation "
                              f"to done {min(presented)} to {max(presented)} cycles")
-        self.logger.info(f"{label}: aged flag rose {self.aged_rises} times and was high for "
+        self.logger.info(f"{label}: aged hold rose {self.aged_rises} times and was high for "
                          f"{len(self.aged_edges)} cycles, a presented fence was held for {self.held_edges} cycles")
-        self.expect(self.aged_rises > 0, f"{label}: the aged flag never rose, so the fence stream was not held by "
+        self.expect(self.aged_rises > 0, f"{label}: the aged hold never rose, so the fence stream was not held by "
                                          f"the sequence-number limit")
-        self.expect(not self.taken_under_flag, f"{label}: fences accepted while the aged flag was high, at edges "
-                                               f"{self.taken_under_flag[:8]}")
+        self.expect(not self.taken_under_hold, f"{label}: fences accepted while the aged hold was high, at edges "
+                                               f"{self.taken_under_hold[:8]}")
 
 
 @pyuvm.test()
@@ -223,7 +222,5 @@ def test_top_age_network():
     run_top(__file__, testcase="AgedMissInNetwork", run_name="age_network")
 
 
-@pytest.mark.xfail(strict=False, reason="the fifth miss waits in the replay register while every fence is accepted, "
-                   "and the L1 checker then finds a fill count outside the window of its miss")
 def test_top_age_l1():
     run_top(__file__, testcase="AgedMissInL1", run_name="age_l1")
