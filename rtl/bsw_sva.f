@@ -7,6 +7,7 @@ rtl/sva/bsw_mshr_sva.sv
 rtl/sva/bsw_bind_l2.sv
 rtl/sva/bsw_walk_sva.sv
 rtl/sva/bsw_walk_engine_sva.sv
+rtl/sva/bsw_walk_ad_sva.sv
 rtl/sva/bsw_mem_sva.sv
 rtl/sva/bsw_pwc_sva.sv
 rtl/sva/bsw_bind_walk.sv

@@ -25,7 +25,10 @@ each side judges its own walks and none is missed in between.
 In the cycle after dispatch the engine's walk-cache key is sent to
 ``bsw_pwc``, and the lookup result reaches the engine one cycle later. A
 G-stage-only walk has no VS-stage tables to skip, so it goes straight to its
-first read. The engine stamps the walk with ``sf_seq`` at dispatch.
+first read. The engine stamps the walk with ``sf_seq`` at dispatch. Each
+engine keeps the request in its own request register (``bsw_walk_req``),
+loaded at dispatch, which also forms the walk-cache keys and the fault causes
+of the original access type.
 
 Steps of a walk
 ~~~~~~~~~~~~~~~
@@ -724,6 +727,11 @@ request, and that ``walk_ac_lost`` follows exactly one engine's loss.
 each compared PTE from the walk request and checks that the access is
 allowed, that ``mem_req_set_d`` matches a write, and that the stage's ADUE bit
 is set.
+``bsw_walk_ad_sva``, bound to every A/D sequencer, checks that an update
+starts only when none is in progress, that the AtomicCompare stays presented
+until it is taken or the walk is abandoned, and that the outcome is shown for
+one cycle, after a response. The stamp age checks of the engines are
+described in the test plan.
 
 Timing
 ------

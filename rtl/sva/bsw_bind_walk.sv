@@ -114,3 +114,16 @@ bind bsw_walk_engine bsw_walk_engine_sva u_engine_sva (
     .eng_g_final    (eng_g_final),
     .eng_g_write    (eng_g_write)
 );
+
+bind bsw_walk_ad bsw_walk_ad_sva u_ad_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ad_start     (ad_start),
+    .ad_cancel    (ad_cancel),
+    .ad_state     (ad_state),
+    .ad_read_valid(ad_read_valid),
+    .ad_read_ready(ad_read_ready),
+    .ad_rsp_valid (ad_rsp_valid),
+    .ad_check     (ad_check),
+    .ad_lost      (ad_lost)
+);

@@ -68,9 +68,7 @@ module bsw_walk_engine (
   localparam [3:0] ST_DONE = 4'd7;
   localparam [3:0] ST_GREQ = 4'd8;
   localparam [3:0] ST_GLOOK = 4'd9;
-  localparam [3:0] ST_AC_REQ = 4'd10;
-  localparam [3:0] ST_AC_WAIT = 4'd11;
-  localparam [3:0] ST_AC_CHECK = 4'd12;
+  localparam [3:0] ST_UPDATE = 4'd10;
 
   // Install kinds
   localparam [1:0] INST_VS_NODE = 2'd0;
@@ -119,136 +117,145 @@ module bsw_walk_engine (
   endfunction
 
   // Request fields
-  reg  [     BSW_WREQ_MSHR_W-1:0] eng_mshr;
-  reg  [           BSW_VPN_W-1:0] eng_vpn;
-  reg  [           BSW_ACC_W-1:0] eng_acc;
-  reg  [          BSW_PRIV_W-1:0] eng_priv;
-  reg                             eng_virt;
-  reg                             eng_sum;
-  reg                             eng_mxr;
-  reg                             eng_vsum;
-  reg                             eng_vmxr;
-  reg                             eng_hlvx;
-  reg  [          BSW_MODE_W-1:0] eng_s1_mode;
-  reg  [           BSW_PPN_W-1:0] eng_s1_root;
-  reg  [          BSW_ASID_W-1:0] eng_asid;
-  reg  [          BSW_MODE_W-1:0] eng_s2_mode;
-  reg  [           BSW_PPN_W-1:0] eng_s2_root;
-  reg  [          BSW_VMID_W-1:0] eng_vmid;
-  reg                             eng_s1_pbmte;
-  reg                             eng_s2_pbmte;
-  reg                             eng_s1_adue;
-  reg                             eng_s2_adue;
-  reg  [         BSW_SPACE_W-1:0] eng_space;
+  wire [BSW_WREQ_MSHR_W-1:0] eng_mshr;
+  wire [BSW_VPN_W-1:0] eng_vpn;
+  wire [BSW_ACC_W-1:0] eng_acc;
+  wire [BSW_PRIV_W-1:0] eng_priv;
+  wire eng_virt;
+  wire eng_sum;
+  wire eng_mxr;
+  wire eng_vsum;
+  wire eng_vmxr;
+  wire eng_hlvx;
+  wire [BSW_MODE_W-1:0] eng_s1_mode;
+  wire [BSW_PPN_W-1:0] eng_s1_root;
+  wire [BSW_ASID_W-1:0] eng_asid;
+  wire [BSW_MODE_W-1:0] eng_s2_mode;
+  wire [BSW_PPN_W-1:0] eng_s2_root;
+  wire [BSW_VMID_W-1:0] eng_vmid;
+  wire eng_s1_pbmte;
+  wire eng_s2_pbmte;
+  wire eng_s1_adue;
+  wire eng_s2_adue;
 
   // Walk progress
-  reg  [                     3:0] eng_state;
-  reg  [           BSW_SEQ_W-1:0] eng_stamp;
-  reg                             eng_taint;
-  reg                             eng_used_pwc;
-  reg                             eng_mxr_used;
-  reg                             eng_global;
-  reg                             eng_phase_g;
-  reg                             eng_g_final;
-  reg  [         BSW_LEVEL_W-1:0] eng_vs_level;
-  reg  [           BSW_PPN_W-1:0] eng_vs_table;
-  reg  [         BSW_LEVEL_W-1:0] eng_g_level;
-  reg  [           BSW_PPN_W-1:0] eng_g_table;
-  reg  [           BSW_PPN_W-1:0] eng_target_page;
-  reg  [                    11:0] eng_target_offset;
-  reg  [            BSW_PA_W-1:0] eng_pte_addr;
-  reg  [      BSW_AXI_DATA_W-1:0] eng_pte;
-  reg                             eng_pte_error;
-  reg                             eng_bypass;
-  reg                             eng_g_write;
-
-  // AtomicCompare in flight
-  reg                             eng_ac_set_d;
-  reg                             eng_ac_match;
+  reg [3:0] eng_state;
+  reg [BSW_SEQ_W-1:0] eng_stamp;
+  reg eng_taint;
+  reg eng_used_pwc;
+  reg eng_mxr_used;
+  reg eng_global;
+  reg eng_phase_g;
+  reg eng_g_final;
+  reg [BSW_LEVEL_W-1:0] eng_vs_level;
+  reg [BSW_PPN_W-1:0] eng_vs_table;
+  reg [BSW_LEVEL_W-1:0] eng_g_level;
+  reg [BSW_PPN_W-1:0] eng_g_table;
+  reg [BSW_PPN_W-1:0] eng_target_page;
+  reg [11:0] eng_target_offset;
+  reg [BSW_PA_W-1:0] eng_pte_addr;
+  reg [BSW_AXI_DATA_W-1:0] eng_pte;
+  reg eng_pte_error;
+  reg eng_bypass;
+  reg eng_g_write;
 
   // G-stage leaf of the last implicit read, as read in this attempt
-  reg                             eng_gl_valid;
-  reg  [      BSW_AXI_DATA_W-1:0] eng_gl_pte;
-  reg  [            BSW_PA_W-1:0] eng_gl_addr;
-  reg  [         BSW_LEVEL_W-1:0] eng_gl_level;
+  reg eng_gl_valid;
+  reg [BSW_AXI_DATA_W-1:0] eng_gl_pte;
+  reg [BSW_PA_W-1:0] eng_gl_addr;
+  reg [BSW_LEVEL_W-1:0] eng_gl_level;
 
   // VS-stage leaf held while its table page is checked for the write
-  reg  [      BSW_AXI_DATA_W-1:0] eng_vs_pte;
-  reg  [            BSW_PA_W-1:0] eng_vs_addr;
+  reg [BSW_AXI_DATA_W-1:0] eng_vs_pte;
+  reg [BSW_PA_W-1:0] eng_vs_addr;
 
   // VS-stage or single-stage leaf
-  reg                             eng_vs_done;
-  reg  [          BSW_SIZE_W-1:0] eng_vs_size;
-  reg                             eng_vs_r;
-  reg                             eng_vs_w;
-  reg                             eng_vs_x;
-  reg                             eng_vs_u;
-  reg                             eng_vs_a;
-  reg                             eng_vs_d;
-  reg  [          BSW_PBMT_W-1:0] eng_vs_pbmt;
+  reg eng_vs_done;
+  reg [BSW_SIZE_W-1:0] eng_vs_size;
+  reg eng_vs_r;
+  reg eng_vs_w;
+  reg eng_vs_x;
+  reg eng_vs_u;
+  reg eng_vs_a;
+  reg eng_vs_d;
+  reg [BSW_PBMT_W-1:0] eng_vs_pbmt;
 
   // G-stage leaves used
-  reg  [           G_RECORDS-1:0] eng_g_rec_valid;
-  reg  [ G_RECORDS*BSW_VPN_W-1:0] eng_g_rec_page;
-  reg  [G_RECORDS*BSW_SIZE_W-1:0] eng_g_rec_size;
+  reg [G_RECORDS-1:0] eng_g_rec_valid;
+  reg [G_RECORDS*BSW_VPN_W-1:0] eng_g_rec_page;
+  reg [G_RECORDS*BSW_SIZE_W-1:0] eng_g_rec_size;
 
   // Result
-  reg  [                     1:0] eng_kind;
-  reg  [          BSW_SIZE_W-1:0] eng_size;
-  reg  [           BSW_PPN_W-1:0] eng_ppn;
-  reg  [          BSW_PBMT_W-1:0] eng_pbmt;
-  reg                             eng_g_r;
-  reg                             eng_g_w;
-  reg                             eng_g_x;
-  reg                             eng_g_d;
-  reg  [         BSW_CAUSE_W-1:0] eng_cause;
-  reg  [           BSW_GPA_W-1:0] eng_gpa;
-  reg                             eng_implicit;
-  reg                             eng_impl_write;
+  reg [1:0] eng_kind;
+  reg [BSW_SIZE_W-1:0] eng_size;
+  reg [BSW_PPN_W-1:0] eng_ppn;
+  reg [BSW_PBMT_W-1:0] eng_pbmt;
+  reg eng_g_r;
+  reg eng_g_w;
+  reg eng_g_x;
+  reg eng_g_d;
+  reg [BSW_CAUSE_W-1:0] eng_cause;
+  reg [BSW_GPA_W-1:0] eng_gpa;
+  reg eng_implicit;
+  reg eng_impl_write;
 
   // Walk cache install
-  reg                             eng_inst_valid;
-  reg  [                     1:0] eng_inst_kind;
-  reg  [          BSW_SIZE_W-1:0] eng_inst_size;
-  reg                             eng_g_looked;
-  reg  [         BSW_LEVEL_W-1:0] eng_inst_level;
-  reg  [           BSW_PPN_W-1:0] eng_inst_ppn;
-  reg                             eng_inst_global;
+  reg eng_inst_valid;
+  reg [1:0] eng_inst_kind;
+  reg [BSW_SIZE_W-1:0] eng_inst_size;
+  reg eng_g_looked;
+  reg [BSW_LEVEL_W-1:0] eng_inst_level;
+  reg [BSW_PPN_W-1:0] eng_inst_ppn;
+  reg eng_inst_global;
 
   // Stage modes
-  wire                            eng_s1_on = (eng_s1_mode != BSW_MODE_BARE);
-  wire                            eng_s2_on = eng_virt && (eng_s2_mode != BSW_MODE_BARE);
-  wire [         BSW_LEVEL_W-1:0] eng_g_top = (eng_s2_mode == BSW_MODE_SV48) ? 2'd3 : 2'd2;
+  wire eng_s1_on = (eng_s1_mode != BSW_MODE_BARE);
+  wire eng_s2_on = eng_virt && (eng_s2_mode != BSW_MODE_BARE);
+  wire [BSW_LEVEL_W-1:0] eng_g_top = (eng_s2_mode == BSW_MODE_SV48) ? 2'd3 : 2'd2;
 
   // Causes by original access type
-  reg  [         BSW_CAUSE_W-1:0] eng_cause_page;
-  reg  [         BSW_CAUSE_W-1:0] eng_cause_guest;
-  reg  [         BSW_CAUSE_W-1:0] eng_cause_access;
-  always @(*) begin
-    case (eng_acc)
-      BSW_ACC_WRITE: begin
-        eng_cause_page   = BSW_CAUSE_STORE_PAGE;
-        eng_cause_guest  = BSW_CAUSE_STORE_GUEST;
-        eng_cause_access = BSW_CAUSE_STORE_ACCESS;
-      end
-      BSW_ACC_EXEC: begin
-        eng_cause_page   = BSW_CAUSE_INST_PAGE;
-        eng_cause_guest  = BSW_CAUSE_INST_GUEST;
-        eng_cause_access = BSW_CAUSE_INST_ACCESS;
-      end
-      default: begin
-        eng_cause_page   = BSW_CAUSE_LOAD_PAGE;
-        eng_cause_guest  = BSW_CAUSE_LOAD_GUEST;
-        eng_cause_access = BSW_CAUSE_LOAD_ACCESS;
-      end
-    endcase
-  end
+  wire [BSW_CAUSE_W-1:0] eng_cause_page;
+  wire [BSW_CAUSE_W-1:0] eng_cause_guest;
+  wire [BSW_CAUSE_W-1:0] eng_cause_access;
 
   // Decode the incoming request
   wire [BSW_MISS_W-1:0] start_miss = eng_start_msg[BSW_WREQ_MISS_LSB+:BSW_MISS_W];
   wire start_s1_on = (start_miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE);
   wire start_s2_on = start_miss[BSW_MISS_VIRT_BIT] &&
       (start_miss[BSW_MISS_S2_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE);
+
+  bsw_walk_req u_req (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req_load        (eng_start && (eng_state == ST_IDLE)),
+      .req_msg         (eng_start_msg),
+      .req_target_vpn  (eng_target_page[BSW_VPN_W-1:0]),
+      .req_mshr        (eng_mshr),
+      .req_vpn         (eng_vpn),
+      .req_acc         (eng_acc),
+      .req_priv        (eng_priv),
+      .req_virt        (eng_virt),
+      .req_sum         (eng_sum),
+      .req_mxr         (eng_mxr),
+      .req_vsum        (eng_vsum),
+      .req_vmxr        (eng_vmxr),
+      .req_hlvx        (eng_hlvx),
+      .req_s1_mode     (eng_s1_mode),
+      .req_s1_root     (eng_s1_root),
+      .req_asid        (eng_asid),
+      .req_s2_mode     (eng_s2_mode),
+      .req_s2_root     (eng_s2_root),
+      .req_vmid        (eng_vmid),
+      .req_s1_pbmte    (eng_s1_pbmte),
+      .req_s2_pbmte    (eng_s2_pbmte),
+      .req_s1_adue     (eng_s1_adue),
+      .req_s2_adue     (eng_s2_adue),
+      .req_key         (eng_key),
+      .req_gkey        (eng_gkey),
+      .req_cause_page  (eng_cause_page),
+      .req_cause_guest (eng_cause_guest),
+      .req_cause_access(eng_cause_access)
+  );
 
   // Check the PTE read last
   wire [BSW_LEVEL_W-1:0] pte_level = eng_phase_g ? eng_g_level : eng_vs_level;
@@ -307,7 +314,7 @@ module bsw_walk_engine (
   // Fence coverage
   wire eng_busy = (eng_state != ST_IDLE);
   wire eng_in_lookup = (eng_state == ST_LOOKUP0) || (eng_state == ST_LOOKUP1);
-  wire eng_updating = (eng_state == ST_AC_REQ) || (eng_state == ST_AC_WAIT) || (eng_state == ST_AC_CHECK);
+  wire eng_updating = (eng_state == ST_UPDATE);
   wire eng_reading = (eng_state == ST_READ) || (eng_state == ST_WAIT) || (eng_state == ST_CHECK) ||
       eng_updating;
 
@@ -358,31 +365,42 @@ module bsw_walk_engine (
   wire eng_abandon = eng_judged && judge_hit;
 
 
+  // Start an A/D update from the leaf check, or from the write check of a held VS-stage leaf
+  wire check_leaf = (eng_state == ST_CHECK) && !eng_pte_error && !pte_fault && pte_leaf;
+  wire ad_start_leaf = check_leaf && pte_update && !(!eng_phase_g && eng_s2_on);
+  wire ad_start_write = check_leaf && !pte_update && eng_phase_g && eng_g_write;
+  wire ad_read_valid;
+  wire ad_read_set_d;
+  wire ad_check;
+  wire ad_error;
+  wire ad_match;
+  wire ad_lost;
+  wire [BSW_AXI_DATA_W-1:0] ad_new_pte;
+
+  bsw_walk_ad u_ad (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ad_start      (ad_start_leaf || ad_start_write),
+      .ad_start_set_d(ad_start_leaf ? pte_set_d : (eng_acc == BSW_ACC_WRITE)),
+      .ad_cancel     (eng_abandon),
+      .ad_pte        (eng_pte),
+      .ad_read_valid (ad_read_valid),
+      .ad_read_ready (eng_read_ready),
+      .ad_read_set_d (ad_read_set_d),
+      .ad_rsp_valid  (eng_read_rsp_valid),
+      .ad_rsp_fault  (eng_read_rsp_fault),
+      .ad_rsp_data   (eng_read_rsp_data),
+      .ad_check      (ad_check),
+      .ad_error      (ad_error),
+      .ad_match      (ad_match),
+      .ad_lost       (ad_lost),
+      .ad_new_pte    (ad_new_pte)
+  );
+
   // Step the walk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_state <= ST_IDLE;
-      eng_mshr <= {BSW_WREQ_MSHR_W{1'b0}};
-      eng_vpn <= {BSW_VPN_W{1'b0}};
-      eng_acc <= BSW_ACC_READ;
-      eng_priv <= BSW_PRIV_U;
-      eng_virt <= 1'b0;
-      eng_sum <= 1'b0;
-      eng_mxr <= 1'b0;
-      eng_vsum <= 1'b0;
-      eng_vmxr <= 1'b0;
-      eng_hlvx <= 1'b0;
-      eng_s1_mode <= BSW_MODE_BARE;
-      eng_s1_root <= {BSW_PPN_W{1'b0}};
-      eng_asid <= {BSW_ASID_W{1'b0}};
-      eng_s2_mode <= BSW_MODE_BARE;
-      eng_s2_root <= {BSW_PPN_W{1'b0}};
-      eng_vmid <= {BSW_VMID_W{1'b0}};
-      eng_s1_pbmte <= 1'b0;
-      eng_s2_pbmte <= 1'b0;
-      eng_s1_adue <= 1'b0;
-      eng_s2_adue <= 1'b0;
-      eng_space <= {BSW_SPACE_W{1'b0}};
       eng_stamp <= {BSW_SEQ_W{1'b0}};
       eng_taint <= 1'b0;
       eng_used_pwc <= 1'b0;
@@ -401,8 +419,6 @@ module bsw_walk_engine (
       eng_pte_error <= 1'b0;
       eng_bypass <= 1'b0;
       eng_g_write <= 1'b0;
-      eng_ac_set_d <= 1'b0;
-      eng_ac_match <= 1'b0;
       eng_gl_valid <= 1'b0;
       eng_gl_pte <= {BSW_AXI_DATA_W{1'b0}};
       eng_gl_addr <= {BSW_PA_W{1'b0}};
@@ -446,30 +462,9 @@ module bsw_walk_engine (
       case (eng_state)
         ST_IDLE: begin
           if (eng_start) begin
-            eng_mshr <= eng_start_msg[BSW_WREQ_MSHR_LSB+:BSW_WREQ_MSHR_W];
-            eng_vpn <= start_miss[BSW_MISS_VPN_LSB+:BSW_VPN_W];
-            eng_acc <= start_miss[BSW_MISS_ACC_LSB+:BSW_ACC_W];
-            eng_priv <= start_miss[BSW_MISS_PRIV_LSB+:BSW_PRIV_W];
-            eng_virt <= start_miss[BSW_MISS_VIRT_BIT];
-            eng_sum <= start_miss[BSW_MISS_SUM_BIT];
-            eng_mxr <= start_miss[BSW_MISS_MXR_BIT];
-            eng_vsum <= start_miss[BSW_MISS_VSUM_BIT];
-            eng_vmxr <= start_miss[BSW_MISS_VMXR_BIT];
-            eng_hlvx <= start_miss[BSW_MISS_HLVX_BIT];
-            eng_s1_mode <= start_miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W];
-            eng_asid <= start_miss[BSW_MISS_ASID_LSB+:BSW_ASID_W];
-            eng_s2_mode <= start_miss[BSW_MISS_S2_MODE_LSB+:BSW_MODE_W];
-            eng_s2_root <= {start_miss[BSW_MISS_S2_PPN_LSB+2+:BSW_PPN_W-2], 2'b00};
-            eng_vmid <= start_miss[BSW_MISS_VMID_LSB+:BSW_VMID_W];
-            eng_s1_pbmte <= start_miss[BSW_MISS_S1_PBMTE_BIT];
-            eng_s2_pbmte <= start_miss[BSW_MISS_S2_PBMTE_BIT];
-            eng_s1_adue <= start_miss[BSW_MISS_S1_ADUE_BIT];
-            eng_s2_adue <= start_miss[BSW_MISS_S2_ADUE_BIT];
-            eng_s1_root <= start_miss[BSW_MISS_S1_PPN_LSB+:BSW_PPN_W];
             eng_bypass <= 1'b0;
             eng_g_write <= 1'b0;
             eng_gl_valid <= 1'b0;
-            eng_space <= start_miss[BSW_MISS_SPACE_LSB+:BSW_SPACE_W];
             eng_stamp <= eng_start_seq;
             eng_taint <= 1'b0;
             eng_used_pwc <= 1'b0;
@@ -645,8 +640,7 @@ module bsw_walk_engine (
               eng_state <= ST_ADDR;
             end
           end else if (pte_update) begin
-            eng_ac_set_d <= pte_set_d;
-            eng_state <= ST_AC_REQ;
+            eng_state <= ST_UPDATE;
           end else if (!eng_phase_g) begin
             eng_vs_done <= 1'b1;
             eng_vs_size <= pte_size;
@@ -687,8 +681,7 @@ module bsw_walk_engine (
               eng_pte_addr <= eng_vs_addr;
               eng_phase_g <= 1'b0;
               eng_g_write <= 1'b0;
-              eng_ac_set_d <= (eng_acc == BSW_ACC_WRITE);
-              eng_state <= ST_AC_REQ;
+              eng_state <= ST_UPDATE;
             end else if (!eng_g_final) begin
               eng_gl_valid <= 1'b1;
               eng_gl_pte   <= eng_pte;
@@ -724,32 +717,17 @@ module bsw_walk_engine (
           end
         end
 
-        ST_AC_REQ: begin
-          if (eng_read_ready) begin
-            eng_state <= ST_AC_WAIT;
-          end
-        end
-
-        ST_AC_WAIT: begin
-          if (eng_read_rsp_valid) begin
-            eng_pte_error <= eng_read_rsp_fault;
-            eng_ac_match <= (eng_read_rsp_data == eng_pte);
-            eng_state <= ST_AC_CHECK;
-          end
-        end
-
-        ST_AC_CHECK: begin
-          if (eng_pte_error) begin
+        ST_UPDATE: begin
+          if (ad_check && ad_error) begin
             eng_state <= ST_DONE;
             eng_kind <= BSW_FILL_FAULT;
             eng_cause <= eng_cause_access;
             eng_implicit <= 1'b0;
             eng_impl_write <= 1'b0;
-          end else if (eng_ac_match) begin
-            eng_pte[BSW_PTE_A_BIT] <= 1'b1;
-            eng_pte[BSW_PTE_D_BIT] <= eng_pte[BSW_PTE_D_BIT] || eng_ac_set_d;
+          end else if (ad_check && ad_match) begin
+            eng_pte   <= ad_new_pte;
             eng_state <= ST_CHECK;
-          end else begin
+          end else if (ad_check) begin
             // Restart from the root without the walk caches, which may have led to the changed PTE
             eng_bypass <= 1'b1;
             eng_phase_g <= !eng_s1_on;
@@ -794,25 +772,8 @@ module bsw_walk_engine (
     end
   end
 
-  // Walk cache key
-  assign eng_key[BSW_PWC_VPN_LSB+:BSW_VPN_W] = eng_vpn;
-  assign eng_key[BSW_PWC_VIRT_BIT] = eng_virt;
-  assign eng_key[BSW_PWC_VMID_LSB+:BSW_VMID_W] = eng_virt ? eng_vmid : {BSW_VMID_W{1'b0}};
-  assign eng_key[BSW_PWC_ASID_LSB+:BSW_ASID_W] = eng_asid;
-  assign eng_key[BSW_PWC_S1_MODE_LSB+:BSW_MODE_W] = eng_s1_mode;
-  assign eng_key[BSW_PWC_S2_MODE_LSB+:BSW_MODE_W] = eng_virt ? eng_s2_mode : BSW_MODE_BARE;
-  assign eng_key[BSW_PWC_SPACE_LSB+:BSW_SPACE_W] = eng_space;
-
   assign eng_idle = !eng_busy;
-  // G-stage cache key of the current target
   wire [BSW_PWC_KEY_W-1:0] eng_gkey;
-  assign eng_gkey[BSW_PWC_VPN_LSB+:BSW_VPN_W] = eng_target_page[BSW_VPN_W-1:0];
-  assign eng_gkey[BSW_PWC_VIRT_BIT] = 1'b1;
-  assign eng_gkey[BSW_PWC_VMID_LSB+:BSW_VMID_W] = eng_vmid;
-  assign eng_gkey[BSW_PWC_ASID_LSB+:BSW_ASID_W] = {BSW_ASID_W{1'b0}};
-  assign eng_gkey[BSW_PWC_S1_MODE_LSB+:BSW_MODE_W] = BSW_MODE_BARE;
-  assign eng_gkey[BSW_PWC_S2_MODE_LSB+:BSW_MODE_W] = eng_s2_mode;
-  assign eng_gkey[BSW_PWC_SPACE_LSB+:BSW_SPACE_W] = eng_space;
 
   assign eng_glookup_req = (eng_state == ST_GREQ);
   assign eng_glookup_key = eng_gkey;
@@ -825,12 +786,12 @@ module bsw_walk_engine (
   assign eng_install_ppn = eng_inst_ppn;
   assign eng_install_global = eng_inst_global;
 
-  assign eng_read_valid = (eng_state == ST_READ) || (eng_state == ST_AC_REQ);
+  assign eng_read_valid = (eng_state == ST_READ) || ad_read_valid;
   assign eng_read_addr = eng_pte_addr;
-  assign eng_read_atomic = (eng_state == ST_AC_REQ);
-  assign eng_read_set_d = eng_ac_set_d;
+  assign eng_read_atomic = ad_read_valid;
+  assign eng_read_set_d = ad_read_set_d;
   assign eng_read_pte = eng_pte;
-  assign eng_ac_lost = (eng_state == ST_AC_CHECK) && !eng_pte_error && !eng_ac_match;
+  assign eng_ac_lost = ad_lost;
   assign eng_read_abandon = eng_busy && eng_abandon;
 
   // Result, judged again in a fence finish cycle

@@ -3,14 +3,14 @@
 # Elaborate without opt_merge, which would share the state decode of the case
 # statement with output ports and cut the state machine apart
 [gold]
-read_verilog -I gold/rtl/include gold/rtl/chk/bsw_chk.v gold/rtl/walk/bsw_walk_pte.v gold/rtl/walk/bsw_walk_cover.v gold/rtl/walk/bsw_walk_engine.v
+read_verilog -I gold/rtl/include gold/rtl/chk/bsw_chk.v gold/rtl/walk/bsw_walk_pte.v gold/rtl/walk/bsw_walk_cover.v gold/rtl/walk/bsw_walk_ad.v gold/rtl/walk/bsw_walk_req.v gold/rtl/walk/bsw_walk_engine.v
 hierarchy -top bsw_walk_engine
 proc
 flatten
 opt_clean
 
 [gate]
-read_verilog -I gate/rtl/include gate/rtl/chk/bsw_chk.v gate/rtl/walk/bsw_walk_pte.v gate/rtl/walk/bsw_walk_cover.v gate/rtl/walk/bsw_walk_engine.v
+read_verilog -I gate/rtl/include gate/rtl/chk/bsw_chk.v gate/rtl/walk/bsw_walk_pte.v gate/rtl/walk/bsw_walk_cover.v gate/rtl/walk/bsw_walk_ad.v gate/rtl/walk/bsw_walk_req.v gate/rtl/walk/bsw_walk_engine.v
 hierarchy -top bsw_walk_engine
 proc
 flatten
