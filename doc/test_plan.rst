@@ -328,6 +328,9 @@ check. The instances are listed below.
    * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
      - Network: presented misses, skid registers, slice buffer heads
      - The last number broadcast
+   * - ``u_age_park_sva``
+     - Park buffer head
+     - The slice's finished count
    * - ``u_age_result_sva``, ``u_age_answer_sva``
      - MSHR result being answered, answer register
      - The slice's finished count

@@ -138,3 +138,16 @@ bind bsw_walk bsw_age_sva #(
     .age_valid(~eng_idle),
     .age_msg  (eng_rsp_msg)
 );
+
+// Park buffer head, where a parked miss is compared with the finished count
+bind bsw_l2_park bsw_age_sva #(
+    .PLACE  ("park buffer head"),
+    .MSG_W  (BSW_MISS_W),
+    .SEQ_LSB(BSW_MISS_SEQ_LSB)
+) u_age_park_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .age_count(park_finished_seq),
+    .age_valid(park_fill != 0),
+    .age_msg  (park_head_msg)
+);
