@@ -163,19 +163,18 @@ are ``01``, so numbers ahead of the count are never aged.
        slice buffer against ``fence_next_seq``, the next number of
        ``bsw_shoot``
    * - ``aged`` of each ``bsw_slice``
-     - The OR of ``l2_aged`` (park buffer and response queue), ``mshr_aged`` (the result being answered and the
-       answer register) and ``walk_aged`` (every busy engine), each a flop
-       in its unit
+     - The OR of ``l2_aged`` (park buffer and response queue),
+       ``mshr_aged`` (the result being answered and the answer register) and
+       ``walk_aged`` (every busy engine), each a flop in its unit
 
 ``bsw_shoot`` registers the OR of all flags in ``shoot_aged_q``, the aged
 hold, which ``bsw_top`` also carries as ``top_aged_hold`` for the checker
 and the testbench. The hold therefore rises two cycles after an entry becomes
 aged, and each OR tree starts and ends at a flop, so no unit boundary adds
 to a combinational path. The hold drops two cycles after the last aged
-entry has left its place. While it is high,
-the fences already broadcast still complete, and A/D turns may start with
-fences in the queues (see `A/D updates`_), so the walks that hold MSHR
-entries can finish.
+entry has left its place. While it is high, the fences already broadcast
+still complete, and A/D turns may start with fences in the queues (see `A/D
+updates`_), so the walks that hold MSHR entries can finish.
 
 Shootdown
 ---------
