@@ -16,13 +16,14 @@ proc
 flatten
 opt_clean
 
-# Cut at the ports and the named engine signals, and leave the G-stage table
-# pointer unmatched. The nomatch line must come first, because the name pattern
-# would otherwise claim it.
+# Cut at the ports, the named engine signals and the A/D sequencer registers,
+# and leave the G-stage table pointer unmatched. The nomatch line must come
+# first, because the name pattern would otherwise claim it.
 [match bsw_walk_engine]
 nodefault
 gold-nomatch eng_g_table
 gold-match /clk|rst_n|sf_.*|eng_.*/
+gold-match /u_ad\.ad_.*/
 
 # Keep the state register with the PTE address it steers, so the proof sees
 # that the pointer is read only after a walk has started and loaded it
