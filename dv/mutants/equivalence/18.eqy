@@ -23,7 +23,7 @@ opt_clean
 nodefault
 gold-nomatch eng_g_table
 gold-match /clk|rst_n|sf_.*|eng_.*/
-gold-match /u_ad\.ad_.*/
+gold-match /u_ad\.ad_(state|set_d|fault|same)/
 
 # Keep the state register with the PTE address it steers, so the proof sees
 # that the pointer is read only after a walk has started and loaded it
