@@ -410,8 +410,8 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
      - Miss and fill channels held until taken, each miss at the slice given
        by the fold, miss IDs naming their own L1, fills at the L1 named by
        their ID, no miss or fill lost or invented, nothing taken in reset,
-       every miss that the network holds less than 96 fences behind the
-       last broadcast and at most eight ahead of it
+       every miss taken by a slice less than 128 fences behind the last
+       broadcast
    * - ``bsw_shoot_sva``
      - Broadcast messages equal to an independent decode of the accepted
        fences in per-hart order, sequence numbers consecutive from 1, at most
@@ -424,6 +424,9 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        broadcast after a cycle with ``ac_issued`` high or the aged hold
        high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high for longer
        than ``WAIT_BOUND`` cycles
+
+``bsw_age_sva`` is bound to every place that reports to the aged hold and
+checks the age of each stamp it holds, as the test plan describes.
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the
 checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
