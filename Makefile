@@ -137,6 +137,7 @@ pnr:
 
 # Time the synthesized netlist with OpenSTA. STA_CORNER is SS for setup or FF for hold.
 STA_CORNER ?= SS
+STA_UNITS ?=
 STA_MACROS ?= fakeram7_64x256
 STA_NETLIST = $(SYN_WORK)/results/asap7/bandsaw_$(SYN_TOP)/base/1_2_yosys.v
 
@@ -144,8 +145,44 @@ STA_NETLIST = $(SYN_WORK)/results/asap7/bandsaw_$(SYN_TOP)/base/1_2_yosys.v
 sta: syn-check
 	@test -f $(STA_NETLIST) || { echo "sta: no netlist, run make synth first: $(STA_NETLIST)" >&2; exit 1; }
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 STA_CORNER=$(STA_CORNER) \
-		STA_NETLIST=$(STA_NETLIST) STA_TOP=$(SYN_TOP) STA_SDC=syn/constraint.sdc \
+		STA_NETLIST=$(STA_NETLIST) STA_TOP=$(SYN_TOP) STA_SDC=syn/constraint.sdc STA_UNITS=$(STA_UNITS) \
 		SYN_MACROS="$(STA_MACROS)" sta -exit syn/sta.tcl
+
+# Full-size top from unit netlists (outside CI). syn/hier.tcl lists one unit
+# run for each distinct parameter set of an instance, each unit is synthesized
+# by make synth in its own folder, and the script then joins bsw_top, with the
+# units as instances, to the unit netlists.
+HIER_WORK := $(BUILD)/hier
+HIER_NETLIST := $(HIER_WORK)/bsw_top.v
+HIER_ENV = BSW_ROOT=$(CURDIR) HIER_WORK=$(HIER_WORK)
+
+.PHONY: synth-top sta-top
+synth-top: syn-check
+	@mkdir -p $(HIER_WORK)
+	$(HIER_ENV) HIER_STEP=plan $(YOSYS) -q -c syn/hier.tcl
+	while read -r name module params; do \
+		echo "synth-top: $$name is $$module $$params"; \
+		$(MAKE) --no-print-directory synth BUILD_DIR=$(HIER_WORK)/$$name SYN_TOP=$$module \
+			SYN_PARAMS="$$params" < /dev/null; \
+	done < $(HIER_WORK)/units.txt
+	$(HIER_ENV) HIER_STEP=stitch $(YOSYS) -q -c syn/hier.tcl
+
+# Time the joined top with the unit boundaries reported
+sta-top:
+	$(MAKE) --no-print-directory sta SYN_TOP=bsw_top STA_NETLIST=$(HIER_NETLIST) STA_UNITS=1
+
+# Gate-level checks of the reduced top of the tests (outside CI): reset from X
+# and one top-level case against the reference model, both in Icarus
+GATE_WORK := $(BUILD)/reduced
+GATE_PARAMS = $(shell $(PYTHON) dv/gate/run_gate.py --size-params)
+GATE_NETLIST := $(GATE_WORK)/syn/bsw_top/results/asap7/bandsaw_bsw_top/base/1_2_yosys.v
+
+.PHONY: gate
+gate: syn-check
+	command -v iverilog > /dev/null || { apt-get update && apt-get install -y iverilog; }
+	$(MAKE) --no-print-directory synth BUILD_DIR=$(GATE_WORK) SYN_TOP=bsw_top SYN_PARAMS="$(GATE_PARAMS)"
+	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --work $(GATE_WORK)/sim \
+		--cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 clean:
 	rm -rf $(BUILD)

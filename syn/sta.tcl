@@ -63,6 +63,52 @@ report_worst min 5
 report_tns -digits 1
 report_wns -digits 1
 
+# Report the worst path through each boundary between units of bsw_top
+# Every net between two units ends on a port of the network, the shootdown unit or the registers.
+set channels {
+  "fence broadcast, shoot to L1s and slices" u_shoot {fb_valid fb_msg}
+  "starvation, shoot to L1s" u_shoot {starve}
+  "fence acknowledgments, L1s and slices to shoot" u_shoot {l1_ack slice_ack}
+  "A/D hold, shoot and slices" u_shoot {ac_hold ac_issued ac_waiting}
+  "fence sequence, shoot and network" u_shoot {fence_next_seq miss_aged}
+  "misses, L1s to network" u_net {l1_miss_valid l1_miss_msg l1_miss_ready}
+  "misses, network to slices" u_net {sl_miss_valid sl_miss_msg sl_miss_ready}
+  "fills, slices to network" u_net {sl_fill_valid sl_fill_msg sl_fill_ready}
+  "fills, network to L1s" u_net {l1_fill_valid l1_fill_msg}
+  "counters, slices and shoot to registers" u_regs {cnt_l2_hit cnt_l2_miss cnt_walk_read cnt_ac_issue cnt_ac_lost
+    lat_valid lat_cycles}
+  "broadcast enables and spaces, registers to shoot and L1s" u_regs {bcast_en space}
+}
+
+proc report_channel {name instance ports} {
+  set pins {}
+  foreach port $ports {
+    set found [get_pins -quiet $instance/$port*]
+    if {[llength $found] == 0} {
+      puts "sta: FAIL no pin $instance/$port"
+      exit 1
+    }
+    lappend pins {*}$found
+  }
+  foreach kind {max min} {
+    set ends [find_timing_paths -through $pins -path_delay $kind -group_path_count 1]
+    if {[llength $ends] == 0} {
+      puts "sta: unit $kind no constrained path through $name"
+      continue
+    }
+    set path_end [lindex $ends 0]
+    puts [format "sta: unit %s slack %.1f ps, %d levels, %s: %s -> %s" $kind [get_property $path_end slack] \
+      [logic_levels $path_end] $name [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+
+if {[info exists ::env(STA_UNITS)] && $::env(STA_UNITS) ne ""} {
+  foreach {name instance ports} $channels {
+    report_channel $name $instance $ports
+  }
+}
+
 # Check that rst_n reaches no output through logic
 set flops [get_lib_cells */DFFASRHQNx1_ASAP7_75t_R]
 set_disable_timing -from SETN -to QN $flops
