@@ -151,10 +151,13 @@ sta: syn-check
 # Full-size top from unit netlists (outside CI). syn/hier.tcl lists one unit
 # run for each distinct parameter set of an instance, each unit is synthesized
 # by make synth in its own folder, and the script then joins bsw_top, with the
-# units as instances, to the unit netlists.
+# units as instances, to the unit netlists. HIER_SHARED="L1_INDEX HART_INDEX"
+# builds a netlist for timing only, in which every L1 of one size is the L1 of
+# hart 0, so two L1 runs stand for sixteen.
+HIER_SHARED ?=
 HIER_WORK := $(BUILD)/hier
 HIER_NETLIST := $(HIER_WORK)/bsw_top.v
-HIER_ENV = BSW_ROOT=$(CURDIR) HIER_WORK=$(HIER_WORK)
+HIER_ENV = BSW_ROOT=$(CURDIR) HIER_WORK=$(HIER_WORK) HIER_SHARED="$(HIER_SHARED)"
 
 .PHONY: synth-top sta-top
 synth-top: syn-check

@@ -48,6 +48,9 @@ read_slang {*}$slang_args {*}$sources
 hierarchy -top bsw_top
 
 # Give each unit instance the netlist of its parameter set
+# Parameters named in HIER_SHARED select no netlist of their own, and every
+# instance takes the netlist of the first instance with its other parameters.
+set shared [expr {[info exists ::env(HIER_SHARED)] ? $::env(HIER_SHARED) : ""}]
 set netlists [dict create]
 set instances 0
 dict for {module names} $unit_params {
@@ -55,12 +58,18 @@ dict for {module names} $unit_params {
   foreach path [lsort -dictionary [tee -q -s result.string select -list bsw_top/t:$module]] {
     set cell [string range $path [string length bsw_top/] end]
     set params {}
+    set selecting {}
     foreach name $names {
-      lappend params $name [rtlil::get_param -int bsw_top $cell $name]
+      set value [rtlil::get_param -int bsw_top $cell $name]
+      lappend params $name $value
+      if {[lsearch -exact $shared $name] < 0} {
+        lappend selecting $name $value
+      }
     }
-    set key [list $module $params]
+    set key [list $module $selecting]
     if {![dict exists $netlists $key]} {
       dict set netlists $key "${module}_$count"
+      set run_params($key) $params
       incr count
     }
     lappend cells($key) $cell
@@ -79,9 +88,9 @@ if {$step eq "plan"} {
   }
   set plan [open $work/units.txt w]
   dict for {key name} $netlists {
-    lassign $key module params
-    puts $plan "$name $module $params"
-    puts "hier: $name is $module $params, [llength $cells($key)] instances"
+    set module [lindex $key 0]
+    puts $plan "$name $module $run_params($key)"
+    puts "hier: $name is $module $run_params($key), [llength $cells($key)] instances"
   }
   close $plan
   exit 0
@@ -107,7 +116,7 @@ set top_file [open $work/top_only.v]
 puts $out [read $top_file]
 close $top_file
 dict for {key name} $netlists {
-  lassign $key module params
+  set module [lindex $key 0]
   set path $work/$name/syn/$module/results/asap7/bandsaw_$module/base/1_2_yosys.v
   if {![file exists $path]} {
     fail "no netlist for $name at $path"

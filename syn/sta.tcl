@@ -57,7 +57,8 @@ proc report_worst {kind count} {
   report_checks -path_delay $kind -group_path_count 1 -fields {fanout} -digits 1
 }
 
-puts "sta: [llength [get_cells *]] cells in $::env(STA_TOP), corner $corner"
+set leaf_cells [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+puts "sta: $leaf_cells cells in $::env(STA_TOP), corner $corner"
 report_worst max 20
 report_worst min 5
 report_tns -digits 1

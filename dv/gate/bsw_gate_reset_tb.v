@@ -206,6 +206,8 @@ module bsw_gate_reset_tb #(
   );
 
   integer unknown;
+  integer unknown_data;
+  integer bit_count;
   integer cycle;
 
   // Report one control output that holds X or Z
@@ -281,6 +283,22 @@ module bsw_gate_reset_tb #(
       cycle = cycle + 1;
       check_controls;
     end
+
+    $display("gate: treq_ready %b trsp_valid %b ctx_ready %b fence_ready %b fence_done %b",
+             treq_ready, trsp_valid, ctx_ready, fence_ready, fence_done);
+    $display("gate: arvalid %b rready %b awvalid %b wvalid %b bready %b pmp_req_valid %b pready %b",
+             m_axi_arvalid, m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, pmp_req_valid,
+             s_apb_pready);
+
+    // Show that the flops without reset are still at X
+    unknown_data = 0;
+    for (bit_count = 0; bit_count < NUM_L1 * BSW_PA_W; bit_count = bit_count + 1) begin
+      if (trsp_pa[bit_count] !== 1'b0 && trsp_pa[bit_count] !== 1'b1) begin
+        unknown_data = unknown_data + 1;
+      end
+    end
+    $display("gate: %0d of %0d trsp_pa bits are X after reset, which is not checked", unknown_data,
+             NUM_L1 * BSW_PA_W);
 
     if (unknown == 0) begin
       $display("gate: PASS every control output known in and after reset (%0d cycles)", cycle);

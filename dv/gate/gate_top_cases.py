@@ -1,17 +1,89 @@
 """Top-level case run on the synthesized netlist"""
 
+import cocotb
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from model.pagetable import MODE_SV39, SIZE_4K, PageAllocator
-from env.bsw_config import FENCE_SFENCE_VMA, PRIV_S
+from env.bsw_config import DEFS, FENCE_SFENCE_VMA, PRIV_S, RESPONSE_FIELDS
 from env.bsw_tests import TopTest
+
+CONTROLS = ("treq_ready", "trsp_valid", "ctx_ready", "fence_ready", "fence_done", "pmp_req_valid", "s_apb_pready")
+AXI_CONTROLS = ("arvalid", "rready", "awvalid", "wvalid", "bready")
+AXI_PAYLOADS = {
+    "arvalid": ("arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot"),
+    "awvalid": ("awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awatop"),
+    "wvalid": ("wdata", "wstrb", "wlast"),
+}
+
+
+def known(handle, index=0, width=None):
+    """Tell whether a port, or the field of one port in a packed vector, holds only 0 and 1."""
+    text = str(handle.value)
+    if width is not None:
+        text = text[len(text) - (index + 1) * width:len(text) - index * width]
+    return set(text) <= {"0", "1"}
+
+
+def bit_set(handle, index):
+    text = str(handle.value)
+    return text[len(text) - 1 - index] == "1"
+
+
+class GateTest(TopTest):
+    """Top-level test that also fails on an unknown control output or on unknown data under a valid.
+
+    The testbench resolves X to zero when it reads whole vectors, because the data of an idle
+    port can hold X in the netlist. The watcher below checks each cycle that no output that matters
+    is unknown.
+    """
+
+    async def watch_unknown(self):
+        dut, cfg = self.dut, self.cfg
+        self.watched = 0
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            self.watched += 1
+            found = [name for name in CONTROLS if not known(getattr(dut, name))]
+            for index in range(cfg.num_slices):
+                for name in AXI_CONTROLS:
+                    if not known(getattr(dut, f"m_axi{index}_{name}")):
+                        found.append(f"m_axi{index}_{name}")
+                for valid, payload in AXI_PAYLOADS.items():
+                    handle = getattr(dut, f"m_axi{index}_{valid}")
+                    if known(handle) and bit_set(handle, 0):
+                        found += [f"m_axi{index}_{name}" for name in payload
+                                  if not known(getattr(dut, f"m_axi{index}_{name}"))]
+                if known(dut.pmp_req_valid) and bit_set(dut.pmp_req_valid, index):
+                    if not known(dut.pmp_req_pa, index, DEFS["BSW_PA_W"]) or not known(dut.pmp_req_write, index, 1):
+                        found.append(f"pmp_req slice {index}")
+            if known(dut.trsp_valid):
+                for port in range(cfg.num_l1):
+                    if bit_set(dut.trsp_valid, port):
+                        found += [f"trsp_{name} port {port}" for name, width in RESPONSE_FIELDS
+                                  if not known(getattr(dut, f"trsp_{name}"), port, width)]
+            if known(dut.s_apb_pready) and bit_set(dut.s_apb_pready, 0):
+                found += [name for name in ("s_apb_prdata", "s_apb_pslverr") if not known(getattr(dut, name))]
+            if found:
+                self.expect(False, f"unknown outputs at edge {self.edge}: {', '.join(found[:8])}")
+
+    async def run_watched(self):
+        cocotb.start_soon(self.watch_unknown())
+        await self.steps()
+        self.logger.info(f"no unknown output in {self.watched} cycles after reset")
+        self.expect(self.watched > 0, "the unknown-output watcher saw no cycle")
+
+    async def scenario(self):
+        await self.run_watched()
 
 
 @pyuvm.test()
-class WalksHitAndFence(TopTest):
+class WalksHitAndFence(GateTest):
     """A single-stage walk, an L1 hit, a nested walk, and a by-address fence after a remap."""
 
-    async def scenario(self):
+    async def steps(self):
         # Walk a single-stage Sv39 page on hart 0, then hit it
         table = self.single_table(MODE_SV39)
         page = table.map(0x1234_5000, self.data_page(), SIZE_4K, r=1, w=1, u=0)

@@ -7,15 +7,15 @@ import subprocess
 import sys
 from pathlib import Path
 
-DV = Path(__file__).resolve().parents[1]
-for folder in (DV, DV / "top"):
+GATE = Path(__file__).resolve().parent
+DV = GATE.parent
+for folder in (DV, DV / "top", GATE):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
 from bsw_runner import INCLUDE, check_results  # noqa: E402
 from env.bsw_config import SMALL_SIZE  # noqa: E402
 
-GATE = Path(__file__).resolve().parent
 CELL_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 PORT_WIDTH_WARNING = re.compile(r"warning: Port .* expects \d+ bit")
 
@@ -124,9 +124,10 @@ def top_case(netlist, models, work, testcase):
         seed=1,
         build_dir=work,
         test_dir=work,
-        extra_env={"BSW_SIZE": "small", "BSW_COVERAGE": "0",
-                   "PYTHONPATH": ":".join(str(folder) for folder in (GATE, DV, DV / "top"))},
+        extra_env={"BSW_SIZE": "small", "BSW_COVERAGE": "0", "COCOTB_RESOLVE_X": "ZEROS"},
     )
+    if not Path(results).is_file():
+        raise SystemExit("gate: the simulation wrote no results, see the log above")
     check_results("gate", results)
     print(f"gate: PASS {testcase} on the netlist")
 
