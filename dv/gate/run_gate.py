@@ -95,7 +95,8 @@ def testbench_wrapper(work):
     if count != 1:
         raise SystemExit("gate: bsw_top instance with parameters not found in the testbench wrapper")
     wrapper = work / "bsw_tb_top_gate.sv"
-    wrapper.write_text(text)
+    if not wrapper.is_file() or wrapper.read_text() != text:
+        wrapper.write_text(text)
     return wrapper
 
 
@@ -114,7 +115,7 @@ def top_case(netlist, models, work, testcase):
         parameters=dict(SMALL_SIZE),
         build_dir=work,
         timescale=("1ns", "1ps"),
-        always=True,
+        always=False,
     )
     print(f"gate: running {testcase}", flush=True)
     results = runner.test(
