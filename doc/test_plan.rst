@@ -83,14 +83,15 @@ Test files
      - NAPOT installs in the slice pipeline testbench, with the checkers
        bound and hot lookups in every cycle. Four NAPOT results back to back,
        twelve NAPOT walks in a row among 4 KiB fills and by-address fence
-       probes, a by-address fence that covers a pending install at points
-       across its scrubs while a second range waits behind it, 4 KiB entries
-       of a range (one of them global) in the L2 when the range is walked as
-       NAPOT, and reset at points across an install. A page of an uncovered
-       range looked up once the install bound has passed after the walk's
-       answer must hit with the NAPOT translation, a covered range must walk,
-       and after reset every page of the range must walk. Each case runs as
-       its own pytest case.
+       probes with a full fill queue, a by-address fence that covers a NAPOT
+       result at points from 0 to 240 cycles after its answer while a second
+       range is installed behind it, 4 KiB entries of a range (one of them
+       global) in the L2 when the range is walked as NAPOT, and reset at
+       points from 0 to 260 cycles after a NAPOT answer. A page of an
+       uncovered range that reaches the slice once the install bound has
+       passed after the walk's answer must hit with the NAPOT translation, a
+       covered range must walk, and after reset every page of the range must
+       walk. Each case runs as its own pytest case.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
