@@ -226,13 +226,17 @@ waits more than 16 cycles (see `Answer bound and targets`_). You must not make
 ``trsp_ready`` depend on ``fence_done``, because a fence's done can wait for a
 presented response to be taken.
 
-Each slice looks up one miss per cycle. A 64 KiB NAPOT page that a walk
-brings into a slice is installed there within 300 cycles of the slice's
-answer to the miss that walked it, whatever the lookup load, provided that no
-other walk of that slice ends and no fence reaches it in that time. A miss to
-any page of the range that reaches the slice after that is answered without a
-page-table read. While such an install waits, the slice gives at most one
-lookup cycle in 17 to it.
+Each slice looks up one miss per cycle when no walk result or fence takes
+the cycle. A translation that a walk brings into a slice is installed there
+within 24 cycles of the slice's answer to the miss that walked it, whatever
+the load of lookups, walk results and fences, unless a fence that covers it
+reaches the slice first or the walk result is marked not cacheable. This
+holds for 64 KiB NAPOT pages as for every other size, and a NAPOT install
+removes every 4 KiB translation of its range that a lookup could match
+together with it. A miss to the same page, or to any page of the NAPOT
+range, that reaches the slice after that is answered without a page-table
+read, unless a later fill has replaced the entry or the access needs an A/D
+update or a G-stage permission the entry does not grant.
 
 Context port
 ------------

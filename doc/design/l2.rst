@@ -24,11 +24,10 @@ Modules
        queue
    * - ``bsw_l2_park``
      - Park buffer of misses that wait for an MSHR entry or for a fence
-   * - ``bsw_l2_napot``
-     - NAPOT install register, scrub counter and ``scrub_due``
    * - ``bsw_l2_sa``
      - The two set-associative banks (one ``bsw_ram_sp`` each), per-entry
        flops, tag compare, victim choice, row merge and write, flash clear
+       and the range clear of NAPOT installs
    * - ``bsw_l2_cam``
      - The fully associative array for 2 MiB and larger pages, in flops
    * - ``bsw_l2_fence``
@@ -100,8 +99,9 @@ full size, which share address and enables so that they act as one RAM. The
 RAM has a single port and no write mask, so a fill reads its row
 in P1, merges the new entry in P2 and writes the row in P3. Each entry also
 has flops for valid, V, G, split and 4-bit hashes of its ASID and VMID, which
-is what fences clear. An entry is split when V=1 and its size is smaller than
-its VS-stage leaf.
+is what fences clear, and a 4 KiB bit and a 6-bit hash of its tag, which is
+what NAPOT installs clear. An entry is split when V=1 and its size is smaller
+than its VS-stage leaf.
 
 .. list-table:: Entry contents
    :header-rows: 1
@@ -148,17 +148,25 @@ Pipeline
        entry or parks the miss; writes fills and applies the clears of
        fills, probes and scrubs
 
-P0 takes, in this order: the probe of a by-address fence, the install of a
-scrubbed NAPOT entry, the fill at the head of the fill queue, the parked miss
-at the head of the park buffer, a new miss, and a NAPOT scrub. A scrub
-normally uses only a cycle in which nothing else issues. Once a scrub has
-waited ``BSW_L2_SCRUB_WAIT`` (16) cycles, a flop (``scrub_due``) holds back
-parked and new misses until it issues, so under steady lookups a scrub takes
-one lookup slot in 17 and the NAPOT install cannot starve. The flop depends
-only on the scrub counter, which keeps ``miss_ready`` a function of flops.
+P0 takes, in this order: the probe of a by-address fence, the fill at the
+head of the fill queue (4 KiB, NAPOT or CAM), the parked miss at the head of
+the park buffer, and a new miss. When no fill or probe takes the slot, the L2
+starts one lookup per cycle.
 
-Two rules keep the read-modify-write of a row correct. P0 issues no fill,
-probe or scrub that reads a row which a fill in P1, P2 or P3 will write. P0
+Fills and lookups share the slots as follows. A counter (``fill_run``) counts
+the fills that issue in a row while a lookup could issue, that is, while the
+response queue has room and either a new miss is presented with room in the
+park buffer or the parked head may wake. Once it reaches
+``BSW_L2_FILL_RUN`` (2), the flop ``look_due`` holds fills back for one slot.
+The counter clears when a lookup issues and in any cycle in which no lookup
+could issue, so a slot held for a lookup that has gone is lost at most once
+after every two fills. Under a steady stream of both and no probes, the slots
+run fill, bubble, fill, bubble, lookup, so neither side can starve the other.
+``look_due`` and the other slot conditions depend only on flops, which keeps
+``miss_ready`` a function of flops.
+
+Two rules keep the read-modify-write of a row correct. P0 issues no fill or
+probe that reads a row which a fill in P1, P2 or P3 will write. P0
 issues nothing in the cycle in which a fill is in P2, because that fill writes
 its bank in the next cycle, when the newly issued operation would read it.
 Each fill therefore costs one cycle in which nothing issues.
@@ -210,8 +218,9 @@ Fills
 -----
 
 ``bsw_mshr`` sends every walk result of kind FILL_ENTRY without NOCACHE to
-the two-entry fill queue, together with the miss of the walk. A result that
-finds the queue full is not installed.
+the two-entry fill queue, together with the miss of the walk. It takes a walk
+result only while the queue has room (``mshr_fill_ready``), so no result is
+lost to a full queue.
 
 Each fill first looks up its own VA and removes every entry that overlaps it.
 Two entries overlap when their pages intersect and they have the same V,
@@ -229,22 +238,70 @@ both entries.
      - Reads its row and the NAPOT row of its VA, clears the overlapping
        entries of both and writes its row in P3
    * - 64 KiB
-     - Goes to the one-entry NAPOT register. Sixteen scrubs read the rows of
-       the 16 pages of the range and clear the overlapping 4 KiB entries.
-       Then the install reads and writes the NAPOT row. A 4 KiB fill inside
-       the range is not installed while the register is busy, and a second
-       NAPOT fill that finds the register busy is not installed.
+     - Reads its NAPOT row and the 4 KiB row of its VA, clears the
+       overlapping entries of both, writes its NAPOT row in P3 and, in the
+       same cycle, applies the range clear described below
    * - 2 MiB and larger
      - Compares the CAM in P1 under the larger of each pair of sizes, picks
        the victim in P2, clears every overlapping entry and writes one entry
        in P3. Only one CAM fill is in P1 to P3.
 
-With no other fill or fence probe in the slice, each scrub issues at most
-17 cycles after the previous one, and the install is in P3 at most
-16 * 17 + 8 cycles after the NAPOT result leaves the fill queue. The
-interface document states the bound seen at the ports as 300 cycles from the
-answer to the walking miss. Each other fill or probe in that time can delay a
-scrub by its own slot, the RAM bubble and the row interlock.
+A fill at the head of the fill queue issues within ``BSW_L2_FILL_WAIT`` (8)
+cycles. In the worst case the fill ahead of it issued in the cycle before and
+writes a row it reads, so it waits for that fill to leave P3 (3 cycles), then
+for one probe and one slot held by ``look_due``. Probes come at most one in
+five cycles, because a fence finishes when its probe is in P3 and the next
+fence starts after that. A CAM fill waits the same 3 cycles for the CAM fill
+ahead of it. A walk result taken by ``bsw_mshr`` in cycle *t* has at most one
+fill ahead of it, so it issues by *t* + 2 * 8 + 1 and is in P3 by *t* + 20.
+The MSHR answers the walking miss after *t*, so the interface document states
+the bound at the ports as 24 cycles from that answer.
+
+NAPOT installs
+~~~~~~~~~~~~~~
+
+A NAPOT entry must never be valid together with a 4 KiB entry of its range
+that overlaps it, because a lookup of that page reads both rows and would
+match both. The 16 pages of the range lie in 16 rows of the bank opposite to
+the NAPOT row, so one read cannot find their entries. A NAPOT install
+therefore clears them by the per-entry flops, in the P3 cycle in which it
+writes its own row. This range clear removes every valid entry with all of
+the following:
+
+* bank VPN[4] of the install, and row bits above bit 3 equal to those of the
+  install's 4 KiB row (every row when ``L2_ROWS`` is 16);
+* the 4 KiB bit set and the tag hash of the install;
+* the same V, the same VMID hash when V=1, and the same ASID hash unless
+  either entry is global.
+
+The range clear ignores SPACE and the mode tag, and a hash collision clears
+an entry that does not overlap. Both only cost a later walk. At full size a
+4 KiB entry of the same context in the range's 16 rows is cleared without
+overlapping in about one case in 64. A covered install, which writes nothing,
+clears nothing.
+
+The range clear sees every entry written before it. A 4 KiB fill of a page in
+the range that issues before the install writes its row at least one cycle
+before the install's P3, and is cleared. One that issues after the install
+reads the NAPOT row, which the row interlock holds until the install has
+written it, and clears the NAPOT entry as its own overlap. Neither is dropped,
+and the later of the two stays.
+
+A fence that covers a NAPOT result cancels its install by rule 2, as for any
+fill, whether the result is in the fill queue or in P1 to P3. Reset clears
+every valid flop, and an install changes the arrays only in its P3 cycle, so
+a reset never leaves part of an install behind.
+
+The install used to wait for 16 scrub operations, one per row of the range,
+each taking a P0 slot and a RAM read. That needed a register of pending
+installs, a share of the lookup slots for the scrubs, and rules for a second
+NAPOT result, for a 4 KiB fill into a range being scrubbed, for a fence that
+covers a pending install and for reset in the middle of the scrubs. A queue
+of pending installs with interleaved scrubs would have kept all of those
+rules and made the installs slower still. The range clear needs none of them.
+An install costs one P0 slot and one RAM bubble like any fill, and no state
+outlives it. The price is 7 flops and one comparator per entry, 7,168 flops
+at full size, beside the 11 flops per entry that fences already clear.
 
 The replaced way is the first overlapping way, else the first invalid way,
 else the way named by a round-robin counter of the bank. The CAM uses the
@@ -371,6 +428,13 @@ Checkers
    * - Single match
      - The set-associative hit vector and the CAM hit vector of every
        lookup have at most one bit set
+   * - Overlap at write
+     - In the cycle after every bank write, no other valid entry of the
+       banks overlaps the written entry (tags kept in a shadow of the RAM
+       writes)
+   * - Fill queue
+     - No walk result is pushed into a full fill queue, and the head issues
+       within ``BSW_L2_FILL_WAIT`` cycles
    * - Fence coverage
      - In the ``fence_ack`` cycle no valid entry of either array is covered
        by the acknowledged fence (tags kept in a shadow of the RAM writes)
@@ -381,6 +445,10 @@ Checkers
    * - MSHR
      - No walk request is accepted in a finish cycle, results name an entry
        with a walk, the free pointer names one free entry
+
+The L2 checker also covers a NAPOT install that takes the P0 slot while a new
+miss waits (``c_napot_over_lookup``) and a fill held back for a lookup by
+``look_due`` (``c_look_due``).
 
 Timing
 ------
