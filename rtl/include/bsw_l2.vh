@@ -24,8 +24,9 @@ localparam BSW_L2E_S2_X_BIT = BSW_L2E_S2_W_BIT + 1;
 localparam BSW_L2E_S2_D_BIT = BSW_L2E_S2_X_BIT + 1;
 localparam BSW_L2E_W = BSW_L2E_S2_D_BIT + 1;
 
-// Short hashes kept in flops for fence clears
+// Short hashes kept in flops for fence clears and NAPOT range clears
 localparam BSW_L2_HASH_W = 4;
+localparam BSW_L2_TAG_HASH_W = 6;
 
 // Pipeline operations
 localparam [2:0] BSW_L2_OP_LOOK = 3'd0;
@@ -33,7 +34,6 @@ localparam [2:0] BSW_L2_OP_FILL = 3'd1;
 localparam [2:0] BSW_L2_OP_INSTALL = 3'd2;
 localparam [2:0] BSW_L2_OP_CAMFILL = 3'd3;
 localparam [2:0] BSW_L2_OP_PROBE = 3'd4;
-localparam [2:0] BSW_L2_OP_SCRUB = 3'd5;
 
 // Width of one RAM macro word; a bank row spans several
 localparam BSW_L2_RAM_W = 256;
@@ -45,5 +45,8 @@ localparam BSW_L2_PARK_DEPTH = 4;
 localparam BSW_L2_RSP_DEPTH = 6;
 localparam BSW_L2_HIST = 8;
 
-// Cycles a NAPOT scrub waits for an idle P0 slot before it takes a lookup slot
-localparam BSW_L2_SCRUB_WAIT = 16;
+// Fills issued in a row before a waiting lookup gets the slot
+localparam BSW_L2_FILL_RUN = 2;
+
+// Cycles a fill can wait at the head of the fill queue
+localparam BSW_L2_FILL_WAIT = 8;

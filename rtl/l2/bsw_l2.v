@@ -279,19 +279,6 @@ module bsw_l2 #(
       .park_head_early  (park_head_early)
   );
 
-  // NAPOT installs
-  wire take_napot;
-  wire issue_scrub;
-  wire issue_install;
-  wire pend_valid;
-  wire [BSW_VPN_W-1:0] pend_vpn;
-  wire [BSW_L2E_W-1:0] pend_key;
-  wire [BSW_SEQ_W-1:0] pend_seq;
-  wire install_req;
-  wire scrub_req;
-  wire [BSW_VPN_W-1:0] scrub_vpn;
-  wire scrub_due;
-
   // Rows that fills in P1 to P3 will write
   wire [ROW_W:0] p1_write_loc = (p1_op == BSW_L2_OP_INSTALL) ? loc_napot(p1_vpn) : loc_4k(p1_vpn);
   wire [ROW_W:0] p2_write_loc = (p2_op == BSW_L2_OP_INSTALL) ? loc_napot(p2_vpn) : loc_4k(p2_vpn);
@@ -331,7 +318,7 @@ module bsw_l2 #(
   wire rsp_room = ({1'b0, rsp_count} + {2'b00, look_flight}) < BSW_L2_RSP_DEPTH;
   wire park_room = ({1'b0, park_count} + {2'b00, look_flight}) < BSW_L2_PARK_DEPTH;
 
-  // P0 arbitration: fence probe, fills, parked, new, scrub
+  // P0 arbitration: fence probe, fill, parked, new
   wire fence_vpn_busy = row_busy(
       sf_msg[BSW_FMSG_VPN_LSB+:BSW_VPN_W],
       p1_writes,
@@ -344,37 +331,40 @@ module bsw_l2 #(
   wire fq_vpn_busy = row_busy(
       fq_vpn, p1_writes, p1_write_loc, p2_writes, p2_write_loc, p3_writes, p3_write_loc
   );
-  wire pend_vpn_busy = row_busy(
-      pend_vpn, p1_writes, p1_write_loc, p2_writes, p2_write_loc, p3_writes, p3_write_loc
-  );
-  wire scrub_vpn_busy = row_busy(
-      scrub_vpn, p1_writes, p1_write_loc, p2_writes, p2_write_loc, p3_writes, p3_write_loc
-  );
+  // A lookup waiting behind BSW_L2_FILL_RUN fills in a row gets the next slot
+  reg [1:0] fill_run;
+  wire look_due = (fill_run == BSW_L2_FILL_RUN);
 
   wire issue_probe = fence_probe_req && !ram_bubble && !fence_vpn_busy;
-  assign issue_install = !issue_probe && install_req && !ram_bubble && !pend_vpn_busy;
-  wire issue_fill = !issue_probe && !issue_install && !fq_empty && fq_is_4k && !ram_bubble &&
+  wire issue_fill = !issue_probe && !look_due && !fq_empty && !fq_is_cam && !ram_bubble &&
                     !fq_vpn_busy;
-  wire issue_cam_fill = !issue_probe && !issue_install && !fq_empty && fq_is_cam && !cam_fill_busy;
-  assign take_napot = !fq_empty && fq_is_napot;
-  wire slot_taken = issue_probe || issue_install || issue_fill || issue_cam_fill;
+  wire issue_cam_fill = !issue_probe && !look_due && !fq_empty && fq_is_cam && !cam_fill_busy;
+  wire slot_taken = issue_probe || issue_fill || issue_cam_fill;
   // A parked miss waits for a free MSHR entry, or for the finished count to reach its own
   wire park_wake = park_head_stale || (!park_head_early && (mshr_alloc_ready || park_head_ahead));
-  // A scrub that has waited its limit holds lookups back until it issues
-  wire issue_park = !slot_taken && (park_count != 0) && park_wake && !ram_bubble && rsp_room &&
-                    !scrub_due;
-  wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room &&
-                !scrub_due;
+  wire park_ready = (park_count != 0) && park_wake;
+  wire issue_park = !slot_taken && park_ready && !ram_bubble && rsp_room;
+  wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room;
   wire issue_new = new_ok && miss_valid;
-  assign issue_scrub = !slot_taken && !issue_park && !issue_new && scrub_req && !ram_bubble &&
-                       !scrub_vpn_busy;
+  wire look_waiting = l2_live && rsp_room && ((miss_valid && park_room) || park_ready);
 
   assign miss_ready = new_ok;
   assign fence_probe_grant = issue_probe;
-  assign fq_pop = issue_fill || issue_cam_fill || take_napot;
+  assign fq_pop = issue_fill || issue_cam_fill;
   assign park_pop = issue_park;
 
-  wire                  issue_any = slot_taken || issue_park || issue_new || issue_scrub;
+  // Count fills issued while a lookup waits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_run <= 2'd0;
+    end else if (issue_new || issue_park || !look_waiting) begin
+      fill_run <= 2'd0;
+    end else if (issue_fill || issue_cam_fill) begin
+      fill_run <= fill_run + 2'd1;
+    end
+  end
+
+  wire                  issue_any = slot_taken || issue_park || issue_new;
   reg  [           2:0] p0_op;
   reg  [ BSW_VPN_W-1:0] p0_vpn;
   reg  [ BSW_L2E_W-1:0] p0_key;
@@ -390,24 +380,15 @@ module bsw_l2 #(
     if (issue_probe) begin
       p0_op  = BSW_L2_OP_PROBE;
       p0_vpn = sf_msg[BSW_FMSG_VPN_LSB+:BSW_VPN_W];
-    end else if (issue_install) begin
-      p0_op  = BSW_L2_OP_INSTALL;
-      p0_vpn = pend_vpn;
-      p0_key = pend_key;
-      p0_seq = pend_seq;
     end else if (issue_fill || issue_cam_fill) begin
-      p0_op   = issue_fill ? BSW_L2_OP_FILL : BSW_L2_OP_CAMFILL;
-      p0_vpn  = fq_vpn;
-      p0_key  = make_key(fq_miss, fq_fill, 1'b1);
+      p0_op = issue_cam_fill ? BSW_L2_OP_CAMFILL : fq_is_napot ? BSW_L2_OP_INSTALL : BSW_L2_OP_FILL;
+      p0_vpn = fq_vpn;
+      p0_key = make_key(fq_miss, fq_fill, 1'b1);
       p0_miss = fq_miss;
     end else if (issue_park) begin
       p0_vpn  = park_head_msg[BSW_MISS_VPN_LSB+:BSW_VPN_W];
       p0_key  = make_key(park_head_msg, fq_fill, 1'b0);
       p0_miss = park_head_msg;
-    end else if (issue_scrub) begin
-      p0_op  = BSW_L2_OP_SCRUB;
-      p0_vpn = scrub_vpn;
-      p0_key = pend_key;
     end
   end
 
@@ -656,15 +637,13 @@ module bsw_l2 #(
     endcase
   end
 
-  // Install fills that pass rule 2, and keep 4 KiB fills out of a region being scrubbed
+  // Install fills that pass rule 2
   wire p3_fill = p3_valid && (p3_op == BSW_L2_OP_FILL);
   wire p3_install = p3_valid && (p3_op == BSW_L2_OP_INSTALL);
   wire p3_cam_fill = p3_valid && (p3_op == BSW_L2_OP_CAMFILL);
-  wire p3_clears = p3_valid && (p3_op == BSW_L2_OP_PROBE || p3_op == BSW_L2_OP_SCRUB);
-  wire napot_clash = pend_valid && (p3_vpn[BSW_VPN_W-1:4] == pend_vpn[BSW_VPN_W-1:4]);
+  wire p3_clears = p3_valid && (p3_op == BSW_L2_OP_PROBE);
 
-  assign sa_commit_p3 = p3_clears || (p3_install && !p3_covered) ||
-                        (p3_fill && !p3_covered && !napot_clash);
+  assign sa_commit_p3 = p3_clears || (p3_install && !p3_covered) || (p3_fill && !p3_covered);
   assign cam_commit_p3 = p3_cam_fill && !p3_covered;
   assign fence_probe_done = p3_valid && (p3_op == BSW_L2_OP_PROBE);
 
@@ -681,27 +660,6 @@ module bsw_l2 #(
       .fill_valid    (fill_valid),
       .fill_ready    (fill_ready),
       .fill_msg      (fill_msg)
-  );
-
-  // NAPOT scrub sequence
-  bsw_l2_napot u_napot (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .napot_take         (take_napot),
-      .napot_take_vpn     (fq_vpn),
-      .napot_take_key     (make_key(fq_miss, fq_fill, 1'b1)),
-      .napot_take_seq     (fq_fill[BSW_FILL_SEQ_LSB+:BSW_SEQ_W]),
-      .napot_scrub_issue  (issue_scrub),
-      .napot_install_issue(issue_install),
-      .napot_install_p3   (p3_install),
-      .napot_pend_valid   (pend_valid),
-      .napot_pend_vpn     (pend_vpn),
-      .napot_pend_key     (pend_key),
-      .napot_pend_seq     (pend_seq),
-      .napot_install_req  (install_req),
-      .napot_scrub_req    (scrub_req),
-      .napot_scrub_vpn    (scrub_vpn),
-      .napot_scrub_due    (scrub_due)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */  // fields the slice does not use

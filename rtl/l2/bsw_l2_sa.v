@@ -32,6 +32,7 @@ module bsw_l2_sa #(
   localparam ENTRIES = 2 * L2_ROWS * L2_WAYS;
   localparam WAY_IDX_W = (L2_WAYS > 1) ? $clog2(L2_WAYS) : 1;
   localparam H = BSW_L2_HASH_W;
+  localparam T = BSW_L2_TAG_HASH_W;
 
   // Index functions
   /* verilator lint_off UNUSEDSIGNAL */  // each takes a whole VPN and keeps its index bits
@@ -64,6 +65,15 @@ module bsw_l2_sa #(
     input [BSW_VMID_W-1:0] vmid;
     begin
       fold_vmid = vmid[3:0] ^ vmid[7:4] ^ vmid[11:8] ^ {2'b00, vmid[13:12]};
+    end
+  endfunction
+
+  function automatic [T-1:0] fold_tag;
+    input [TAG_W-1:0] tag;
+    integer i;
+    begin
+      fold_tag = {T{1'b0}};
+      for (i = 0; i < TAG_W; i = i + 1) fold_tag[i%T] = fold_tag[i%T] ^ tag[i];
     end
   endfunction
 
@@ -127,6 +137,8 @@ module bsw_l2_sa #(
   reg  [  ENTRIES-1:0] ent_split;
   reg  [ENTRIES*H-1:0] ent_ahash;
   reg  [ENTRIES*H-1:0] ent_vhash;
+  reg  [  ENTRIES-1:0] ent_small;
+  reg  [ENTRIES*T-1:0] ent_thash;
   reg  [WAY_IDX_W-1:0] bank_rr                              [0:1];
 
   // P3 state
@@ -145,6 +157,9 @@ module bsw_l2_sa #(
   reg                  p3_new_split;
   reg  [        H-1:0] p3_new_ahash;
   reg  [        H-1:0] p3_new_vhash;
+  reg                  p3_new_small;
+  reg  [        T-1:0] p3_new_thash;
+  reg                  p3_range;
 
   // RAM ports, one per bank
   wire [ ROW_BITS-1:0] ram_rdata                            [0:1];
@@ -204,7 +219,6 @@ module bsw_l2_sa #(
   wire                     op_fill = sa_valid_p2 && (sa_op_p2 == BSW_L2_OP_FILL);
   wire                     op_install = sa_valid_p2 && (sa_op_p2 == BSW_L2_OP_INSTALL);
   wire                     op_probe = sa_valid_p2 && (sa_op_p2 == BSW_L2_OP_PROBE);
-  wire                     op_scrub = sa_valid_p2 && (sa_op_p2 == BSW_L2_OP_SCRUB);
 
   reg  [      L2_WAYS-1:0] hit_4k;
   reg  [      L2_WAYS-1:0] hit_napot;
@@ -287,6 +301,9 @@ module bsw_l2_sa #(
       p3_new_split <= 1'b0;
       p3_new_ahash <= {H{1'b0}};
       p3_new_vhash <= {H{1'b0}};
+      p3_new_small <= 1'b0;
+      p3_new_thash <= {T{1'b0}};
+      p3_range <= 1'b0;
     end else begin
       p3_write <= op_fill || op_install;
       p3_bank <= write_bank;
@@ -295,7 +312,7 @@ module bsw_l2_sa #(
       p3_row_napot <= row_napot_p2;
       p3_bank_4k <= bank_4k_p2;
       p3_victim <= victim;
-      p3_clear_4k <= op_fill ? overlap_4k : op_probe ? probe_4k : op_scrub ? overlap_4k : {L2_WAYS{1'b0}};
+      p3_clear_4k <= op_fill ? overlap_4k : op_probe ? probe_4k : {L2_WAYS{1'b0}};
       p3_clear_napot <= (op_fill || op_install) ? overlap_napot :
                         op_probe ? probe_napot : {L2_WAYS{1'b0}};
       p3_new_virt <= sa_key_p2[BSW_L2E_VIRT_BIT];
@@ -305,6 +322,9 @@ module bsw_l2_sa #(
                        sa_key_p2[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]);
       p3_new_ahash <= fold_asid(sa_key_p2[BSW_L2E_ASID_LSB+:BSW_ASID_W]);
       p3_new_vhash <= fold_vmid(sa_key_p2[BSW_L2E_VMID_LSB+:BSW_VMID_W]);
+      p3_new_small <= (sa_key_p2[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K);
+      p3_new_thash <= fold_tag(tag_p2);
+      p3_range <= op_install;
     end
   end
 
@@ -324,14 +344,17 @@ module bsw_l2_sa #(
   end
 
   // Flash clear by the flops
-  wire         f_nop = sa_fence[BSW_FMSG_NOP_BIT];
-  wire         f_virt = sa_fence[BSW_FMSG_VIRT_BIT];
-  wire         f_gstage = sa_fence[BSW_FMSG_GSTAGE_BIT];
-  wire         f_use_addr = sa_fence[BSW_FMSG_USE_ADDR_BIT];
-  wire         f_use_asid = sa_fence[BSW_FMSG_USE_ASID_BIT];
-  wire         f_all_vmid = sa_fence[BSW_FMSG_ALL_VMID_BIT];
-  wire [H-1:0] f_ahash = fold_asid(sa_fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W]);
-  wire [H-1:0] f_vhash = fold_vmid(sa_fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W]);
+  wire           f_nop = sa_fence[BSW_FMSG_NOP_BIT];
+  wire           f_virt = sa_fence[BSW_FMSG_VIRT_BIT];
+  wire           f_gstage = sa_fence[BSW_FMSG_GSTAGE_BIT];
+  wire           f_use_addr = sa_fence[BSW_FMSG_USE_ADDR_BIT];
+  wire           f_use_asid = sa_fence[BSW_FMSG_USE_ASID_BIT];
+  wire           f_all_vmid = sa_fence[BSW_FMSG_ALL_VMID_BIT];
+  wire [  H-1:0] f_ahash = fold_asid(sa_fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W]);
+  wire [  H-1:0] f_vhash = fold_vmid(sa_fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W]);
+
+  // Rows of a NAPOT range share the 4 KiB row bits above bit 3
+  wire [ROW_W:0] range_group = {1'b0, p3_row_4k} >> 4;
 
   genvar bk, rw, wy;
   generate
@@ -342,6 +365,7 @@ module bsw_l2_sa #(
           localparam [0:0] ENT_BANK = bk;
           localparam [ROW_W-1:0] ENT_ROW = rw;
           localparam ENT_WAY = wy;
+          localparam [ROW_W:0] ENT_GROUP = rw >> 4;
 
           wire virt_ok = (ent_virt[e] == f_virt);
           wire vmid_ok = !ent_virt[e] || f_all_vmid || (ent_vhash[e*H+:H] == f_vhash);
@@ -356,6 +380,14 @@ module bsw_l2_sa #(
           wire commit_set = ram_write && (p3_bank == ENT_BANK) && (p3_row == ENT_ROW) &&
                         p3_victim[ENT_WAY];
 
+          // Clear the 4 KiB entries of a NAPOT install's range by the flops
+          wire at_range = (p3_bank_4k == ENT_BANK) && (range_group == ENT_GROUP);
+          wire range_ctx = (ent_virt[e] == p3_new_virt) &&
+                       (!ent_virt[e] || (ent_vhash[e*H+:H] == p3_new_vhash)) &&
+                       (ent_g[e] || p3_new_g || (ent_ahash[e*H+:H] == p3_new_ahash));
+          wire range_clear = sa_commit_p3 && p3_range && at_range && ent_small[e] &&
+                         (ent_thash[e*T+:T] == p3_new_thash) && range_ctx;
+
           // A fill wins over a clear in the same cycle, because its own rule-2 check saw the fence
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
@@ -365,6 +397,8 @@ module bsw_l2_sa #(
               ent_split[e] <= 1'b0;
               ent_ahash[e*H+:H] <= {H{1'b0}};
               ent_vhash[e*H+:H] <= {H{1'b0}};
+              ent_small[e] <= 1'b0;
+              ent_thash[e*T+:T] <= {T{1'b0}};
             end else if (commit_set) begin
               ent_valid[e] <= 1'b1;
               ent_virt[e] <= p3_new_virt;
@@ -372,7 +406,9 @@ module bsw_l2_sa #(
               ent_split[e] <= p3_new_split;
               ent_ahash[e*H+:H] <= p3_new_ahash;
               ent_vhash[e*H+:H] <= p3_new_vhash;
-            end else if (flash_hit || commit_clear) begin
+              ent_small[e] <= p3_new_small;
+              ent_thash[e*T+:T] <= p3_new_thash;
+            end else if (flash_hit || commit_clear || range_clear) begin
               ent_valid[e] <= 1'b0;
             end
           end
