@@ -34,6 +34,13 @@ module bsw_l2_sa #(
   localparam H = BSW_L2_HASH_W;
   localparam T = BSW_L2_TAG_HASH_W;
 
+  // Refuse builds below 16 rows, whose 4 KiB row would not hold VPN[3:0]
+  generate
+    if (L2_ROWS < 16) begin : g_rows_below_16
+      bsw_l2_rows_must_be_16_or_more u_check ();
+    end
+  endgenerate
+
   // Index functions
   /* verilator lint_off UNUSEDSIGNAL */  // each takes a whole VPN and keeps its index bits
   function automatic [ROW_W-1:0] row_4k;

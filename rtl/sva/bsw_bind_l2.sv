@@ -36,7 +36,15 @@ bind bsw_l2 bsw_l2_sva #(
     .sa_write_data   (u_sa.p3_row_data),
     .cam_valid       (u_cam.cam_valid),
     .cam_tag         (u_cam.cam_tag),
-    .cam_data        (u_cam.cam_data)
+    .cam_data        (u_cam.cam_data),
+    .sa_write_way    (u_sa.p3_victim),
+    .mshr_fill_valid (mshr_fill_valid),
+    .mshr_fill_ready (mshr_fill_ready),
+    .fill_queue_empty(fq_empty),
+    .fill_queue_pop  (fq_pop),
+    .fill_issue      (issue_fill),
+    .fill_napot      (fq_is_napot),
+    .look_due        (look_due)
 );
 
 bind bsw_mshr bsw_mshr_sva #(

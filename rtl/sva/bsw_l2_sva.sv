@@ -37,7 +37,15 @@ module bsw_l2_sva #(
     input logic [L2_WAYS*(BSW_VPN_W-$clog2(L2_ROWS)-1+BSW_L2E_W)-1:0] sa_write_data,
     input logic [                                         L2_CAM-1:0] cam_valid,
     input logic [                           L2_CAM*(BSW_VPN_W-9)-1:0] cam_tag,
-    input logic [                               L2_CAM*BSW_L2E_W-1:0] cam_data
+    input logic [                               L2_CAM*BSW_L2E_W-1:0] cam_data,
+    input logic [                                        L2_WAYS-1:0] sa_write_way,
+    input logic                                                       mshr_fill_valid,
+    input logic                                                       mshr_fill_ready,
+    input logic                                                       fill_queue_empty,
+    input logic                                                       fill_queue_pop,
+    input logic                                                       fill_issue,
+    input logic                                                       fill_napot,
+    input logic                                                       look_due
 );
 
   `include "bsw_defs.vh"
@@ -242,6 +250,104 @@ module bsw_l2_sva #(
                 c,
                 fence_cur[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]
             );
+        end
+      end
+    end
+  end
+
+  // The fill at the head issues within BSW_L2_FILL_WAIT cycles
+  logic [7:0] fill_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_wait <= '0;
+    else if (fill_queue_empty || fill_queue_pop) fill_wait <= '0;
+    else if (fill_wait != '1) fill_wait <= fill_wait + 8'd1;
+  end
+  a_fill_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_wait <= BSW_L2_FILL_WAIT)
+  else $error("bsw_l2: fill waited %0d cycles at the head of the fill queue", fill_wait);
+
+  // NAPOT installs and lookups sharing the P0 slot
+  c_napot_over_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_issue && fill_napot && miss_valid);
+  c_look_due :
+  cover property (@(posedge clk) disable iff (!rst_n) look_due && !fill_queue_empty);
+
+  // Overlap of two set-associative entries, with the VPN of each rebuilt from its place
+  function automatic logic [BSW_VPN_W-1:0] sa_vpn(input int b, input int r,
+                                                  input logic [WAY_W-1:0] way);
+    logic [BSW_L2E_W-1:0] e;
+    e = way[BSW_L2E_W-1:0];
+    sa_vpn = '0;
+    sa_vpn[BSW_VPN_W-1:TAG_LSB] = way[BSW_L2E_W+:TAG_W];
+    if (e[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K) begin
+      for (int k = 0; k < ROW_W; k++) sa_vpn[(k<4)?k : k+1] = r[k];
+      sa_vpn[4] = b[0];
+    end else begin
+      sa_vpn[ROW_W+4:5] = r[ROW_W-1:0];
+      sa_vpn[4] = !b[0];
+    end
+  endfunction
+
+  function automatic logic overlaps(
+      input logic [BSW_VPN_W-1:0] vpn_a, input logic [BSW_L2E_W-1:0] a,
+      input logic [BSW_VPN_W-1:0] vpn_b, input logic [BSW_L2E_W-1:0] b);
+    logic [BSW_VPN_W-1:0] mask;
+    mask = size_mask(a[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]) | size_mask(b[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]);
+    overlaps = (((vpn_a ^ vpn_b) & ~mask) == '0) &&
+        (a[BSW_L2E_VIRT_BIT] == b[BSW_L2E_VIRT_BIT]) &&
+        (a[BSW_L2E_SPACE_LSB+:BSW_SPACE_W] == b[BSW_L2E_SPACE_LSB+:BSW_SPACE_W]) &&
+        (a[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W] == b[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W]) &&
+        (!a[BSW_L2E_VIRT_BIT] ||
+         (a[BSW_L2E_VMID_LSB+:BSW_VMID_W] == b[BSW_L2E_VMID_LSB+:BSW_VMID_W])) &&
+        (a[BSW_L2E_G_BIT] || b[BSW_L2E_G_BIT] ||
+         (a[BSW_L2E_ASID_LSB+:BSW_ASID_W] == b[BSW_L2E_ASID_LSB+:BSW_ASID_W]));
+  endfunction
+
+  // Check the entry written last cycle against every other valid entry
+  logic written;
+  logic written_bank;
+  logic [ROW_W-1:0] written_row;
+  logic [L2_WAYS-1:0] written_way;
+  always_ff @(posedge clk) begin
+    written <= rst_n && sa_write;
+    written_bank <= sa_write_bank;
+    written_row <= sa_write_row;
+    written_way <= sa_write_way;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && written) begin
+      for (int v = 0; v < L2_WAYS; v++) begin
+        if (written_way[v] && sa_valid[(int'(written_bank)*L2_ROWS+int'(written_row))*L2_WAYS+v]) begin
+          logic [WAY_W-1:0] new_way;
+          logic [BSW_VPN_W-1:0] new_vpn;
+          new_way = shadow[written_bank][written_row][v*WAY_W+:WAY_W];
+          new_vpn = sa_vpn(int'(written_bank), int'(written_row), new_way);
+          for (int b = 0; b < 2; b++) begin
+            for (int r = 0; r < L2_ROWS; r++) begin
+              for (int w = 0; w < L2_WAYS; w++) begin
+                if (sa_valid[(b*L2_ROWS+r)*L2_WAYS+w] &&
+                    !(b == int'(written_bank) && r == int'(written_row) && w == v)) begin
+                  logic [WAY_W-1:0] old_way;
+                  old_way = shadow[b][r][w*WAY_W+:WAY_W];
+                  a_sa_overlap :
+                  assert (!overlaps(
+                      new_vpn, new_way[BSW_L2E_W-1:0], sa_vpn(b, r, old_way), old_way[BSW_L2E_W-1:0]
+                  ))
+                  else
+                    $error(
+                        "bsw_l2: entry written at bank %0d row %0d way %0d overlaps bank %0d row %0d way %0d",
+                        written_bank,
+                        written_row,
+                        v,
+                        b,
+                        r,
+                        w
+                    );
+                end
+              end
+            end
+          end
         end
       end
     end
