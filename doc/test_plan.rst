@@ -76,7 +76,7 @@ Test files
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, fill races on one
-       row, global overlap, the fill and fence race, NAPOT scrubs, CAM
+       row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR and reset under
        traffic.
    * - ``dv/top/test_top_smoke.py``
@@ -277,6 +277,13 @@ at the top level.
      - ``bsw_l2_sva``
      - A fence reaches the L2 in the cycle a walk result is taken from the
        MSHR
+   * - ``c_napot_over_lookup``
+     - ``bsw_l2_sva``
+     - A NAPOT install takes the P0 slot while a new miss waits
+   * - ``c_look_due``
+     - ``bsw_l2_sva``
+     - A fill waits at the head of the fill queue while ``look_due`` holds
+       the slot for a lookup
    * - ``c_fence_over_ac``
      - ``bsw_shoot_sva``
      - A fence is accepted while an AtomicCompare waits for ``ac_hold`` to
@@ -966,8 +973,9 @@ Limitations
   walk caches and the kill of walks that began before the fence) is checked
   in simulation only.
 * The single-match invariant is not proved for the L2 set-associative
-  banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
-  checked by ``a_sa_single`` in simulation.
+  banks, whose rows sit in RAM. It is checked in simulation by
+  ``a_sa_single`` on every lookup and by ``a_sa_overlap`` after every bank
+  write.
 * Exactly-once answers are proved in the L1 only, not in the MSHR or the
   network.
 * The answer bound is bounded and holds in the restricted environment above.

@@ -543,7 +543,8 @@ fixed seed, and all 19 pass.
    * - fill and fence race
      - A walk result and a covering fence swept over nine relative cycles
    * - NAPOT scrub, NAPOT scrub race
-     - NAPOT fills over 4 KiB entries, and global 4 KiB fills during the scrub
+     - NAPOT fills over fenced 4 KiB entries, and global 4 KiB fills of the
+       range racing the NAPOT install
    * - NAPOT install bound
      - A NAPOT walk under a hit in every cycle; a miss to another page of the
        range 300 cycles after the answer must not walk
@@ -563,6 +564,34 @@ flash clear removed, rule-2 check removed in P1 or in P2, row interlock
 removed, RAM bubble removed, NAPOT eviction by a 4 KiB fill removed, CAM
 overlap clear removed, probe clear removed, MSHR abandonment removed,
 rule 3 removed, ahead parking removed, coalescing key without the context,
-hit without the permission check, and the NAPOT scrub guard removed. The
-NAPOT install bound case fails on the RTL without ``scrub_due``, where the
-second miss walks again.
+and hit without the permission check. The NAPOT range clear removed fails
+only the case with 4 KiB entries of the range in the L2 below, through the
+overlap check, because the NAPOT cases above fence the 4 KiB entries away
+before the install.
+
+``dv/unit/slice/test_slice_napot.py`` runs the NAPOT install cases on the
+same testbench, with three 4 KiB pages looked up in every cycle. Each NAPOT
+walk is followed, 24 cycles after its answer, by misses to pages of its range
+that must be answered from the L2 with the NAPOT translation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - back to back
+     - Four NAPOT walks ending in one cycle, one cycle apart and nine apart
+   * - full queue
+     - Twelve NAPOT walks as fast as four engines allow, among 4 KiB fills
+       and by-address fence probes, so the fill queue fills up
+   * - fence in the install
+     - A by-address fence covering one range at eight points from its answer
+       to past its install, with a second range behind it uncovered
+   * - over 4 KiB entries
+     - 4 KiB entries of the range, one global from another ASID, in the L2
+       when the range is rewritten as NAPOT without a fence, with lookups of
+       them through the install
+   * - reset in the install
+     - Reset at eight points from the answer on, then every page walks again
+       and a new install of the range lands

@@ -186,8 +186,7 @@ class WarmCacheReads(PerfTest):
                     f"target warm_cache_reads missed: {average:.2f} reads per miss, target {WARM_READS_TARGET}")
 
 
-# Expected to fail until a waiting NAPOT install can take lookup slots
-@pyuvm.test(expect_fail=True)
+@pyuvm.test()
 class NapotLookupRate(PerfTest):
     """L2 lookups per cycle under steady L1 misses to NAPOT pages and to 4 KiB pages, and NAPOT installs."""
 

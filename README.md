@@ -42,6 +42,17 @@ reduced build (two harts, two slices) unless a unit test is named.
 
 - Bare and M-mode translation, and Sv39 and Sv48 with every page size, 64 KiB
   NAPOT pages, PBMT and global pages.
+- NAPOT installs in one L2 pipeline slot, like any other fill. The install
+  clears the 4 KiB entries of its range by flops kept with each entry, so
+  there are no scrubs. A 4 KiB fill of a page inside a NAPOT range is
+  therefore never dropped and never waits for a scrub. It waits only for the
+  row interlock while the NAPOT install is in the pipeline, and the later of
+  the two stays. Every walk result is in the L2 within 24 cycles of its
+  answer unless a fence covers it (`dv/unit/slice/test_slice_napot.py`).
+  Under steady traffic to NAPOT pages a slice looks up 0.904 misses per cycle
+  against 0.889 on 4 KiB pages, and no NAPOT page is walked again after
+  warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
+  configuration, seed 1).
 - VS-stage-only translation with HLV and HLVX, G-stage-only Sv39x4 and
   Sv48x4, and nested Sv39 over Sv39x4 and Sv48 over Sv48x4.
 - Hardware A/D update (Svadu) in every stage, by AtomicCompare on the AXI
@@ -174,14 +185,13 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 |---|---|
 | `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
-| NAPOT pages under steady traffic can be walked again and never installed | The NAPOT scrub now takes a lookup slot after 16 cycles of waiting, but a waiting NAPOT install is still dropped when another walk of its slice ends. `NapotLookupRate` in `dv/top/test_top_perf.py` runs as an expected failure (in the last CI run, 0.838 lookups per cycle per slice on NAPOT pages against 0.903 on 4 KiB pages, with 20 NAPOT pages walked again). |
-| Some L2 installs are dropped, and some fences abandon more walks than they cover | A 4 KiB fill inside a scrub range and a fill meeting a full fill queue are not installed. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
+| Some L2 installs are dropped, and some fences abandon more walks than they cover | A walk result that meets a full L2 fill queue is not installed until `bsw_mshr` holds results while the queue is full. A NAPOT install also clears 4 KiB entries of its 16 rows that share its 6-bit tag hash and hashed context without overlapping it (about one such entry in 64). A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | The sequence-number limit covers the network only | A miss stamped 64 fences back holds fences while it waits in the network, but its time inside the L1 before it is presented is not bounded by this. No top-level test makes the network's age flag fire, and done can exceed the fence targets while it is raised. |
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
-| Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
+| Three SVA cover points are not written | Coalesced waiters woken together, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
 | The L1 checker uses the full-configuration answer bound in every build, and the L2 checker's bound is 50,000 cycles | The first is looser than needed in small builds. The second is below the worst case of the specification's formula. |
