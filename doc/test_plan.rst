@@ -179,20 +179,6 @@ Test files
        two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
 
-The test below is an expected failure. It stays in the suite and is listed
-as a known issue in the README.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Reason
-   * - ``dv/top/test_top_perf.py`` NapotLookupRate
-     - Under steady traffic some NAPOT pages are walked again and never
-       installed, because a waiting NAPOT install is dropped when another
-       walk of its slice ends
-
 Cover points
 ------------
 
