@@ -23,7 +23,8 @@ Modules
      - P0 arbitration, stage registers, P3 outcome with ``bsw_chk``, fill
        queue
    * - ``bsw_l2_park``
-     - Park buffer of misses that wait for an MSHR entry or for a fence
+     - Park buffer of misses that wait for an MSHR entry or for a fence, and
+       the age check of every parked miss
    * - ``bsw_l2_sa``
      - The two set-associative banks (one ``bsw_ram_sp`` each), per-entry
        flops, tag compare, victim choice, row merge and write, flash clear
@@ -35,7 +36,8 @@ Modules
        ``sf_*`` events, the rule-2 and rule-3 checks
    * - ``bsw_l2_rsp``
      - Response queue and the arbitration of L2 and MSHR answers onto
-       ``fill_*``
+       ``fill_*``, and the age check of the queue head and the output
+       register
    * - ``bsw_l2_cover_entry``, ``bsw_l2_cover_miss``
      - Whether one fence covers one entry, or one miss by an rs1=x0 form
        (combinational)
@@ -213,6 +215,13 @@ FILL_SEQ of an L2 answer is the finished count sampled in P1. Each accepted
 miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
 decided. A miss parked only because it was ahead of the slice is counted when
 it is looked up again.
+
+``l2_aged`` is a flop that is set in the cycle after a parked miss, the head
+of the response queue or the answer in the output register carries a
+sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
+number ahead of ``sf_seq``, such as the started count of a retry, is never
+aged. The fill queue is not checked, because a walk result leaves it within
+17 cycles (see `Fills`_).
 
 Fills
 -----

@@ -33,7 +33,8 @@ module bsw_l2 #(
     output wire                  mshr_rsp_ready,
     input  wire [BSW_FILL_W-1:0] mshr_rsp_msg,
     output wire                  cnt_l2_hit,
-    output wire                  cnt_l2_miss
+    output wire                  cnt_l2_miss,
+    output wire                  l2_aged
 );
 
   `include "bsw_defs.vh"
@@ -260,6 +261,7 @@ module bsw_l2 #(
   wire                  park_head_ahead;
   wire                  park_head_stale;
   wire                  park_head_early;
+  wire                  park_aged;
 
   bsw_l2_park u_park (
       .clk              (clk),
@@ -276,7 +278,8 @@ module bsw_l2 #(
       .park_head_counted(park_head_counted),
       .park_head_ahead  (park_head_ahead),
       .park_head_stale  (park_head_stale),
-      .park_head_early  (park_head_early)
+      .park_head_early  (park_head_early),
+      .park_aged        (park_aged)
   );
 
   // Rows that fills in P1 to P3 will write
@@ -648,19 +651,33 @@ module bsw_l2 #(
   assign fence_probe_done = p3_valid && (p3_op == BSW_L2_OP_PROBE);
 
   // Responses
+  wire rsp_aged;
+
   bsw_l2_rsp u_rsp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rsp_push      (rsp_kind != RSP_NONE),
-      .rsp_push_msg  (rsp_msg),
-      .rsp_count     (rsp_count),
-      .mshr_rsp_valid(mshr_rsp_valid),
-      .mshr_rsp_ready(mshr_rsp_ready),
-      .mshr_rsp_msg  (mshr_rsp_msg),
-      .fill_valid    (fill_valid),
-      .fill_ready    (fill_ready),
-      .fill_msg      (fill_msg)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rsp_push        (rsp_kind != RSP_NONE),
+      .rsp_push_msg    (rsp_msg),
+      .rsp_count       (rsp_count),
+      .mshr_rsp_valid  (mshr_rsp_valid),
+      .mshr_rsp_ready  (mshr_rsp_ready),
+      .mshr_rsp_msg    (mshr_rsp_msg),
+      .fill_valid      (fill_valid),
+      .fill_ready      (fill_ready),
+      .fill_msg        (fill_msg),
+      .rsp_finished_seq(sf_seq),
+      .rsp_aged        (rsp_aged)
   );
+
+  // Report aged state to the shootdown unit from a flop
+  reg l2_aged_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) l2_aged_q <= 1'b0;
+    else l2_aged_q <= park_aged || rsp_aged;
+  end
+
+  assign l2_aged = l2_aged_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // fields the slice does not use
   wire unused_signals = &{1'b0, fq_count, fence_busy, cam_hits_p2, sa_hits_p2, chk_s2_deny,

@@ -16,7 +16,8 @@ module bsw_l2_park (
     output wire                  park_head_counted,
     output wire                  park_head_ahead,
     output wire                  park_head_stale,
-    output wire                  park_head_early
+    output wire                  park_head_early,
+    output wire                  park_aged
 );
 
   `include "bsw_defs.vh"
@@ -43,6 +44,22 @@ module bsw_l2_park (
   wire [BSW_SEQ_W-1:0] park_head_lead = park_head_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] -
                                         park_finished_seq;
   assign park_head_early = (park_head_lead != 0) && !park_head_lead[BSW_SEQ_W-1];
+
+  // Report a parked miss whose stamp has fallen BSW_AGE_LIMIT fences behind the finished count
+  reg [BSW_L2_PARK_DEPTH-1:0] park_entry_aged;
+  always @(*) begin : age_check
+    integer i;
+    reg [PARK_IDX_W-1:0] place;
+    reg [BSW_SEQ_W-1:0] lag;
+    for (i = 0; i < BSW_L2_PARK_DEPTH; i = i + 1) begin
+      place = i[PARK_IDX_W-1:0] - park_head;
+      lag = park_finished_seq - park_msg[i][BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      park_entry_aged[i] = ({1'b0, place} < park_fill) && !lag[BSW_SEQ_W-1] &&
+          (lag >= BSW_AGE_LIMIT);
+    end
+  end
+
+  assign park_aged = |park_entry_aged;
 
   // Park buffer
   always @(posedge clk or negedge rst_n) begin : park_state

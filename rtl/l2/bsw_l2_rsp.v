@@ -12,7 +12,9 @@ module bsw_l2_rsp (
     input  wire [BSW_FILL_W-1:0] mshr_rsp_msg,
     output wire                  fill_valid,
     input  wire                  fill_ready,
-    output wire [BSW_FILL_W-1:0] fill_msg
+    output wire [BSW_FILL_W-1:0] fill_msg,
+    input  wire [ BSW_SEQ_W-1:0] rsp_finished_seq,
+    output wire                  rsp_aged
 );
 
   `include "bsw_defs.vh"
@@ -77,6 +79,13 @@ module bsw_l2_rsp (
     if (out_load && pick_mshr) out_msg <= mshr_rsp_msg;
     else if (out_load && pick_pipe) out_msg <= pipe_msg;
   end
+
+  // Report an answer whose stamp has fallen BSW_AGE_LIMIT fences behind the finished count
+  wire [BSW_SEQ_W-1:0] head_lag = rsp_finished_seq - queue_head[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire [BSW_SEQ_W-1:0] out_lag = rsp_finished_seq - out_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire head_aged = !queue_empty && !head_lag[BSW_SEQ_W-1] && (head_lag >= BSW_AGE_LIMIT);
+  wire out_aged = out_valid && !out_lag[BSW_SEQ_W-1] && (out_lag >= BSW_AGE_LIMIT);
+  assign rsp_aged = head_aged || out_aged;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the pipeline never pushes into a full queue
   wire unused_full = queue_full;

@@ -159,6 +159,7 @@ module bsw_slice #(
   wire                               walk_ac_lost;
   wire                               mshr_aged;
   wire                               walk_aged;
+  wire                               l2_aged;
 
   // Second-level TLB and slice fence sequencer
   bsw_l2 #(
@@ -193,7 +194,8 @@ module bsw_slice #(
       .mshr_rsp_ready  (mshr_rsp_ready),
       .mshr_rsp_msg    (mshr_rsp_msg),
       .cnt_l2_hit      (cnt_l2_hit),
-      .cnt_l2_miss     (cnt_l2_miss)
+      .cnt_l2_miss     (cnt_l2_miss),
+      .l2_aged         (l2_aged)
   );
 
   // Miss status registers
@@ -387,7 +389,7 @@ module bsw_slice #(
   assign cnt_ac_lost = walk_ac_lost;
 
   // Report aged stamps, each flag already a flop in its unit
-  assign aged = mshr_aged || walk_aged;
+  assign aged = mshr_aged || walk_aged || l2_aged;
 
 endmodule
 

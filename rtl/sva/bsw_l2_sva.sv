@@ -255,6 +255,11 @@ module bsw_l2_sva #(
     end
   end
 
+  // No walk result meets a full fill queue
+  a_fill_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_fill_valid |-> mshr_fill_ready)
+  else $error("bsw_l2: walk result dropped on a full fill queue");
+
   // The fill at the head issues within BSW_L2_FILL_WAIT cycles
   logic [7:0] fill_wait;
   always_ff @(posedge clk or negedge rst_n) begin
