@@ -53,8 +53,8 @@ one.
    * - ``L2_ROWS``, ``L2_WAYS``, ``L2_CAM``
      - 64, 8, 64
      - small
-     - Rows per bank (two banks, a power of two of at least 16), ways, and
-       the superpage array of each slice
+     - Rows per bank (two banks, a power of two of at least 16), ways (a
+       power of two of at least 2), and the superpage array of each slice
    * - ``MSHR_ENTRIES``
      - 16
      - small

@@ -34,10 +34,13 @@ module bsw_l2_sa #(
   localparam H = BSW_L2_HASH_W;
   localparam T = BSW_L2_TAG_HASH_W;
 
-  // Refuse builds below 16 rows, whose 4 KiB row would not hold VPN[3:0]
+  // Refuse sizes the index functions and the replacement counter cannot hold
   generate
-    if (L2_ROWS < 16) begin : g_rows_below_16
-      bsw_l2_rows_must_be_16_or_more u_check ();
+    if (L2_ROWS < 16 || (L2_ROWS & (L2_ROWS - 1)) != 0) begin : g_bad_rows
+      bsw_l2_rows_must_be_a_power_of_two_from_16 u_check ();
+    end
+    if (L2_WAYS < 2 || (L2_WAYS & (L2_WAYS - 1)) != 0) begin : g_bad_ways
+      bsw_l2_ways_must_be_a_power_of_two_from_2 u_check ();
     end
   endgenerate
 
