@@ -462,11 +462,12 @@ Mutants
 fault given by its file, line, old text, new text and the test that must catch
 it. The rows were drawn once by ``scripts/mutants.py`` with ``shuf``, half of
 them in control logic, and later draws only add rows. A row leaves the table
-only when its mutated design does not build or its line is gone. Row 12
-left when its line, the scrub operation of the L2, was removed, and row 31
-was drawn in its place from the L2 lines (``scripts/mutants.py --count 1
---units l2 --seed 12``). The faults are applied to copies of the committed
-tree, never to the product.
+only when its mutated design does not build or its line is gone. Rows 7 and
+12 left when the scrub operation was removed from the L2, which took the
+line of row 12 and joined the line of row 7 with the next. Rows 31 and 32
+were drawn in their place from the L2 lines (``scripts/mutants.py --count 1
+--units l2`` with seeds 12 and 7). The faults are applied to copies of the
+committed tree, never to the product.
 
 ``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
 rows at a time. The runner exports the committed tree once, and for each row
