@@ -163,19 +163,18 @@ are ``01``, so numbers ahead of the count are never aged.
        slice buffer against ``fence_next_seq``, the next number of
        ``bsw_shoot``
    * - ``aged`` of each ``bsw_slice``
-     - The OR of ``l2_aged`` (park buffer and response queue), ``mshr_aged`` (the result being answered and the
-       answer register) and ``walk_aged`` (every busy engine), each a flop
-       in its unit
+     - The OR of ``l2_aged`` (park buffer and response queue),
+       ``mshr_aged`` (the result being answered and the answer register) and
+       ``walk_aged`` (every busy engine), each a flop in its unit
 
 ``bsw_shoot`` registers the OR of all flags in ``shoot_aged_q``, the aged
 hold, which ``bsw_top`` also carries as ``top_aged_hold`` for the checker
 and the testbench. The hold therefore rises two cycles after an entry becomes
 aged, and each OR tree starts and ends at a flop, so no unit boundary adds
 to a combinational path. The hold drops two cycles after the last aged
-entry has left its place. While it is high,
-the fences already broadcast still complete, and A/D turns may start with
-fences in the queues (see `A/D updates`_), so the walks that hold MSHR
-entries can finish.
+entry has left its place. While it is high, the fences already broadcast
+still complete, and A/D turns may start with fences in the queues (see `A/D
+updates`_), so the walks that hold MSHR entries can finish.
 
 Shootdown
 ---------
@@ -411,8 +410,8 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
      - Miss and fill channels held until taken, each miss at the slice given
        by the fold, miss IDs naming their own L1, fills at the L1 named by
        their ID, no miss or fill lost or invented, nothing taken in reset,
-       every miss that the network holds less than 96 fences behind the
-       last broadcast and at most eight ahead of it
+       every miss taken by a slice less than 128 fences behind the last
+       broadcast
    * - ``bsw_shoot_sva``
      - Broadcast messages equal to an independent decode of the accepted
        fences in per-hart order, sequence numbers consecutive from 1, at most
@@ -425,6 +424,9 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        broadcast after a cycle with ``ac_issued`` high or the aged hold
        high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high for longer
        than ``WAIT_BOUND`` cycles
+
+``bsw_age_sva`` is bound to every place that reports to the aged hold and
+checks the age of each stamp it holds, as the test plan describes.
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the
 checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
