@@ -5,6 +5,9 @@ The architecture was reviewed twice before its RTL was written, by reviewers
 who had only the requirements and the plan. Each fault below was shown with a
 concrete case and the design was changed as the table says. The first table
 holds the first review and the second table the later review of the same plan.
+The third table holds the review of the NAPOT install without scrubs, which
+replaced the scrub sequence of the L2 and was reviewed from its
+specification before its RTL was written.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
 
@@ -223,3 +226,112 @@ Second review
        GlobalAcrossVmids, ``dv/unit/l1/test_l1.py``
        overlapping_and_global_fills, ``dv/unit/slice/test_slice.py``
        test_global_overlap
+
+NAPOT install review
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A NAPOT walk of ASID 1 ends, and while its result waits for the MSHR
+       more than 8 fences of ASID 2 start in the slice. In P1 the gap from
+       FILL_SEQ exceeds the 8-entry filter history, so the install is
+       dropped although no fence covers it, and a later miss to the range
+       reads the page table, which the install bound did not allow.
+     - high
+     - Not fixed in the RTL. The walk engine restamps a walk at every fence
+       finish until the MSHR sees its result, and the fill queue holds a
+       taken result at most 17 cycles, so the gap is reached only while a
+       result waits to be taken. The interface now lists more than 8 fences
+       between the request and 24 cycles after its answer as an exception. A
+       summary filter of older fences was not built.
+     - Not covered by a directed test. ``dv/unit/slice/test_slice.py``
+       test_fence_storm runs fences at 30 % of cycles with the scoreboard
+       accepting such walks
+   * - 2
+     - Two harts with different SPACE values, or one process in Sv39 and one
+       in Sv48, use ASID 1. A NAPOT install of one clears the other's 4 KiB
+       entry of the same range, which does not overlap it, and the interface
+       gave no reason for the page-table read that follows.
+     - medium
+     - The range hash folds the tag with SPACE, the mode tag and, for V=1,
+       the VMID, so only a 6-bit collision clears such an entry. The
+       interface states which translations a NAPOT install can remove and
+       that a model must accept the walks and miss counts that follow.
+     - ``dv/unit/slice/test_slice_napot.py`` test_napot_over_l2_4k (a
+       global entry of another ASID in the range) with ``a_sa_overlap``. A
+       hash collision is not tested.
+   * - 3
+     - The install bound was stated from the slice's answer and for a miss
+       that reaches the slice, and excepted results marked not cacheable.
+       None of these is visible at a port.
+     - medium
+     - The interface states the rule at the ports, from the ``trsp``
+       transfer of the walked request, for a request accepted at any L1
+       port 24 cycles later, with the exceptions by fence acceptance in
+       place of the not-cacheable mark.
+     - ``dv/unit/slice/test_slice_napot.py`` (every case probes the range
+       24 cycles after the answer) and ``dv/top/test_top_perf.py``
+       NapotLookupRate
+   * - 4
+     - The slice testbench section still described the scrubs and their
+       mutant, counted 19 cases against 17 rows, and no case or mutant aimed
+       at the range clear. The bound case probed 300 cycles after the answer.
+     - medium
+     - The section describes the range clear and lists the NAPOT cases.
+       Removing the range clear fails the case with 4 KiB entries of the
+       range in the L2.
+     - ``dv/unit/slice/test_slice_napot.py``, whose probes come at the
+       stated 24 cycles. A 4 KiB fill of the range issued one cycle before
+       the install is not a directed case.
+   * - 5
+     - A flash clear of a fence and an install write fall on one way in the
+       same cycle, and the documents did not say which wins. If the clear
+       won, an uncovered install would be lost.
+     - medium
+     - The write wins, as the RTL already did, because its rule-2 check has
+       seen every fence started before it. The design document states it
+       and the checker asserts that a written way is valid in the next cycle.
+     - ``a_write_wins`` in ``bsw_l2_sva``, in every slice and top-level test
+   * - 6
+     - The documents did not say whether the rule-2 check compares full
+       ASIDs and VMIDs or their hashes, under which size a by-address fence
+       judges a NAPOT result, or what FILL_SEQ a walk result carries.
+     - low
+     - Stated in the design document. The check compares full values, a
+       NAPOT result is judged at 64 KiB, and FILL_SEQ is the last fence
+       finished before the MSHR saw the result.
+     - ``dv/unit/slice/test_slice.py`` test_fill_fence_race and
+       ``dv/unit/slice/test_slice_napot.py`` test_napot_fence_mid_scrub
+   * - 7
+     - A NAPOT entry whose row and tag bits equal a 4 KiB probe's sits in
+       the row that the 4 KiB probe reads. The documents did not say that it
+       is never compared as a 4 KiB entry.
+     - low
+     - Stated in the design document. Each probed row is compared only with
+       entries of its own size.
+     - ``a_sa_single`` on every lookup of every slice and top-level test
+   * - 8
+     - The bubble falls two cycles after a fill, so a steady stream runs
+       fill, fill, bubble, bubble, lookup, not fill, bubble, fill, bubble,
+       lookup. The interface hid that a bank fill costs two cycles, that an
+       interlocked fill costs none and whether CAM fills leave a bubble.
+     - low
+     - Both documents give the schedule as built. A CAM fill leaves no
+       bubble.
+     - ``c_look_due`` in ``bsw_l2_sva``, hit by
+       ``dv/unit/slice/test_slice_napot.py``
+   * - 9
+     - The interface said RAM contents are never read before an entry is
+       written, but every fill and lookup reads its row before that.
+     - low
+     - The interface says that unwritten data is read but never used,
+       because the valid flops gate it.
+     - ``dv/unit/slice/test_slice.py`` test_reset_mid_traffic

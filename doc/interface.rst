@@ -227,17 +227,35 @@ waits more than 16 cycles (see `Answer bound and targets`_). You must not make
 ``trsp_ready`` depend on ``fence_done``, because a fence's done can wait for a
 presented response to be taken.
 
-Each slice looks up one miss per cycle when no walk result or fence takes
-the cycle. A translation that a walk brings into a slice is installed there
-within 24 cycles of the slice's answer to the miss that walked it, whatever
-the load of lookups, walk results and fences, unless a fence that covers it
-reaches the slice first or the walk result is marked not cacheable. This
-holds for 64 KiB NAPOT pages as for every other size, and a NAPOT install
-removes every 4 KiB translation of its range that a lookup could match
-together with it. A miss to the same page, or to any page of the NAPOT
-range, that reaches the slice after that is answered without a page-table
-read, unless a later fill has replaced the entry or the access needs an A/D
-update or a G-stage permission the entry does not grant.
+Each slice starts at most one lookup per cycle. A walk result installed in
+the 4 KiB and NAPOT banks takes one cycle of its slice and leaves the cycle
+two later idle, a superpage result takes one cycle, and so does the probe of
+a by-address fence. After two walk results in a row, a waiting miss gets the
+next free cycle.
+
+Every translation that a walk returns is kept in the slice. Take a request R
+whose translation was walked and answered with a ``trsp`` transfer in cycle
+*a*. A later request to the same 4 KiB page, or for a 64 KiB NAPOT page to
+any page of its range, under the same context and SPACE, that is accepted at
+any L1 port in cycle *a* + 24 or later and misses in its L1, is answered
+without a page-table read. The exceptions are these:
+
+* A fence that covers the translation is accepted between R's acceptance and
+  cycle *a* + 24, or was accepted before R and was not yet done.
+* More than 8 fences are accepted between R's acceptance and cycle *a* + 24,
+  counting those accepted earlier and not yet done.
+* A later walk result of the slice replaced the entry, as the victim of its
+  row or as an overlapping translation, or a NAPOT install removed it (see
+  below).
+* The access needs an A/D update, or a G-stage permission, that the
+  translation does not grant.
+
+A NAPOT install removes every 4 KiB translation of its range that a lookup
+could match together with it. It can also remove 4 KiB translations that do
+not overlap it: those held in the same 16 rows whose 6-bit hash of tag,
+SPACE, mode and VMID equals its own and whose 4-bit ASID hash matches, or
+either of them is global. A reference model must accept the page-table reads
+and the L2 miss counts that follow such a removal.
 
 Context port
 ------------
@@ -1286,7 +1304,8 @@ Reset clears every TLB entry, walk-cache entry, miss and walk, every fence
 queue and count, every AXI and PMA/PMP transaction in flight, the context
 shadows (every mode Bare, ASID, VMID and PPN zero, ADUE and PBMTE clear), the
 registers to the values in the map, and every counter. RAM contents are not
-cleared. They are never read before an entry is written.
+cleared. Data that has not been written is read but never used, because the
+valid flops, which reset clears, gate it.
 
 Requests and fences accepted before reset get no response and no done. The
 cores must drop them. The AXI subordinates and the PMA/PMP checkers are reset

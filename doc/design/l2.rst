@@ -91,7 +91,10 @@ index functions always select opposite banks.
 
 With fewer rows the 4 KiB row is the low bits of {VPN[37:5], VPN[3:0]} and
 the NAPOT row is VPN[ROW_W+4:5]. The tag is VPN[37:ROW_W+1] (VPN[37:7] at full
-size), and the size field of the entry tells the two kinds apart. The 16 pages
+size). The row read for the 4 KiB probe is compared only with 4 KiB entries
+and the row read for the NAPOT probe only with NAPOT entries, by the size
+field of each entry, so a NAPOT entry whose row and tag bits equal a 4 KiB
+probe's never hits it. The 16 pages
 of one NAPOT range share VPN[4], so their 4 KiB entries lie in the bank
 opposite to the NAPOT entry, in 16 different rows.
 
@@ -101,8 +104,10 @@ full size, which share address and enables so that they act as one RAM. The
 RAM has a single port and no write mask, so a fill reads its row
 in P1, merges the new entry in P2 and writes the row in P3. Each entry also
 has flops for valid, V, G, split and 4-bit hashes of its ASID and VMID, which
-is what fences clear, and a 4 KiB bit and a 6-bit hash of its tag, which is
-what NAPOT installs clear. An entry is split when V=1 and its size is smaller
+is what fences clear, and a 4 KiB bit and a 6-bit range hash, which is what
+NAPOT installs clear. The range hash folds the tag, SPACE, the mode tag and,
+for V=1, the VMID, which are the fields that overlap compares exactly apart
+from the ASID. An entry is split when V=1 and its size is smaller
 than its VS-stage leaf.
 
 .. list-table:: Entry contents
@@ -147,8 +152,8 @@ Pipeline
        chooses a fill's victim and merges its row
    * - P3
      - Qualifies the hit through ``bsw_chk`` and answers, allocates an MSHR
-       entry or parks the miss; writes fills and applies the clears of
-       fills, probes and scrubs
+       entry or parks the miss; writes fills, applies the clears of fills
+       and probes and the range clear of a NAPOT install
 
 P0 takes, in this order: the probe of a by-address fence, the fill at the
 head of the fill queue (4 KiB, NAPOT or CAM), the parked miss at the head of
@@ -162,8 +167,12 @@ park buffer or the parked head may wake. Once it reaches
 ``BSW_L2_FILL_RUN`` (2), the flop ``look_due`` holds fills back for one slot.
 The counter clears when a lookup issues and in any cycle in which no lookup
 could issue, so a slot held for a lookup that has gone is lost at most once
-after every two fills. Under a steady stream of both and no probes, the slots
-run fill, bubble, fill, bubble, lookup, so neither side can starve the other.
+after every two fills. A bank fill leaves idle the cycle two after its own,
+when it is in P2 (see the bubble rule below), and a CAM fill, which writes no
+bank, leaves none. Under a steady stream of bank fills to different rows and
+lookups, and no probes, the slots run fill, fill, bubble, bubble, lookup, so
+neither side can starve the other. A fill held by the row interlock takes no
+slot.
 ``look_due`` and the other slot conditions depend only on flops, which keeps
 ``miss_ready`` a function of flops.
 
@@ -279,15 +288,20 @@ the following:
 
 * bank VPN[4] of the install, and row bits above bit 3 equal to those of the
   install's 4 KiB row (every row when ``L2_ROWS`` is 16);
-* the 4 KiB bit set and the tag hash of the install;
+* the 4 KiB bit set and the range hash of the install;
 * the same V, the same VMID hash when V=1, and the same ASID hash unless
   either entry is global.
 
-The range clear ignores SPACE and the mode tag, and a hash collision clears
-an entry that does not overlap. Both only cost a later walk. At full size a
-4 KiB entry of the same context in the range's 16 rows is cleared without
-overlapping in about one case in 64. A covered install, which writes nothing,
-clears nothing.
+SPACE, the mode tag, the VMID and the tag enter only through the 6-bit hash,
+so a collision clears a 4 KiB entry that does not overlap the install, at
+full size about one in 64 of the entries in the range's 16 rows with the
+same V and ASID hash. That entry is walked again when it is next used. The
+interface document lets a model accept such walks. A covered install, which
+writes nothing, clears nothing.
+
+A bank write wins over any clear of the same way in its cycle, a flash clear
+of a fence, a probe clear or a range clear, because the write's own rule-2
+check has already seen every fence that started before it.
 
 The range clear sees every entry written before it. A 4 KiB fill of a page in
 the range that issues before the install writes its row at least one cycle
@@ -317,10 +331,24 @@ else the way named by a round-robin counter of the bank. The CAM uses the
 same order with its own counter.
 
 A fill is installed only if no fence that covers it has started since its
-FILL_SEQ (rule 2). P1 checks the fences in the filter history, P1 and P2 each
-check a fence starting in that cycle, and a gap of more than 8 fences
-installs nothing. A fill that fails the check is dropped, since its waiters
-are answered by the MSHR in any case.
+FILL_SEQ (rule 2). The FILL_SEQ of a walk result is the sequence number of
+the last fence that finished in the slice before the MSHR saw the result,
+because the walk engine restamps its walk at every finish until then. P1
+checks the fences in the filter history, P1 and P2 each check a fence
+starting in that cycle, and a gap of more than 8 fences installs nothing.
+Each check compares the full VMID and ASID of the fill, and a by-address
+fence under the page size of the fill (64 KiB for a NAPOT result). A fill
+that fails the check is dropped, since its waiters are answered by the MSHR
+in any case.
+
+A walk result waits at most 17 cycles from the MSHR taking it to P1, in
+which fences start at most one in three cycles, so the gap of 8 is reached
+only while the result waits to be taken. That wait is not bounded by the
+slice, because the MSHR answers one waiter per cycle and its answers wait for
+``fill_ready``, so more than 8 fences can start meanwhile, and the result is
+then not installed although no fence covers it. The interface document lists
+this as an exception. Keeping a summary filter of the fences older than the
+history would remove it, and has not been built.
 
 MSHR
 ----
@@ -495,7 +523,7 @@ period.
      - -49 ps, at the data inputs of the RAM macros
 
 The worst path runs from the fence queue read pointer through the queue head,
-the slot choice (fence probe, install, fill and parked miss) and ``new_ok``
+the slot choice (fence probe, fill and parked miss) and ``new_ok``
 to ``miss_ready``. The register-to-register path starts at the same pointer.
 The queue head is ``sf_msg`` while the fence unit is idle, so the path
 continues through the fence cover compare of a walk engine and
@@ -524,7 +552,7 @@ has applied the fence named by FILL_SEQ, with the context current then.
 Run it with ``pytest dv/unit/slice/test_slice.py``. The simulation takes about
 6 seconds and the Verilator build, compiled without C++ optimization, about a
 minute. Every case uses its own
-fixed seed, and all 19 pass.
+fixed seed, and every case passes.
 
 .. list-table::
    :header-rows: 1

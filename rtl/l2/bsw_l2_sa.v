@@ -78,12 +78,23 @@ module bsw_l2_sa #(
     end
   endfunction
 
-  function automatic [T-1:0] fold_tag;
+  // Hash the tag with the context that overlap compares exactly, except the ASID
+  function automatic [T-1:0] fold_range;
     input [TAG_W-1:0] tag;
+    input [BSW_L2E_W-1:0] key;
+    reg [TAG_W+BSW_VMID_W+BSW_L2E_MODE_W+BSW_SPACE_W-1:0] bits;
     integer i;
     begin
-      fold_tag = {T{1'b0}};
-      for (i = 0; i < TAG_W; i = i + 1) fold_tag[i%T] = fold_tag[i%T] ^ tag[i];
+      bits = {
+        key[BSW_L2E_VIRT_BIT] ? key[BSW_L2E_VMID_LSB+:BSW_VMID_W] : {BSW_VMID_W{1'b0}},
+        key[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W],
+        key[BSW_L2E_SPACE_LSB+:BSW_SPACE_W],
+        tag
+      };
+      fold_range = {T{1'b0}};
+      for (i = 0; i < TAG_W + BSW_VMID_W + BSW_L2E_MODE_W + BSW_SPACE_W; i = i + 1) begin
+        fold_range[i%T] = fold_range[i%T] ^ bits[i];
+      end
     end
   endfunction
 
@@ -333,7 +344,7 @@ module bsw_l2_sa #(
       p3_new_ahash <= fold_asid(sa_key_p2[BSW_L2E_ASID_LSB+:BSW_ASID_W]);
       p3_new_vhash <= fold_vmid(sa_key_p2[BSW_L2E_VMID_LSB+:BSW_VMID_W]);
       p3_new_small <= (sa_key_p2[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K);
-      p3_new_thash <= fold_tag(tag_p2);
+      p3_new_thash <= fold_range(tag_p2, sa_key_p2);
       p3_range <= op_install;
     end
   end

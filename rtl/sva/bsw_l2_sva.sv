@@ -308,7 +308,7 @@ module bsw_l2_sva #(
          (a[BSW_L2E_ASID_LSB+:BSW_ASID_W] == b[BSW_L2E_ASID_LSB+:BSW_ASID_W]));
   endfunction
 
-  // Check the entry written last cycle against every other valid entry
+  // Keep the entry written last cycle
   logic written;
   logic written_bank;
   logic [ROW_W-1:0] written_row;
@@ -320,6 +320,14 @@ module bsw_l2_sva #(
     written_way <= sa_write_way;
   end
 
+  // A bank write wins over a clear of the same way in its cycle
+  a_write_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written |-> (sa_valid[(int'(written_bank)*L2_ROWS+int'(written_row))*L2_WAYS+:L2_WAYS] &
+                   written_way) != '0)
+  else $error("bsw_l2: way written at bank %0d row %0d is not valid", written_bank, written_row);
+
+  // Compare it with every other valid entry
   always_ff @(posedge clk) begin
     if (rst_n && written) begin
       for (int v = 0; v < L2_WAYS; v++) begin
