@@ -466,9 +466,9 @@ Checkers
      - The set-associative hit vector and the CAM hit vector of every
        lookup have at most one bit set
    * - Overlap at write
-     - In the cycle after every bank write, no other valid entry of the
-       banks overlaps the written entry (tags kept in a shadow of the RAM
-       writes)
+     - In the cycle after every bank write, the written way is valid and no
+       other valid entry of the banks overlaps it (tags kept in a shadow of
+       the RAM writes)
    * - Fill queue
      - No walk result is pushed into a full fill queue, and the head issues
        within ``BSW_L2_FILL_WAIT`` cycles
