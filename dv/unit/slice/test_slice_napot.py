@@ -349,27 +349,11 @@ async def test_napot_reset_mid_scrub(dut):
         bench.leaders, bench.probes = [], []
 
 
-# Known failures, each with its reason
-SLOW = ("the NAPOT install waits in a one-entry register for 16 scrubs, which under steady lookups takes far "
-        "longer than the install bound")
-DROPPED = ("a NAPOT result that finds the NAPOT register busy is not installed, and a waiting install is "
-           "dropped when another walk of the slice ends")
-CASES = {
-    "test_napot_back_to_back": DROPPED,
-    "test_napot_full_queue": DROPPED,
-    "test_napot_fence_mid_scrub": "the uncovered range behind the covered one is not installed in time: " + SLOW,
-    "test_napot_over_l2_4k": SLOW,
-    "test_napot_reset_mid_scrub": "the install after reset is late: " + SLOW,
-}
+CASES = ["test_napot_back_to_back", "test_napot_full_queue", "test_napot_fence_mid_scrub", "test_napot_over_l2_4k",
+         "test_napot_reset_mid_scrub"]
 
 
-def napot_case(name):
-    reason = CASES[name]
-    marks = [pytest.mark.xfail(strict=False, reason=reason)] if reason else []
-    return pytest.param(name, marks=marks, id=name.removeprefix("test_"))
-
-
-@pytest.mark.parametrize("case", [napot_case(name) for name in CASES])
+@pytest.mark.parametrize("case", [pytest.param(name, id=name.removeprefix("test_")) for name in CASES])
 def test_slice_napot(case):
     """Build the slice pipeline testbench and run one NAPOT case."""
     run_slice_unit("test_slice_napot", f"slice_{case.removeprefix('test_')}", testcase=case)
