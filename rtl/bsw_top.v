@@ -187,7 +187,9 @@ module bsw_top #(
       bsw_l1 #(
           .ENTRIES   ((g % 2 == 0) ? ITLB_ENTRIES : DTLB_ENTRIES),
           .L1_INDEX  (g),
-          .HART_INDEX(g / 2)
+          .HART_INDEX(g / 2),
+          .NUM_HARTS (NUM_HARTS),
+          .NUM_WALK  (NUM_WALK)
       ) u_l1 (
           .clk               (clk),
           .rst_n             (rst_n),
@@ -267,6 +269,7 @@ module bsw_top #(
     for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_slice
       bsw_slice #(
           .SLICE_INDEX (g),
+          .NUM_HARTS   (NUM_HARTS),
           .NUM_WALK    (NUM_WALK),
           .L2_ROWS     (L2_ROWS),
           .L2_WAYS     (L2_WAYS),

@@ -408,8 +408,9 @@ Checkers
      - At every lookup at most one valid entry matches the VPN and context,
        computed independently of the design's compare
    * - ``a_id_unique``, ``a_answer_once``, ``a_answer_bound``
-     - Each accepted ID answered once, within ``ANSWER_BOUND`` cycles
-       (20,000 by default)
+     - Each accepted ID answered once, within the answer bound of the
+       interface specification for the cluster size, plus one core stall
+       (``ANSWER_BOUND``, see the test plan)
    * - ``a_fence_clears``
      - At an acknowledgment no entry that a fence covered when it was
        applied is still valid, unless it was rewritten since

@@ -371,9 +371,9 @@ Checkers
      - In the ``fence_ack`` cycle no valid entry of either array is covered
        by the acknowledged fence (tags kept in a shadow of the RAM writes)
    * - Answers
-     - Every accepted miss ID is answered exactly once, within
-       ``ANSWER_BOUND`` cycles (parameter of ``bsw_l2_sva``, 50,000 by
-       default)
+     - Every accepted miss ID is answered exactly once, within the
+       answer bound of the interface specification for the cluster size
+       (``ANSWER_BOUND``, see the test plan)
    * - MSHR
      - No walk request is accepted in a finish cycle, results name an entry
        with a walk, the free pointer names one free entry

@@ -4,7 +4,10 @@
 module bsw_l1 #(
     parameter ENTRIES = 32,
     parameter L1_INDEX = 0,
-    parameter HART_INDEX = 0
+    parameter HART_INDEX = 0,
+    // Cluster size, read only by the bound checker
+    parameter NUM_HARTS = 8,
+    parameter NUM_WALK = 4
 ) (
     input  wire                     clk,
     input  wire                     rst_n,

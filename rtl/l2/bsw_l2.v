@@ -4,7 +4,10 @@
 module bsw_l2 #(
     parameter L2_ROWS = 64,
     parameter L2_WAYS = 8,
-    parameter L2_CAM  = 64
+    parameter L2_CAM = 64,
+    // Cluster size, read only by the bound checker
+    parameter NUM_HARTS = 8,
+    parameter NUM_WALK = 4
 ) (
     input  wire                  clk,
     input  wire                  rst_n,

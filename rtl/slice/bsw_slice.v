@@ -3,6 +3,7 @@
 
 module bsw_slice #(
     parameter SLICE_INDEX = 0,
+    parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4,
     parameter L2_ROWS = 64,
     parameter L2_WAYS = 8,
@@ -159,9 +160,11 @@ module bsw_slice #(
 
   // Second-level TLB and slice fence sequencer
   bsw_l2 #(
-      .L2_ROWS(L2_ROWS),
-      .L2_WAYS(L2_WAYS),
-      .L2_CAM (L2_CAM)
+      .L2_ROWS  (L2_ROWS),
+      .L2_WAYS  (L2_WAYS),
+      .L2_CAM   (L2_CAM),
+      .NUM_HARTS(NUM_HARTS),
+      .NUM_WALK (NUM_WALK)
   ) u_l2 (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -3,7 +3,9 @@
 
 bind bsw_l1 bsw_l1_sva #(
     .ENTRIES   (ENTRIES),
-    .HART_INDEX(HART_INDEX)
+    .HART_INDEX(HART_INDEX),
+    .NUM_HARTS (NUM_HARTS),
+    .NUM_WALK  (NUM_WALK)
 ) u_l1_sva (
     .clk          (clk),
     .rst_n        (rst_n),

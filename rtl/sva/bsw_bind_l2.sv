@@ -1,8 +1,10 @@
 // L2 and MSHR checker bindings
 bind bsw_l2 bsw_l2_sva #(
-    .L2_ROWS(L2_ROWS),
-    .L2_WAYS(L2_WAYS),
-    .L2_CAM (L2_CAM)
+    .L2_ROWS  (L2_ROWS),
+    .L2_WAYS  (L2_WAYS),
+    .L2_CAM   (L2_CAM),
+    .NUM_HARTS(NUM_HARTS),
+    .NUM_WALK (NUM_WALK)
 ) u_l2_sva (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -4,8 +4,8 @@
 module bsw_l1_sva #(
     parameter ENTRIES = 32,
     parameter HART_INDEX = 0,
-    // Cluster sizes and environment limits of the answer bound, at the full
-    // configuration and the limits of the top-level checker
+    // Cluster size and environment limits of the answer bound, passed from the
+    // cluster top through the L1
     parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4,
     parameter LAT_READ = 120,
@@ -13,16 +13,7 @@ module bsw_l1_sva #(
     parameter LAT_PMP = 8,
     parameter CORE_STALL = 16,
     parameter FENCE_LATENCY = 128,
-    parameter LOST_COMPARES = 0,
-    // One walk attempt of Sv48 over Sv48x4, 24 reads and 7 AtomicCompares
-    parameter WALK_BOUND =
-        24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8),
-    // The interface bound counts to trsp_valid. The ID stays open here until the
-    // response is taken, so one more core stall is added.
-    parameter ANSWER_BOUND =
-        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + 1) *
-        (((8 * NUM_HARTS - 1 + NUM_WALK - 1) / NUM_WALK + 1) * WALK_BOUND + 64) +
-        LOST_COMPARES * WALK_BOUND + 17 * CORE_STALL
+    parameter LOST_COMPARES = 0
 ) (
     input wire                    clk,
     input wire                    rst_n,
@@ -82,8 +73,15 @@ module bsw_l1_sva #(
 
   `include "bsw_defs.vh"
   `include "bsw_l1.vh"
+  `include "bsw_bound.vh"
 
   localparam NIDS = 1 << BSW_REQ_ID_W;
+
+  // The ID stays open until the response is taken, one core stall after the
+  // interface bound, which counts to trsp_valid
+  localparam int ANSWER_BOUND = int'(bsw_answer_bound(
+      NUM_HARTS, NUM_WALK, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY, LOST_COMPARES
+  )) + CORE_STALL;
 
   // The checker samples rst_n synchronously in disable iff, while the design uses it as an
   // asynchronous reset.

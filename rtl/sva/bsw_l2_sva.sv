@@ -3,7 +3,16 @@ module bsw_l2_sva #(
     parameter L2_ROWS = 64,
     parameter L2_WAYS = 8,
     parameter L2_CAM = 64,
-    parameter ANSWER_BOUND = 50000
+    // Cluster size and environment limits of the answer bound, passed from the
+    // cluster top through the slice
+    parameter NUM_HARTS = 8,
+    parameter NUM_WALK = 4,
+    parameter LAT_READ = 120,
+    parameter LAT_ATOMIC = 120,
+    parameter LAT_PMP = 8,
+    parameter CORE_STALL = 16,
+    parameter FENCE_LATENCY = 128,
+    parameter LOST_COMPARES = 0
 ) (
     input logic                                                       clk,
     input logic                                                       rst_n,
@@ -45,6 +54,13 @@ module bsw_l2_sva #(
   // The checker samples reset as data, beside the design's asynchronous use of it
   /* verilator lint_off SYNCASYNCNET */
   `include "bsw_l2.vh"
+  `include "bsw_bound.vh"
+
+  // A miss is one attempt of a request, and its answer is taken before the
+  // request is answered, so the request bound holds for it
+  localparam int ANSWER_BOUND = int'(bsw_answer_bound(
+      NUM_HARTS, NUM_WALK, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY, LOST_COMPARES
+  ));
 
   localparam ROW_W = $clog2(L2_ROWS);
   localparam TAG_LSB = ROW_W + 1;
@@ -174,14 +190,14 @@ module bsw_l2_sva #(
   end
 
   // Each open miss is answered within the bound
-  logic [15:0] open_age[1<<BSW_MISS_ID_W];
+  logic [31:0] open_age[1<<BSW_MISS_ID_W];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) open_age[i] <= '0;
     end else begin
       for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) begin
         if (!open_ids[i]) open_age[i] <= '0;
-        else if (open_age[i] != '1) open_age[i] <= open_age[i] + 16'd1;
+        else if (open_age[i] != '1) open_age[i] <= open_age[i] + 32'd1;
         a_answer_bound :
         assert (!open_ids[i] || open_age[i] < ANSWER_BOUND)
         else $error("bsw_l2: miss ID %0d open for %0d cycles", i, open_age[i]);

@@ -12,18 +12,6 @@ module bsw_top_sva #(
     parameter CORE_STALL = 16,
     parameter FENCE_LATENCY = 128,
     parameter LOST_COMPARES = 0,
-    // A request accepted in cycle t is presented by t + ANSWER_BOUND, where
-    //   Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8), R = 24, U = 7
-    //   Ttry  = (ceil((M - 1) / E) + 1) * Twalk + 64, M = 4 * NUM_L1, E = NUM_WALK
-    //   N     = BSW_RETRY_LIMIT + F + 1, F = 4 * NUM_HARTS + 4
-    //   ANSWER_BOUND = N * Ttry + C * Twalk + 16 * S
-    parameter ANSWER_BOUND =
-        (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 4 + 1) *
-        (((8 * NUM_HARTS - 1 + NUM_WALK - 1) / NUM_WALK + 1) *
-         (24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
-         64) +
-        LOST_COMPARES * (24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8)) +
-        16 * CORE_STALL,
     // A fence is done within FENCE_BOUND cycles of acceptance
     parameter FENCE_BOUND = (4 * NUM_HARTS + 4) * FENCE_LATENCY
 ) (
@@ -116,6 +104,12 @@ module bsw_top_sva #(
 
   `include "bsw_defs.vh"
   `include "bsw_walk.vh"
+  `include "bsw_bound.vh"
+
+  // A request accepted in cycle t is presented by t + ANSWER_BOUND
+  localparam int ANSWER_BOUND = int'(bsw_answer_bound(
+      NUM_HARTS, NUM_WALK, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY, LOST_COMPARES
+  ));
 
   localparam NUM_L1 = 2 * NUM_HARTS;
   localparam NUM_IDS = 1 << BSW_REQ_ID_W;
