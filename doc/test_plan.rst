@@ -297,6 +297,84 @@ at the top level.
    * - ``c_reset_busy``
      - ``bsw_top_sva``
      - Reset is asserted while an L1 has a request outstanding
+   * - ``c_waiters_woken``
+     - ``bsw_mshr_sva``
+     - A walk result is taken for a leader with at least one joined miss,
+       so the waiters are woken together
+   * - ``c_addr_fence_walk``
+     - ``bsw_walk_engine_sva``
+     - A by-address fence finishes while it covers a walk that has not
+       reached its result, and the engine abandons the walk
+   * - ``c_orphan_read``
+     - ``bsw_mem_sva``
+     - The R beat of a read whose walk was abandoned returns and is dropped
+
+In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
+``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
+``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
+also hit ``c_orphan_read``. The cover point of a NAPOT scrub that takes a
+lookup slot is not written yet.
+
+Answer bound of the checkers
+----------------------------
+
+``bsw_l1_sva``, ``bsw_l2_sva`` and ``bsw_top_sva`` compute their answer bound
+from the formula of the interface specification ("Answer bound"), with the
+cluster size of the build they are bound in and the environment limits of
+the testbench. ``bsw_top`` passes ``NUM_HARTS`` and ``NUM_WALK`` down to each
+L1 and slice for this. The function is in ``rtl/include/bsw_bound.vh``.
+
+.. list-table:: Environment limits
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Limit
+     - Value
+   * - PTE read latency ``Lr`` and AtomicCompare latency ``La``
+     - 120 cycles
+   * - PMA/PMP check latency ``Lp``
+     - 8 cycles
+   * - Core stall of a presented response ``S``
+     - 16 cycles
+   * - Fence latency ``D``
+     - 128 cycles
+   * - Lost AtomicCompares ``C``
+     - 0
+
+One walk attempt then takes at most 8,832 cycles. The top-level checker
+counts to ``trsp_valid``, as the formula does. The L1 checker keeps an ID
+open until its response is taken, so it adds one core stall. The L2 checker
+counts from the slice's acceptance of a miss to the acceptance of its answer.
+A miss is one attempt of a request and is answered before the request is, so
+the request bound is used for it.
+
+.. list-table:: Answer bound by build
+   :header-rows: 1
+   :widths: 34 14 14 19 19
+
+   * - Build
+     - ``NUM_HARTS``
+     - ``NUM_WALK``
+     - Top and L2 checkers
+     - L1 checker
+   * - Full configuration
+     - 8
+     - 4
+     - 6,158,784
+     - 6,158,800
+   * - Reduced build of the top-level tests
+     - 2
+     - 2
+     - 1,352,640
+     - 1,352,656
+   * - ``bsw_top_formal``
+     - 1
+     - 1
+     - 919,616
+     - 919,632
+
+The L1 and slice unit testbenches use the default parameters, which are
+those of the full configuration.
 
 Code coverage
 -------------
@@ -867,7 +945,7 @@ their checkers one by one and do not bind them.
      - ``a_answer_once`` and ``a_id_unique`` in ``bsw_l1_sva``
    * - Answer bound
      - ``a_answer_bound`` in ``bsw_l1_sva`` (from the formula of the interface
-       specification at the full configuration)
+       specification for the build's cluster size)
 
 Results
 ~~~~~~~

@@ -76,7 +76,9 @@ bind bsw_mem bsw_mem_sva #(
     .ac_park        (ac_park),
     .issue_owner    (issue_owner),
     .ac_wait        (ac_wait),
-    .ac_launch      (ac_launch)
+    .ac_launch      (ac_launch),
+    .trk_orphan     (trk_orphan),
+    .trk_atomic     (trk_atomic)
 );
 
 bind bsw_pwc_node bsw_pwc_sva #(
@@ -102,15 +104,18 @@ bind bsw_pwc_leaf bsw_pwc_sva #(
 );
 
 bind bsw_walk_engine bsw_walk_engine_sva u_engine_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .eng_start      (eng_start),
-    .eng_start_msg  (eng_start_msg),
-    .eng_read_valid (eng_read_valid),
-    .eng_read_atomic(eng_read_atomic),
-    .eng_read_set_d (eng_read_set_d),
-    .eng_read_pte   (eng_read_pte),
-    .eng_phase_g    (eng_phase_g),
-    .eng_g_final    (eng_g_final),
-    .eng_g_write    (eng_g_write)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .eng_start       (eng_start),
+    .eng_start_msg   (eng_start_msg),
+    .eng_read_valid  (eng_read_valid),
+    .eng_read_atomic (eng_read_atomic),
+    .eng_read_set_d  (eng_read_set_d),
+    .eng_read_pte    (eng_read_pte),
+    .eng_phase_g     (eng_phase_g),
+    .eng_g_final     (eng_g_final),
+    .eng_g_write     (eng_g_write),
+    .eng_read_abandon(eng_read_abandon),
+    .eng_walking     (eng_state != ST_DONE),
+    .sf_msg          (sf_msg)
 );

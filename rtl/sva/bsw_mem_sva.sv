@@ -50,7 +50,9 @@ module bsw_mem_sva #(
     input logic                        ac_park,
     input logic [        ENGINE_W-1:0] issue_owner,
     input logic [        NUM_WALK-1:0] ac_wait,
-    input logic                        ac_launch
+    input logic                        ac_launch,
+    input logic [                 7:0] trk_orphan,
+    input logic [                 7:0] trk_atomic
 );
 
   `include "bsw_defs.vh"
@@ -333,5 +335,10 @@ module bsw_mem_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) mem_rsp_valid[e] |-> waiting)
     else $error("bsw_mem: engine %0d answered without a live request", e);
   end
+
+  // Corner cases
+  c_orphan_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && trk_orphan[m_axi_rid] && !trk_atomic[m_axi_rid]);
 
 endmodule

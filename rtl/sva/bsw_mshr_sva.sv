@@ -15,7 +15,8 @@ module bsw_mshr_sva #(
     input logic                    sf_finish_valid,
     input logic [MSHR_ENTRIES-1:0] free_ptr,
     input logic [MSHR_ENTRIES-1:0] is_free,
-    input logic [             2:0] ent_state       [MSHR_ENTRIES]
+    input logic [             2:0] ent_state       [MSHR_ENTRIES],
+    input logic [MSHR_ENTRIES-1:0] rsp_waiters
 );
 
   `include "bsw_defs.vh"
@@ -78,6 +79,9 @@ module bsw_mshr_sva #(
   // Corner cases
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) is_free == '0);
+  c_waiters_woken :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_rsp_valid && walk_rsp_ready && $countones(rsp_waiters) > 1);
 
   /* verilator lint_on SYNCASYNCNET */
 

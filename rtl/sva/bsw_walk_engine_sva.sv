@@ -10,7 +10,10 @@ module bsw_walk_engine_sva (
     input logic [BSW_AXI_DATA_W-1:0] eng_read_pte,
     input logic                      eng_phase_g,
     input logic                      eng_g_final,
-    input logic                      eng_g_write
+    input logic                      eng_g_write,
+    input logic                      eng_read_abandon,
+    input logic                      eng_walking,
+    input logic [    BSW_FMSG_W-1:0] sf_msg
 );
 
   `include "bsw_defs.vh"
@@ -61,5 +64,10 @@ module bsw_walk_engine_sva (
       eng_read_valid && eng_read_atomic |->
       (eng_phase_g ? miss_q[BSW_MISS_S2_ADUE_BIT] : miss_q[BSW_MISS_S1_ADUE_BIT]))
   else $error("bsw_walk_engine: AtomicCompare with the stage's ADUE clear");
+
+  // Corner cases
+  c_addr_fence_walk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eng_read_abandon && eng_walking && sf_msg[BSW_FMSG_USE_ADDR_BIT] && !sf_msg[BSW_FMSG_NOP_BIT]);
 
 endmodule

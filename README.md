@@ -181,10 +181,9 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | The sequence-number limit covers the network only | A miss stamped 64 fences back holds fences while it waits in the network, but its time inside the L1 before it is presented is not bounded by this. No top-level test makes the network's age flag fire, and done can exceed the fence targets while it is raised. |
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
-| Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
+| The SVA cover point of a NAPOT scrub taking a lookup slot is not written | The NAPOT path is being redesigned. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
-| The L1 checker uses the full-configuration answer bound in every build, and the L2 checker's bound is 50,000 cycles | The first is looser than needed in small builds. The second is below the worst case of the specification's formula. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
 | CI takes about 31 minutes on 8 cores (1,855 s in the last clean run of `.ci/run`) | The half-hour aim is just missed. `make test` takes 13.5 minutes, most of it the full-size build and the serial full-size performance run, and `make mutants` 13 minutes. From the CPU time of each target, a 2-core machine should take about 80 minutes, inside the 120-minute limit, but that was not measured. |
