@@ -48,19 +48,19 @@ one.
      - Walk engines per slice
    * - ``ITLB_ENTRIES``, ``DTLB_ENTRIES``
      - 32, 48
-     - small
+     - 4, 4
      - Entries of each instruction and data L1
    * - ``L2_ROWS``, ``L2_WAYS``, ``L2_CAM``
      - 64, 8, 64
-     - small
+     - 2, 2, 2
      - Rows per bank (two banks), ways, and the superpage array of each slice
    * - ``MSHR_ENTRIES``
      - 16
-     - small
+     - 2
      - Misses in flight per slice
    * - ``PWC_ENTRIES``
      - 32
-     - small
+     - 2
      - Entries of each walk cache
 
 Conventions

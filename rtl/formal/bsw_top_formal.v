@@ -130,11 +130,11 @@ module bsw_top_formal (
       .NUM_WALK    (NUM_WALK),
       .ITLB_ENTRIES(4),
       .DTLB_ENTRIES(4),
-      .L2_ROWS     (16),
+      .L2_ROWS     (2),
       .L2_WAYS     (2),
-      .L2_CAM      (4),
+      .L2_CAM      (2),
       .MSHR_ENTRIES(2),
-      .PWC_ENTRIES (4)
+      .PWC_ENTRIES (2)
   ) u_top (
       .clk                (clk),
       .rst_n              (rst_n),
