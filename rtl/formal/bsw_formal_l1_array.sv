@@ -52,12 +52,18 @@ module bsw_formal_l1_array #(
 
   // Constrain the port as bsw_l1 drives it
   // A write comes only with a fill on the compare port, and the fill is compared under its own
-  // page size.
+  // page size. Inside the cluster top the L1 drives the port, so the rules are proved there.
   always @(*) begin
     if (rst_n && wr_en) begin
+`ifdef BSW_FORMAL_TOP
+      assert (cmp_issue && (cmp_op == BSW_L1_OP_FILL));
+      assert (cmp_fill_ign == wr_ign);
+      assert ((wr_vs_ign & wr_ign) == wr_ign);
+`else
       assume (cmp_issue && (cmp_op == BSW_L1_OP_FILL));
       assume (cmp_fill_ign == wr_ign);
       assume ((wr_vs_ign & wr_ign) == wr_ign);
+`endif
     end
   end
 

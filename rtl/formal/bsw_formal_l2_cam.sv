@@ -78,10 +78,16 @@ module bsw_formal_l2_cam #(
     end
   end
 
+  // Inside the cluster top the slice pipeline drives the port, so the rules are proved there
   always @(*) begin
     if (rst_n) begin
+`ifdef BSW_FORMAL_TOP
+      if (fill_p2_q || fill_p3_q) assert (!fill_p1);
+      if (cam_commit_p3) assert (fill_p3_q);
+`else
       if (fill_p2_q || fill_p3_q) assume (!fill_p1);
       if (cam_commit_p3) assume (fill_p3_q);
+`endif
     end
   end
 

@@ -55,6 +55,18 @@ bind bsw_l2_cam bsw_formal_twin_l2_cam #(
     .cam_data     (cam_data)
 );
 
+bind bsw_l2_sa bsw_formal_twin_l2_sa #(
+    .L2_ROWS(L2_ROWS),
+    .L2_WAYS(L2_WAYS)
+) u_twin_l2_sa (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ent_valid (ent_valid),
+    .ram_write (ram_write),
+    .write_bank(p3_bank),
+    .write_row (p3_row)
+);
+
 bind bsw_pwc_node bsw_formal_twin_pwc_node #(
     .PWC_ENTRIES(PWC_ENTRIES)
 ) u_twin_pwc_node (
