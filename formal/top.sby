@@ -1,18 +1,27 @@
 [tasks]
+ci
 once
 fence
+reach
 
 [options]
-mode bmc
-once: depth 24
-fence: depth 24
+ci: mode bmc
+ci: depth 12
+once: mode bmc
+once: depth 40
+fence: mode bmc
+fence: depth 40
+reach: mode cover
+reach: depth 60
 
 [engines]
 smtbmc yices
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v bsw_formal_anyseq.v
+ci: read_slang -D BSW_CHECK_TOP_ONCE -D BSW_CHECK_TOP_FENCE --allow-use-before-declare -I . --top bsw_top_formal \
 once: read_slang -D BSW_CHECK_TOP_ONCE --allow-use-before-declare -I . --top bsw_top_formal \
+reach: read_slang -D BSW_COVER_TOP -D BSW_CHECK_TOP_FENCE --allow-use-before-declare -I . --top bsw_top_formal \
 fence: read_slang -D BSW_CHECK_TOP_FENCE --allow-use-before-declare -I . --top bsw_top_formal \
   bsw_fifo.v \
   bsw_rr_arb.v \

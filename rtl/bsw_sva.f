@@ -21,3 +21,5 @@ rtl/sva/bsw_formal_twin_l2_cam.sv
 rtl/sva/bsw_formal_twin_pwc_node.sv
 rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
+rtl/sva/bsw_formal_twin_top.sv
+rtl/sva/bsw_formal_twin_bind_top.sv

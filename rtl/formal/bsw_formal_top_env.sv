@@ -86,13 +86,13 @@ module bsw_formal_top_env #(
   integer i;
   integer s;
 
-  // Hold reset in the first cycle only
+  // Hold reset in the first cycle
   reg started = 1'b0;
 
   always @(posedge clk) started <= 1'b1;
 
   always @(*) begin
-    assume (rst_n == started);
+    if (!started) assume (!rst_n);
     assume (!s_apb_psel && !s_apb_penable);
   end
 
@@ -221,6 +221,7 @@ module bsw_formal_top_env #(
           assume (treq_acc[i*BSW_ACC_W+:BSW_ACC_W] != 2'd3);
           assume (!treq_hlvx[i] || (treq_hlv[i] && (treq_acc[i*BSW_ACC_W+:BSW_ACC_W] == BSW_ACC_READ)));
           assume (!treq_hlv[i] || treq_virt[i]);
+          assume (!treq_virt[i] || (treq_priv[i*BSW_PRIV_W+:BSW_PRIV_W] != BSW_PRIV_M));
           assume (!open_q[i*NUM_IDS+treq_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W]]);
 `ifdef BSW_CHECK_TOP_FENCE
           assume (treq_va[i*BSW_VA_W+39+:MARK_W] != mark);
@@ -492,9 +493,9 @@ module bsw_formal_top_env #(
       ((pick_virt_q ? pick_vsatp_asid_q : pick_satp_asid_q) == chosen_asid_q));
   wire cover_s = chosen_sfence && !chosen_virt_q && !pick_virt_q && !pick_machine_q &&
       (pick_satp_mode_q != BSW_MODE_BARE) && addr_ok && asid_ok;
-  wire cover_vv = chosen_vvma && pick_virt_q && (pick_vmid_q == chosen_vmid_q) &&
+  wire cover_vv = chosen_vvma && pick_virt_q && !pick_machine_q && (pick_vmid_q == chosen_vmid_q) &&
       (pick_vsatp_mode_q != BSW_MODE_BARE) && (pick_hgatp_mode_q == BSW_MODE_BARE) && addr_ok && asid_ok;
-  wire cover_g = chosen_gvma && pick_virt_q && (pick_hgatp_mode_q != BSW_MODE_BARE) &&
+  wire cover_g = chosen_gvma && pick_virt_q && !pick_machine_q && (pick_hgatp_mode_q != BSW_MODE_BARE) &&
       (chosen_rs2_x0_q || (pick_vmid_q == chosen_rs2_vmid_q)) &&
       (chosen_rs1_x0_q || ((pick_vsatp_mode_q == BSW_MODE_BARE) && (pick_vpn_q == chosen_gpn_q)));
   wire pick_covered = pick_quiet_q && (cover_s || cover_vv || cover_g);
@@ -505,6 +506,51 @@ module bsw_formal_top_env #(
   always @(*) begin
     if (rst_n && fence_over_q && pick_open_q && pick_answer && pick_covered) begin
       assert (!pick_stale);
+    end
+  end
+`endif
+
+  // Show that walks, A/D updates, fences and stale answers are reachable
+  reg read_seen_q;
+  reg atomic_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_seen_q   <= 1'b0;
+      atomic_seen_q <= 1'b0;
+    end else begin
+      if (pick_accept) begin
+        read_seen_q   <= 1'b0;
+        atomic_seen_q <= 1'b0;
+      end else begin
+        if (|r_fire) read_seen_q <= 1'b1;
+        if (|b_fire) atomic_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  wire covered_answer = fence_over_q && pick_open_q && pick_answer && pick_covered && read_seen_q &&
+      !trsp_fault[pick_port];
+
+`ifdef BSW_COVER_TOP
+  always @(*) begin
+    if (rst_n) begin
+      cover (pick_open_q && pick_answer && read_seen_q && !trsp_fault[pick_port]);
+      cover (pick_open_q && pick_answer && read_seen_q && !trsp_fault[pick_port] && pick_virt_q &&
+             (pick_vsatp_mode_q != BSW_MODE_BARE) && (pick_hgatp_mode_q != BSW_MODE_BARE));
+      cover (pick_open_q && pick_answer && atomic_seen_q && !trsp_fault[pick_port]);
+      cover (fence_over_q);
+      cover (fence_taken_q && !fence_over_q && pick_open_q && pick_answer && pick_covered && pick_stale);
+      cover (fence_over_q && pick_open_q && pick_answer && pick_covered && !trsp_fault[pick_port]);
+      cover (covered_answer && cover_s && chosen_rs1_x0_q && chosen_rs2_x0_q);
+      cover (covered_answer && cover_s && !chosen_rs1_x0_q);
+      cover (covered_answer && cover_s && !chosen_rs2_x0_q);
+      cover (covered_answer && cover_vv && chosen_rs1_x0_q && chosen_rs2_x0_q);
+      cover (covered_answer && cover_vv && !chosen_rs1_x0_q);
+      cover (covered_answer && cover_vv && !chosen_rs2_x0_q);
+      cover (covered_answer && cover_g && chosen_rs1_x0_q && chosen_rs2_x0_q);
+      cover (covered_answer && cover_g && !chosen_rs1_x0_q);
+      cover (covered_answer && cover_g && !chosen_rs2_x0_q);
     end
   end
 `endif
