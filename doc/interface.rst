@@ -52,7 +52,7 @@ one.
      - Entries of each instruction and data L1
    * - ``L2_ROWS``, ``L2_WAYS``, ``L2_CAM``
      - 64, 8, 64
-     - 2, 2, 2
+     - 16, 2, 2
      - Rows per bank (two banks), ways, and the superpage array of each slice
    * - ``MSHR_ENTRIES``
      - 16

@@ -130,7 +130,7 @@ module bsw_top_formal (
       .NUM_WALK    (NUM_WALK),
       .ITLB_ENTRIES(4),
       .DTLB_ENTRIES(4),
-      .L2_ROWS     (2),
+      .L2_ROWS     (16),
       .L2_WAYS     (2),
       .L2_CAM      (2),
       .MSHR_ENTRIES(2),
