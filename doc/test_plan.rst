@@ -660,7 +660,9 @@ Formal proofs
 -------------
 
 The three invariants of the requirements are proved with SymbiYosys on the
-units that hold the state they are about. Each proof reads the sources of one
+units that hold the state they are about, and the fence invariant and
+exactly-once answers are also checked, bounded, on the formal top (see
+`Cluster proofs`_). Each unit proof reads the sources of one
 unit and binds a checker from ``rtl/formal`` to it, so every other unit is
 replaced by free inputs that the checker constrains with assumptions. A
 checker states each property as an immediate assertion of one expression over
@@ -790,6 +792,135 @@ stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
 
+Cluster proofs
+~~~~~~~~~~~~~~
+
+``formal/top.sby`` checks the fence invariant and exactly-once answers on
+``bsw_top_formal`` (see the parameter table of the interface specification):
+one hart with its two L1s of four entries, two slices with one walk engine
+each, L2 banks of 16 rows by two ways, two CAM entries, two MSHR entries and
+two entries in each walk cache. Sixteen rows is the smallest L2 that keeps
+every VPN bit of a 4 KiB entry in its row index or tag. The L1 miss slots
+(four), the replay entries (two), the fence history (eight) and the AXI
+tracking of ``bsw_mem`` are fixed by localparams and stay at their full size.
+
+The checker ``rtl/formal/bsw_formal_top_env.sv`` is bound to
+``bsw_top_formal`` by ``rtl/formal/bsw_formal_bind_top.sv`` and sees only
+its ports. No internal signal is read, so every check below is black-box and
+no ghost bit is placed in the design or in a bound checker. Every input is
+free except for the rules in the table. ``rst_n`` is low in the first cycle
+and free afterwards.
+
+.. list-table:: Cluster environment
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Rule
+   * - Translation requests
+     - A request is held stable until accepted. Privilege 2 and access type
+       3 are never used, HLVX comes with HLV and a read, HLV with V 1, and
+       V 1 never with privilege M. An ID is not presented while it is open
+       on its port.
+   * - Translation responses
+     - ``trsp_ready`` is high at the latest in the second cycle of a
+       presented response (``CORE_STALL`` 1).
+   * - Context writes
+     - Held stable until accepted. ``ctx_sel`` is 0 to 4, and the MODE of
+       ``satp``, ``vsatp`` and ``hgatp`` is Bare, Sv39 or Sv48.
+   * - Fences
+     - Held stable until accepted. Type and operands are free.
+   * - AXI
+     - ``arready``, ``awready`` and ``wready`` are high at the latest in the
+       second cycle of a presented transfer (``READY_WAIT`` 1). An R beat
+       comes only for an open read ID, or for the open AtomicCompare once
+       both W beats are taken, and has ``rlast`` set. A B response comes only
+       for the open AtomicCompare once both W beats are taken. While a read
+       is open, an R beat comes at most ``LAT_READ`` (2) cycles after the
+       previous one, and while an AtomicCompare is open, an R or B comes at
+       most ``LAT_ATOMIC`` (3) cycles after the previous one. Data and
+       responses are free.
+   * - PMA/PMP checks
+     - The request is taken at the latest in its second cycle, a response
+       comes only for an open check and at most ``LAT_PMP`` (2) cycles
+       after the previous one, and ``pmp_rsp_deny`` is free.
+   * - APB
+     - Idle, so every register keeps its reset value.
+
+The fence invariant is checked against a versioned memory. A free constant
+``mark`` names a 512 GiB region (PA bits 55:39), and a free input marks the
+cycle of a store. R beats before the store carry any data, marked leaf PPNs
+included. From the store on, no R beat carries PPN bits 43:27 equal to
+``mark``, and no request VA has bits 55:39 equal to ``mark``, so a response
+that is not a fault and whose PA lies in the marked region was computed from
+a PTE read before the store. The chosen fence is the first one accepted after
+the store, and its done is found by counting the done pulses of the fences
+accepted before it. One request, on a port and with an ID that are free
+constants, is watched. After the chosen fence's done, its response must not
+be in the marked region if the fence covers it. Coverage is decided from the
+watched request's V, privilege, VPN and the context of its hart at
+acceptance, and the request counts only if no context write was accepted
+from its acceptance to its response.
+
+.. list-table:: Coverage of the watched request
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Chosen fence
+     - The watched request is covered when
+   * - SFENCE.VMA or SINVAL.VMA, V 0
+     - it has V 0, privilege S or U and ``satp`` not Bare. With rs1, its 4 KiB
+       page holds rs1. With rs2, its ASID is rs2 and no PTE has G set.
+   * - HFENCE.VVMA, HINVAL.VVMA, or SFENCE.VMA and SINVAL.VMA with V 1
+     - it has V 1, the VMID of ``fence_vmid``, ``vsatp`` not Bare and
+       ``hgatp`` Bare, so its PA comes from the VS-stage leaf. The rs1 and
+       rs2 rules are those of SFENCE.VMA with the ``vsatp`` ASID.
+   * - HFENCE.GVMA or HINVAL.GVMA
+     - it has V 1 and ``hgatp`` not Bare, so its PA comes from the G-stage
+       leaf. With rs2, its VMID is rs2. With rs1, ``vsatp`` is Bare and its
+       4 KiB guest page holds the address in rs1.
+
+Whether PTEs may have G set is a free constant, so the forms without rs2 are
+also checked with global leaves.
+
+Exactly-once answers are checked for every ID of both ports. A response is
+presented only for an ID that is open on its port, so no request is answered
+twice and no answer comes without a request, and a presented response stays
+presented until it is taken. No request is accepted in the cycle after a
+context write. The watched request must be presented by its answer bound.
+When it needs no walk (privilege M with V 0, or a Bare context), that bound
+is 2 + 16 * ``CORE_STALL`` cycles. Otherwise it is the bound of the interface
+specification at the formal sizes, with ``D`` set to 128 cycles and with
+``Lr`` 17, ``La`` 32 and ``Lp`` 16 cycles, which the rules above give for a
+transfer that waits behind eight others of its port. That bound is 302,864
+cycles, far beyond any depth that a bounded check reaches, so within the
+depth it is never at stake.
+
+Both checks are bounded model checks in one task, because the model takes
+longer to build than the first steps take to check. Covers of walks, A/D
+updates, fence done and covered answers run in a separate task.
+
+.. list-table:: Cluster tasks
+   :header-rows: 1
+   :widths: 18 22 18 42
+
+   * - Task
+     - Checks
+     - Kind
+     - Run
+   * - ``top ci``
+     - fence, exactly once, both bounds
+     - Bounded, depth 12
+     - ``make formal`` (CI)
+   * - ``top full``
+     - fence, exactly once, both bounds
+     - Bounded, depth FULLDEPTH
+     - Outside CI, ``sby -f formal/top.sby full``
+   * - ``top reach``
+     - covers
+     - Cover, up to depth 60
+     - Outside CI, ``sby -f formal/top.sby reach``
+
 Environment
 ~~~~~~~~~~~
 
@@ -839,8 +970,8 @@ Simulation twins
 
 Every proved property has a concurrent SVA twin that runs in Verilator. The
 new twins are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
-``rtl/sva/bsw_formal_twins.sv``, which ``rtl/bsw_sva.f`` lists, so they run
-in every top-level test. The unit testbenches of the L1 and the slice name
+``rtl/sva/bsw_formal_twins.sv`` and ``rtl/sva/bsw_formal_twin_bind_top.sv``,
+which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
 their checkers one by one and do not bind them.
 
 .. list-table::
@@ -868,6 +999,29 @@ their checkers one by one and do not bind them.
    * - Answer bound
      - ``a_answer_bound`` in ``bsw_l1_sva`` (from the formula of the interface
        specification at the full configuration)
+   * - Cluster exactly-once answers
+     - ``a_twin_top_once``, ``a_twin_top_hold`` and ``a_twin_top_ctx_gap`` in
+       ``bsw_formal_twin_top``
+   * - Cluster answer bounds
+     - ``a_twin_top_walkless`` and ``a_twin_top_bound`` (from the formula of
+       the interface specification at the simulated configuration)
+   * - Cluster fence invariant
+     - ``a_twin_top_fence``, with ``a_twin_top_mark`` and the cover
+       ``c_twin_top_fence``
+
+The cluster twin follows every request of every port, not one watched
+request. A store to a page table cannot be seen at the ports in simulation,
+so the fence twin starts a round at the first R beat that carries a marked
+leaf (PA bits 55:39 equal to ``MARK``, 0x1B5), takes the first accepted fence
+of the round that removes anything as the chosen fence, and checks the L1s
+of the issuing hart. The testbench must replace every marked leaf before it
+presents that fence, which ``a_twin_top_mark`` checks, and a marked R beat
+after the chosen fence's done starts the next round. A marked leaf with G set
+keeps the forms with rs2 from covering the round's requests. The test
+``test_top_twin`` (``MarkedLeafEveryForm``) maps a page into the marked
+region for every local fence form, warms both L1s of hart 0, remaps the page,
+presents the fence and reads the page again, with random traffic on both
+ports. Other tests read no marked PTE, so the fence twin stays idle in them.
 
 Results
 ~~~~~~~

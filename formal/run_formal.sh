@@ -7,8 +7,9 @@ limit=${2:-240}
 here=$(cd "$(dirname "$0")" && pwd)
 jobs=${BSW_JOBS:-2}
 
-# Proofs as sby file and task
+# Proofs as sby file and task. The cluster task takes longest, so it starts first.
 proofs=(
+  "top.sby ci"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"

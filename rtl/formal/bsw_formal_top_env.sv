@@ -77,8 +77,11 @@ module bsw_formal_top_env #(
   localparam REQ_W = BSW_REQ_ID_W + BSW_VA_W + BSW_PRIV_W + BSW_ACC_W + 7;
   localparam MARK_W = BSW_PA_W - 39;
   localparam WALKLESS_BOUND = 2 + 16 * CORE_STALL;
-  localparam TWALK = 24 * (LAT_PMP + 2 * (READY_WAIT + LAT_READ) + 8) +
-      7 * (LAT_PMP + 2 * (READY_WAIT + LAT_ATOMIC) + FENCE_LATENCY + 8);
+  // Bound each transfer behind eight others of its port
+  localparam LR = READY_WAIT + NUM_AXI_IDS * LAT_READ;
+  localparam LA = 2 * READY_WAIT + (NUM_AXI_IDS + 2) * LAT_ATOMIC;
+  localparam LP = NUM_AXI_IDS * LAT_PMP;
+  localparam TWALK = 24 * (LP + 2 * LR + 8) + 7 * (LP + 2 * LA + FENCE_LATENCY + 8);
   localparam TTRY = (4 * NUM_L1 - 1 + NUM_WALK) / NUM_WALK * TWALK + 64;
   localparam ANSWER_BOUND = (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;
   localparam AGE_W = $clog2(ANSWER_BOUND + 2);
