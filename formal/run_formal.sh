@@ -7,8 +7,10 @@ limit=${2:-240}
 here=$(cd "$(dirname "$0")" && pwd)
 jobs=${BSW_JOBS:-2}
 
-# Proofs as sby file, task and an optional limit in seconds that replaces the default
+# Proofs as sby file, task and an optional limit in seconds that replaces the default. The
+# cluster tasks take longest, so they start first.
 proofs=(
+  "top.sby ci"
   "top_match.sby match 600"
   "top_match.sby sa 600"
   "l1_array.sby match"
