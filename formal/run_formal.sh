@@ -12,7 +12,7 @@ jobs=${BSW_JOBS:-2}
 proofs=(
   "top.sby ci"
   "top_match.sby match 600"
-  "top_match.sby sa 600"
+  "l2_sa.sby match 400"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"
