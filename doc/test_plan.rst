@@ -308,6 +308,9 @@ at the top level.
    * - ``c_orphan_read``
      - ``bsw_mem_sva``
      - The R beat of a read whose walk was abandoned returns and is dropped
+   * - ``c_aged_hold``
+     - ``bsw_shoot_sva``
+     - A fence is presented while the aged hold is raised
 
 In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
@@ -375,6 +378,45 @@ the request bound is used for it.
 
 The L1 and slice unit testbenches use the default parameters, which are
 those of the full configuration.
+Stamp age checks
+----------------
+
+``bsw_age_sva`` is bound once for each place that reports to the aged hold
+(see Sequence-number limit in the interface document) and for the fills that
+arrive at an L1. In every cycle it checks each valid entry's stamp against
+the count that the place compares it with, and fails when the stamp is 96 or
+more fences behind that count or more than eight ahead of it. Because a count
+moves by one fence at a time, a stamp cannot wrap without first failing the
+check. The instances are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Instance
+     - Entries
+     - Count
+   * - ``u_age_slot_sva``, ``u_age_replay_sva``, ``u_age_miss_sva``
+     - L1 slots not yet sent, replay entries, miss register
+     - The L1's applied count
+   * - ``u_age_fill_sva``, ``u_age_arrive_sva``
+     - L1 fill buffers, fills arriving from the network
+     - The L1's applied count
+   * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
+     - Network: presented misses, skid registers, slice buffer heads
+     - The last number broadcast
+   * - ``u_age_result_sva``, ``u_age_answer_sva``
+     - MSHR result being answered, answer register
+     - The slice's finished count
+   * - ``u_age_engine_sva``
+     - Busy walk engines
+     - The slice's finished count
+
+``bsw_shoot_sva`` checks that every aged flag raises the hold in the next
+cycle, that no fence is broadcast and no fence port is open in the cycle
+after the hold is high, and covers a fence presented while the hold is
+raised (``c_aged_hold``). ``bsw_top_sva`` leaves the cycles with the hold
+raised out of its fence-latency bound.
 
 Code coverage
 -------------

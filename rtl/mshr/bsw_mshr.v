@@ -25,7 +25,8 @@ module bsw_mshr #(
     input  wire [BSW_WRSP_W-1:0] walk_rsp_msg,
     input  wire                  sf_finish_valid,
     input  wire [BSW_FMSG_W-1:0] sf_msg,
-    input  wire [ BSW_SEQ_W-1:0] sf_seq
+    input  wire [ BSW_SEQ_W-1:0] sf_seq,
+    output wire                  mshr_aged
 );
 
   `include "bsw_defs.vh"
@@ -134,7 +135,7 @@ module bsw_mshr #(
   reg  [    ATTR_W-1:0] eng_lead_attr;
   wire [     IDX_W-1:0] rsp_index = walk_rsp_msg[BSW_WRSP_MSHR_LSB+:IDX_W];
   wire [BSW_FILL_W-1:0] rsp_fill = walk_rsp_msg[BSW_WRSP_FILL_LSB+:BSW_FILL_W];
-  wire                  rsp_take = walk_rsp_valid && !eng_busy;
+  wire                  rsp_take = walk_rsp_valid && !eng_busy && mshr_fill_ready;
   wire [         N-1:0] rsp_waiters;
 
   generate
@@ -144,7 +145,7 @@ module bsw_mshr #(
     end
   endgenerate
 
-  assign walk_rsp_ready = !eng_busy;
+  assign walk_rsp_ready = !eng_busy && mshr_fill_ready;
 
   // Fence judgment of entries that have no walk yet
   wire [N-1:0] fence_cover;
@@ -323,7 +324,25 @@ module bsw_mshr #(
     end
   end
 
-  // Send installable results to the L2; an install is dropped when its queue is full
+  // Flag a result or answer BSW_AGE_LIMIT or more fences behind the finished count
+  wire [BSW_SEQ_W-1:0] eng_behind = sf_seq - eng_result[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire [BSW_SEQ_W-1:0] out_behind = sf_seq - out_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire eng_aged = eng_busy && !eng_behind[BSW_SEQ_W-1] && (eng_behind >= BSW_AGE_LIMIT);
+  wire out_aged = out_valid && !out_behind[BSW_SEQ_W-1] && (out_behind >= BSW_AGE_LIMIT);
+  reg aged_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_q <= 1'b0;
+    end else begin
+      aged_q <= eng_aged || out_aged;
+    end
+  end
+
+  assign mshr_aged = aged_q;
+
+  // Send installable results to the L2. A result is taken only while the fill queue has room,
+  // which drains without the MSHR, so no install is dropped.
   wire rsp_install = rsp_take && (rsp_fill[BSW_FILL_KIND_LSB+:2] == BSW_FILL_ENTRY) &&
                      !rsp_fill[BSW_FILL_NOCACHE_BIT];
   assign mshr_fill_valid = rsp_install;
@@ -416,7 +435,7 @@ module bsw_mshr #(
   end
 
   /* verilator lint_off UNUSEDSIGNAL */  // outputs of the shared check the MSHR does not use
-  wire unused_signals = &{1'b0, walk_rsp_msg[BSW_WRSP_MSHR_LSB+:BSW_WREQ_MSHR_W], mshr_fill_ready, chk_s2_deny, chk_s1_update, chk_s2_update,
+  wire unused_signals = &{1'b0, walk_rsp_msg[BSW_WRSP_MSHR_LSB+:BSW_WREQ_MSHR_W], chk_s2_deny, chk_s1_update, chk_s2_update,
                           chk_cause_guest, chk_cause_access, is_free};
   /* verilator lint_on UNUSEDSIGNAL */
 
