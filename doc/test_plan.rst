@@ -378,6 +378,7 @@ the request bound is used for it.
 
 The L1 and slice unit testbenches use the default parameters, which are
 those of the full configuration.
+
 Stamp age checks
 ----------------
 
@@ -1104,6 +1105,11 @@ their checkers one by one and do not bind them.
      - ``a_single_match`` in ``bsw_l1_sva``, ``a_array_no_overlap``
    * - Single match in the L2 CAM
      - ``a_cam_single`` in ``bsw_l2_sva``, ``a_cam_no_overlap``
+   * - Single match in the L2 set-associative banks
+     - ``a_sa_single`` in ``bsw_l2_sva``, ``a_sa_no_overlap`` in
+       ``bsw_formal_twin_l2_sa``. The twin compares the row written in the
+       last cycle with every valid entry of both banks, because an entry
+       becomes valid only by a write of its row.
    * - Single match in the walk caches
      - ``a_node_no_overlap``, ``a_leaf_no_overlap``
    * - Covered entries cleared at the acknowledgment
@@ -1228,6 +1234,103 @@ not in the design.
 but the induction step did not. Like a counterexample or a time-out, it
 fails the target.
 
+Single match on the formal top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The single-match invariant is also proved on ``bsw_top_formal``, the whole
+cluster at one hart (two L1s), two slices and one walk engine, with 4 entries
+in each L1, 16 rows of 2 ways in each L2 bank (the fewest rows at which the
+banks compare every VPN bit), 2 CAM entries and 2 entries in each walk
+cache. ``formal/top_match.sby`` reads every RTL file of the formal build and
+binds the unit checkers into every instance of their arrays, so both L1
+arrays and the CAM and the three walk caches of both slices are checked in
+one task. No environment is bound, so every input of the top is
+free and the proofs hold whatever the cores, the memory and the PMA/PMP
+checker do. The port rules that the L1 array and CAM proofs assume (see
+`Environment`_) are asserted here instead (``BSW_FORMAL_TOP``), so the
+units that drive those ports are proved to obey them. The lemmas of the unit
+proofs (the overlap marks of the fill or install in flight) are asserted and
+proved in the same task, and no further lemma was needed.
+
+The set-associative banks have their own checker, ``bsw_formal_l2_sa``. It
+reads each row from the RAM words of its bank and places every valid entry as
+the VPN bits that its bank, row and tag fix (all of them for a 4 KiB entry,
+all but bits 3 to 0 for a NAPOT entry). No two valid entries of the two banks
+may share a page under contexts that one lookup can match, and no lookup may
+hit two ways. The bounded task compares one pair of entries that the prover
+chooses (two free constants), which covers every pair at a fraction of the
+cost. The unbounded run compares every pair at once, so that the induction
+step assumes all of them. The placement needs at least 16 rows, and the
+checker refuses to elaborate below that.
+
+.. list-table:: Single-match checks of the whole cluster
+   :header-rows: 1
+   :widths: 30 16 12 14 28
+
+   * - Property
+     - Arrays and design
+     - Task
+     - Engine
+     - Proof
+   * - No two valid entries match one lookup, in each array, with the
+       lemmas and port rules above
+     - Both L1 arrays, and the CAM and the three walk caches of both
+       slices, on ``bsw_top_formal``
+     - ``top_match match``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - No two valid entries of the two banks match one lookup, and no lookup
+       hits two ways
+     - The set-associative banks, on ``bsw_l2`` with every input free
+       (16 rows, 2 ways, 2 CAM entries)
+     - ``l2_sa match``
+     - abc bmc3
+     - Bounded, depth 10
+   * - As above
+     - The set-associative banks of both slices, on ``bsw_top_formal``
+     - ``top_match sa``
+     - smtbmc, yices
+     - Bounded, depth 12 (by hand, not in CI)
+
+``make formal`` runs ``top_match match`` and ``l2_sa match`` with limits of
+600 and 400 seconds, ahead of the unit proofs. In the last run of the whole
+target, with two tasks at a time on a machine with a load average of about 22
+on 8 cores, ``top_match match`` passed in 395 s. That run still had
+``top_match sa`` in place of ``l2_sa match``, and it passed in 447 s. The
+whole target took 15 minutes 32 seconds (9 minutes 8 seconds of CPU time),
+well past the budget of about 6 minutes, and failed because the cluster task
+``top ci`` ran out of its 240 seconds. Run by themselves at the same load,
+``top_match match`` took 250 s (112 s of CPU time, most of it reading and
+preparing the design), and ``l2_sa match`` took 192 s (70 s of CPU time).
+
+To check that the cluster proof can fail, ``top_match match`` was run once
+against each of two deliberate faults, applied to a copy of the tree. With an
+L1 fill that clears no overlapping entry, induction fails at the L1 array
+check. With a CAM commit that clears no overlapping entry, induction fails at
+the CAM check.
+
+The bank check is bounded because it is not inductive as written. A fill
+writes in P3 the row that it read in P1, so an induction step needs lemmas on
+the row data held in P2 and P3, on the read data of the RAM, and, for a NAPOT
+install, on the range clear. They are not written, because the NAPOT path is
+being redesigned. The unbounded run on the formal top, task
+``top_match sa_full`` (k-induction at depth 4, every pair of entries, run by
+hand with ``sby -f top_match.sby sa_full`` in ``formal``), passed its base
+case and failed the induction step at the pair check, after 22 minutes (15
+minutes of CPU time). Its result is undecided, as expected without those
+lemmas.
+
+On the formal top a bounded check of the banks says little, because no entry
+of a bank can be valid within 17 cycles of reset even with every input free.
+Task ``top_match sa_reach`` (cover mode, run by hand) found no such state up
+to step 17, at about a minute of solver time per step from there. The
+bounded check therefore runs on ``bsw_l2`` alone in CI, where free miss, fill
+and fence inputs make the first entry valid at step 6 and two entries at
+step 7 (task ``l2_sa reach``). Depth 10 is what fits in CI, because each
+step past 8 takes about twice as long as the one before (step 10 alone took
+76 s). It covers fills that meet in the pipeline, but not a NAPOT install
+over older 4 KiB entries.
+
 Limitations
 ~~~~~~~~~~~
 
@@ -1239,9 +1342,10 @@ Limitations
 * The fence invariant is proved in the L1 only. The slice side (L2 entries,
   walk caches and the kill of walks that began before the fence) is checked
   in simulation only.
-* The single-match invariant is not proved for the L2 set-associative
-  banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
-  checked by ``a_sa_single`` in simulation.
+* The single-match invariant of the L2 set-associative banks is checked
+  only to depth 10 on ``bsw_l2`` with free inputs (see `Single match on the
+  formal top`_) and in simulation by ``a_sa_single`` and
+  ``a_sa_no_overlap``.
 * Exactly-once answers are proved in the L1 only, not in the MSHR or the
   network.
 * The answer bound is bounded and holds in the restricted environment above.
