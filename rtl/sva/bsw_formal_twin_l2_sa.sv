@@ -39,6 +39,7 @@ module bsw_formal_twin_l2_sa #(
   // Place the VPN bits that the bank, row and tag of an entry fix, as {agree, care, value}
   function automatic logic [2*BSW_VPN_W:0] placed(input logic [WAY_W-1:0] way, input int bank,
                                                   input int row);
+    /* verilator no_inline_task */
     logic [BSW_VPN_W-1:0] value = '0;
     logic [BSW_VPN_W-1:0] care = '0;
     logic agree = 1'b1;
@@ -68,6 +69,7 @@ module bsw_formal_twin_l2_sa #(
   // Decide whether one lookup can match two entries
   function automatic logic overlap(input logic [WAY_W-1:0] wa, input int ba, input int ra,
                                    input logic [WAY_W-1:0] wz, input int bz, input int rz);
+    /* verilator no_inline_task */
     logic [2*BSW_VPN_W:0] pa = placed(wa, ba, ra);
     logic [2*BSW_VPN_W:0] pz = placed(wz, bz, rz);
     logic [BSW_L2E_W-1:0] da = wa[BSW_L2E_W-1:0];
@@ -85,7 +87,8 @@ module bsw_formal_twin_l2_sa #(
   endfunction
 
   // An entry becomes valid only by a write of its row, so after each write the written row is
-  // compared with every valid entry of both banks
+  // compared with every valid entry of both banks. Every page placement keeps the whole tag, so
+  // entries with different tags are skipped before the full compare.
   logic written;
   logic written_bank;
   logic [ROW_W-1:0] written_row;
@@ -116,8 +119,10 @@ module bsw_formal_twin_l2_sa #(
             for (int r = 0; r < L2_ROWS; r++) begin
               for (int v = 0; v < L2_WAYS; v++) begin
                 if (ent_valid[(b*L2_ROWS+r)*L2_WAYS+v] && !(b == wb && r == wr && v == w) &&
-                    overlap(rows[wb][wr][w*WAY_W+:WAY_W], wb, wr, rows[b][r][v*WAY_W+:WAY_W], b, r))
-                  overlap_bad = 1'b1;
+                    rows[b][r][v*WAY_W+BSW_L2E_W+:TAG_W] == rows[wb][wr][w*WAY_W+BSW_L2E_W+:TAG_W]) begin
+                  if (overlap(rows[wb][wr][w*WAY_W+:WAY_W], wb, wr, rows[b][r][v*WAY_W+:WAY_W], b, r))
+                    overlap_bad = 1'b1;
+                end
               end
             end
           end
