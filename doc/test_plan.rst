@@ -1294,14 +1294,12 @@ checker refuses to elaborate below that.
 
 ``make formal`` runs ``top_match match`` and ``l2_sa match`` with limits of
 600 and 400 seconds, ahead of the unit proofs. In the last run of the whole
-target, with two tasks at a time on a machine with a load average of about 22
-on 8 cores, ``top_match match`` passed in 395 s. That run still had
-``top_match sa`` in place of ``l2_sa match``, and it passed in 447 s. The
-whole target took 15 minutes 32 seconds (9 minutes 8 seconds of CPU time),
-well past the budget of about 6 minutes, and failed because the cluster task
-``top ci`` ran out of its 240 seconds. Run by themselves at the same load,
-``top_match match`` took 250 s (112 s of CPU time, most of it reading and
-preparing the design), and ``l2_sa match`` took 192 s (70 s of CPU time).
+target, with two tasks at a time on a machine with a load average of about 19
+on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
+most of it reading and preparing the design, and ``l2_sa match`` took 140 s.
+The whole target took 7 minutes 48 seconds (7 minutes 46 seconds of CPU
+time), past the budget of about 6 minutes. An earlier run under a load of
+about 22 took 15 minutes 32 seconds.
 
 To check that the cluster proof can fail, ``top_match match`` was run once
 against each of two deliberate faults, applied to a copy of the tree. With an
