@@ -76,7 +76,7 @@ Test files
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, fill races on one
-       row, global overlap, the fill and fence race, NAPOT scrubs, CAM
+       row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR and reset under
        traffic.
    * - ``dv/top/test_top_smoke.py``
@@ -179,20 +179,6 @@ Test files
        two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
 
-The test below is an expected failure. It stays in the suite and is listed
-as a known issue in the README.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Reason
-   * - ``dv/top/test_top_perf.py`` NapotLookupRate
-     - Under steady traffic some NAPOT pages are walked again and never
-       installed, because a waiting NAPOT install is dropped when another
-       walk of its slice ends
-
 Cover points
 ------------
 
@@ -277,6 +263,13 @@ at the top level.
      - ``bsw_l2_sva``
      - A fence reaches the L2 in the cycle a walk result is taken from the
        MSHR
+   * - ``c_napot_over_lookup``
+     - ``bsw_l2_sva``
+     - A NAPOT install takes the P0 slot while a new miss waits
+   * - ``c_look_due``
+     - ``bsw_l2_sva``
+     - A fill waits at the head of the fill queue while ``look_due`` holds
+       the slot for a lookup
    * - ``c_fence_over_ac``
      - ``bsw_shoot_sva``
      - A fence is accepted while an AtomicCompare waits for ``ac_hold`` to
@@ -406,6 +399,9 @@ check. The instances are listed below.
    * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
      - Network: presented misses, skid registers, slice buffer heads
      - The last number broadcast
+   * - ``u_age_park_sva``
+     - Park buffer head
+     - The slice's finished count
    * - ``u_age_result_sva``, ``u_age_answer_sva``
      - MSHR result being answered, answer register
      - The slice's finished count
@@ -547,8 +543,12 @@ Mutants
 fault given by its file, line, old text, new text and the test that must catch
 it. The rows were drawn once by ``scripts/mutants.py`` with ``shuf``, half of
 them in control logic, and later draws only add rows. A row leaves the table
-only when its mutated design does not build or its line is gone. The faults
-are applied to copies of the committed tree, never to the product.
+only when its mutated design does not build or its line is gone. Rows 7 and
+12 left when the scrub operation was removed from the L2, which took the
+line of row 12 and joined the line of row 7 with the next. Rows 31 and 32
+were drawn in their place from the L2 lines (``scripts/mutants.py --count 1
+--units l2`` with seeds 12 and 7). The faults are applied to copies of the
+committed tree, never to the product.
 
 ``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
 rows at a time. The runner exports the committed tree once, and for each row
@@ -1342,8 +1342,9 @@ Limitations
   in simulation only.
 * The single-match invariant of the L2 set-associative banks is checked
   only to depth 10 on ``bsw_l2`` with free inputs (see `Single match on the
-  formal top`_) and in simulation by ``a_sa_single`` and
-  ``a_sa_no_overlap``.
+  formal top`_). In simulation it is checked by ``a_sa_single`` on every
+  lookup, and by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
+  write.
 * Exactly-once answers are proved in the L1 only, not in the MSHR or the
   network.
 * The answer bound is bounded and holds in the restricted environment above.

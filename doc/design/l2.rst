@@ -23,12 +23,12 @@ Modules
      - P0 arbitration, stage registers, P3 outcome with ``bsw_chk``, fill
        queue
    * - ``bsw_l2_park``
-     - Park buffer of misses that wait for an MSHR entry or for a fence
-   * - ``bsw_l2_napot``
-     - NAPOT install register, scrub counter and ``scrub_due``
+     - Park buffer of misses that wait for an MSHR entry or for a fence, and
+       the age check of every parked miss
    * - ``bsw_l2_sa``
      - The two set-associative banks (one ``bsw_ram_sp`` each), per-entry
        flops, tag compare, victim choice, row merge and write, flash clear
+       and the range clear of NAPOT installs
    * - ``bsw_l2_cam``
      - The fully associative array for 2 MiB and larger pages, in flops
    * - ``bsw_l2_fence``
@@ -36,7 +36,8 @@ Modules
        ``sf_*`` events, the rule-2 and rule-3 checks
    * - ``bsw_l2_rsp``
      - Response queue and the arbitration of L2 and MSHR answers onto
-       ``fill_*``
+       ``fill_*``, and the age check of the queue head and the output
+       register
    * - ``bsw_l2_cover_entry``, ``bsw_l2_cover_miss``
      - Whether one fence covers one entry, or one miss by an rs1=x0 form
        (combinational)
@@ -90,7 +91,10 @@ index functions always select opposite banks.
 
 With fewer rows the 4 KiB row is the low bits of {VPN[37:5], VPN[3:0]} and
 the NAPOT row is VPN[ROW_W+4:5]. The tag is VPN[37:ROW_W+1] (VPN[37:7] at full
-size), and the size field of the entry tells the two kinds apart. The 16 pages
+size). The row read for the 4 KiB probe is compared only with 4 KiB entries
+and the row read for the NAPOT probe only with NAPOT entries, by the size
+field of each entry, so a NAPOT entry whose row and tag bits equal a 4 KiB
+probe's never hits it. The 16 pages
 of one NAPOT range share VPN[4], so their 4 KiB entries lie in the bank
 opposite to the NAPOT entry, in 16 different rows.
 
@@ -100,8 +104,11 @@ full size, which share address and enables so that they act as one RAM. The
 RAM has a single port and no write mask, so a fill reads its row
 in P1, merges the new entry in P2 and writes the row in P3. Each entry also
 has flops for valid, V, G, split and 4-bit hashes of its ASID and VMID, which
-is what fences clear. An entry is split when V=1 and its size is smaller than
-its VS-stage leaf.
+is what fences clear, and a 4 KiB bit and a 6-bit range hash, which is what
+NAPOT installs clear. The range hash folds the tag, SPACE, the mode tag and,
+for V=1, the VMID, which are the fields that overlap compares exactly apart
+from the ASID. An entry is split when V=1 and its size is smaller
+than its VS-stage leaf.
 
 .. list-table:: Entry contents
    :header-rows: 1
@@ -145,20 +152,32 @@ Pipeline
        chooses a fill's victim and merges its row
    * - P3
      - Qualifies the hit through ``bsw_chk`` and answers, allocates an MSHR
-       entry or parks the miss; writes fills and applies the clears of
-       fills, probes and scrubs
+       entry or parks the miss; writes fills, applies the clears of fills
+       and probes and the range clear of a NAPOT install
 
-P0 takes, in this order: the probe of a by-address fence, the install of a
-scrubbed NAPOT entry, the fill at the head of the fill queue, the parked miss
-at the head of the park buffer, a new miss, and a NAPOT scrub. A scrub
-normally uses only a cycle in which nothing else issues. Once a scrub has
-waited ``BSW_L2_SCRUB_WAIT`` (16) cycles, a flop (``scrub_due``) holds back
-parked and new misses until it issues, so under steady lookups a scrub takes
-one lookup slot in 17 and the NAPOT install cannot starve. The flop depends
-only on the scrub counter, which keeps ``miss_ready`` a function of flops.
+P0 takes, in this order: the probe of a by-address fence, the fill at the
+head of the fill queue (4 KiB, NAPOT or CAM), the parked miss at the head of
+the park buffer, and a new miss. When no fill or probe takes the slot, the L2
+starts one lookup per cycle.
 
-Two rules keep the read-modify-write of a row correct. P0 issues no fill,
-probe or scrub that reads a row which a fill in P1, P2 or P3 will write. P0
+Fills and lookups share the slots as follows. A counter (``fill_run``) counts
+the fills that issue in a row while a lookup could issue, that is, while the
+response queue has room and either a new miss is presented with room in the
+park buffer or the parked head may wake. Once it reaches
+``BSW_L2_FILL_RUN`` (2), the flop ``look_due`` holds fills back for one slot.
+The counter clears when a lookup issues and in any cycle in which no lookup
+could issue, so a slot held for a lookup that has gone is lost at most once
+after every two fills. A bank fill leaves idle the cycle two after its own,
+when it is in P2 (see the bubble rule below), and a CAM fill, which writes no
+bank, leaves none. Under a steady stream of bank fills to different rows and
+lookups, and no probes, the slots run fill, fill, bubble, bubble, lookup, so
+neither side can starve the other. A fill held by the row interlock takes no
+slot.
+``look_due`` and the other slot conditions depend only on flops, which keeps
+``miss_ready`` a function of flops.
+
+Two rules keep the read-modify-write of a row correct. P0 issues no fill or
+probe that reads a row which a fill in P1, P2 or P3 will write. P0
 issues nothing in the cycle in which a fill is in P2, because that fill writes
 its bank in the next cycle, when the newly issued operation would read it.
 Each fill therefore costs one cycle in which nothing issues.
@@ -206,12 +225,20 @@ miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
 decided. A miss parked only because it was ahead of the slice is counted when
 it is looked up again.
 
+``l2_aged`` is a flop that is set in the cycle after a parked miss, the head
+of the response queue or the answer in the output register carries a
+sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
+number ahead of ``sf_seq``, such as the started count of a retry, is never
+aged. The fill queue is not checked, because a walk result leaves it within
+17 cycles (see `Fills`_).
+
 Fills
 -----
 
 ``bsw_mshr`` sends every walk result of kind FILL_ENTRY without NOCACHE to
-the two-entry fill queue, together with the miss of the walk. A result that
-finds the queue full is not installed.
+the two-entry fill queue, together with the miss of the walk. It takes a walk
+result only while the queue has room (``mshr_fill_ready``), so no result is
+lost to a full queue.
 
 Each fill first looks up its own VA and removes every entry that overlaps it.
 Two entries overlap when their pages intersect and they have the same V,
@@ -229,32 +256,99 @@ both entries.
      - Reads its row and the NAPOT row of its VA, clears the overlapping
        entries of both and writes its row in P3
    * - 64 KiB
-     - Goes to the one-entry NAPOT register. Sixteen scrubs read the rows of
-       the 16 pages of the range and clear the overlapping 4 KiB entries.
-       Then the install reads and writes the NAPOT row. A 4 KiB fill inside
-       the range is not installed while the register is busy, and a second
-       NAPOT fill that finds the register busy is not installed.
+     - Reads its NAPOT row and the 4 KiB row of its VA, clears the
+       overlapping entries of both, writes its NAPOT row in P3 and, in the
+       same cycle, applies the range clear described below
    * - 2 MiB and larger
      - Compares the CAM in P1 under the larger of each pair of sizes, picks
        the victim in P2, clears every overlapping entry and writes one entry
        in P3. Only one CAM fill is in P1 to P3.
 
-With no other fill or fence probe in the slice, each scrub issues at most
-17 cycles after the previous one, and the install is in P3 at most
-16 * 17 + 8 cycles after the NAPOT result leaves the fill queue. The
-interface document states the bound seen at the ports as 300 cycles from the
-answer to the walking miss. Each other fill or probe in that time can delay a
-scrub by its own slot, the RAM bubble and the row interlock.
+A fill at the head of the fill queue issues within ``BSW_L2_FILL_WAIT`` (8)
+cycles. In the worst case the fill ahead of it issued in the cycle before and
+writes a row it reads, so it waits for that fill to leave P3 (3 cycles), then
+for one probe and one slot held by ``look_due``. Probes come at most one in
+five cycles, because a fence finishes when its probe is in P3 and the next
+fence starts after that. A CAM fill waits the same 3 cycles for the CAM fill
+ahead of it. A walk result taken by ``bsw_mshr`` in cycle *t* has at most one
+fill ahead of it, so it issues by *t* + 2 * 8 + 1 and is in P3 by *t* + 20.
+The MSHR answers the walking miss after *t*, so the interface document states
+the bound at the ports as 24 cycles from that answer.
+
+NAPOT installs
+~~~~~~~~~~~~~~
+
+A NAPOT entry must never be valid together with a 4 KiB entry of its range
+that overlaps it, because a lookup of that page reads both rows and would
+match both. The 16 pages of the range lie in 16 rows of the bank opposite to
+the NAPOT row, so one read cannot find their entries. A NAPOT install
+therefore clears them by the per-entry flops, in the P3 cycle in which it
+writes its own row. This range clear removes every valid entry with all of
+the following:
+
+* bank VPN[4] of the install, and row bits above bit 3 equal to those of the
+  install's 4 KiB row (every row when ``L2_ROWS`` is 16);
+* the 4 KiB bit set and the range hash of the install;
+* the same V, the same VMID hash when V=1, and the same ASID hash unless
+  either entry is global.
+
+SPACE, the mode tag, the VMID and the tag enter only through the 6-bit hash,
+so a collision clears a 4 KiB entry that does not overlap the install, at
+full size about one in 64 of the entries in the range's 16 rows with the
+same V and ASID hash. That entry is walked again when it is next used. The
+interface document lets a model accept such walks. A covered install, which
+writes nothing, clears nothing.
+
+A bank write wins over any clear of the same way in its cycle, a flash clear
+of a fence, a probe clear or a range clear, because the write's own rule-2
+check has already seen every fence that started before it.
+
+The range clear sees every entry written before it. A 4 KiB fill of a page in
+the range that issues before the install writes its row at least one cycle
+before the install's P3, and is cleared. One that issues after the install
+reads the NAPOT row, which the row interlock holds until the install has
+written it, and clears the NAPOT entry as its own overlap. Neither is dropped,
+and the later of the two stays.
+
+A fence that covers a NAPOT result cancels its install by rule 2, as for any
+fill, whether the result is in the fill queue or in P1 to P3. Reset clears
+every valid flop, and an install changes the arrays only in its P3 cycle, so
+a reset never leaves part of an install behind.
+
+The install used to wait for 16 scrub operations, one per row of the range,
+each taking a P0 slot and a RAM read. That needed a register of pending
+installs, a share of the lookup slots for the scrubs, and rules for a second
+NAPOT result, for a 4 KiB fill into a range being scrubbed, for a fence that
+covers a pending install and for reset in the middle of the scrubs. A queue
+of pending installs with interleaved scrubs would have kept all of those
+rules and made the installs slower still. The range clear needs none of them.
+An install costs one P0 slot and one RAM bubble like any fill, and no state
+outlives it. The price is 7 flops and one comparator per entry, 7,168 flops
+at full size, beside the 11 flops per entry that fences already clear.
 
 The replaced way is the first overlapping way, else the first invalid way,
 else the way named by a round-robin counter of the bank. The CAM uses the
 same order with its own counter.
 
 A fill is installed only if no fence that covers it has started since its
-FILL_SEQ (rule 2). P1 checks the fences in the filter history, P1 and P2 each
-check a fence starting in that cycle, and a gap of more than 8 fences
-installs nothing. A fill that fails the check is dropped, since its waiters
-are answered by the MSHR in any case.
+FILL_SEQ (rule 2). The FILL_SEQ of a walk result is the sequence number of
+the last fence that finished in the slice before the MSHR saw the result,
+because the walk engine restamps its walk at every finish until then. P1
+checks the fences in the filter history, P1 and P2 each check a fence
+starting in that cycle, and a gap of more than 8 fences installs nothing.
+Each check compares the full VMID and ASID of the fill, and a by-address
+fence under the page size of the fill (64 KiB for a NAPOT result). A fill
+that fails the check is dropped, since its waiters are answered by the MSHR
+in any case.
+
+A walk result waits at most 17 cycles from the MSHR taking it to P1, in
+which fences start at most one in three cycles, so the gap of 8 is reached
+only while the result waits to be taken. That wait is not bounded by the
+slice, because the MSHR answers one waiter per cycle and its answers wait for
+``fill_ready``, so more than 8 fences can start meanwhile, and the result is
+then not installed although no fence covers it. The interface document lists
+this as an exception. Keeping a summary filter of the fences older than the
+history would remove it, and has not been built.
 
 MSHR
 ----
@@ -371,6 +465,13 @@ Checkers
    * - Single match
      - The set-associative hit vector and the CAM hit vector of every
        lookup have at most one bit set
+   * - Overlap at write
+     - In the cycle after every bank write, the written way is valid and no
+       other valid entry of the banks overlaps it (tags kept in a shadow of
+       the RAM writes)
+   * - Fill queue
+     - No walk result is pushed into a full fill queue, and the head issues
+       within ``BSW_L2_FILL_WAIT`` cycles
    * - Fence coverage
      - In the ``fence_ack`` cycle no valid entry of either array is covered
        by the acknowledged fence (tags kept in a shadow of the RAM writes)
@@ -381,6 +482,10 @@ Checkers
    * - MSHR
      - No walk request is accepted in a finish cycle, results name an entry
        with a walk, the free pointer names one free entry
+
+The L2 checker also covers a NAPOT install that takes the P0 slot while a new
+miss waits (``c_napot_over_lookup``) and a fill held back for a lookup by
+``look_due`` (``c_look_due``).
 
 Timing
 ------
@@ -418,7 +523,7 @@ period.
      - -49 ps, at the data inputs of the RAM macros
 
 The worst path runs from the fence queue read pointer through the queue head,
-the slot choice (fence probe, install, fill and parked miss) and ``new_ok``
+the slot choice (fence probe, fill and parked miss) and ``new_ok``
 to ``miss_ready``. The register-to-register path starts at the same pointer.
 The queue head is ``sf_msg`` while the fence unit is idle, so the path
 continues through the fence cover compare of a walk engine and
@@ -447,7 +552,7 @@ has applied the fence named by FILL_SEQ, with the context current then.
 Run it with ``pytest dv/unit/slice/test_slice.py``. The simulation takes about
 6 seconds and the Verilator build, compiled without C++ optimization, about a
 minute. Every case uses its own
-fixed seed, and all 19 pass.
+fixed seed, and every case passes.
 
 .. list-table::
    :header-rows: 1
@@ -475,7 +580,8 @@ fixed seed, and all 19 pass.
    * - fill and fence race
      - A walk result and a covering fence swept over nine relative cycles
    * - NAPOT scrub, NAPOT scrub race
-     - NAPOT fills over 4 KiB entries, and global 4 KiB fills during the scrub
+     - NAPOT fills over fenced 4 KiB entries, and global 4 KiB fills of the
+       range racing the NAPOT install
    * - NAPOT install bound
      - A NAPOT walk under a hit in every cycle; a miss to another page of the
        range 300 cycles after the answer must not walk
@@ -495,6 +601,34 @@ flash clear removed, rule-2 check removed in P1 or in P2, row interlock
 removed, RAM bubble removed, NAPOT eviction by a 4 KiB fill removed, CAM
 overlap clear removed, probe clear removed, MSHR abandonment removed,
 rule 3 removed, ahead parking removed, coalescing key without the context,
-hit without the permission check, and the NAPOT scrub guard removed. The
-NAPOT install bound case fails on the RTL without ``scrub_due``, where the
-second miss walks again.
+and hit without the permission check. The NAPOT range clear removed fails
+only the case with 4 KiB entries of the range in the L2 below, through the
+overlap check, because the NAPOT cases above fence the 4 KiB entries away
+before the install.
+
+``dv/unit/slice/test_slice_napot.py`` runs the NAPOT install cases on the
+same testbench, with three 4 KiB pages looked up in every cycle. Each NAPOT
+walk is followed, 24 cycles after its answer, by misses to pages of its range
+that must be answered from the L2 with the NAPOT translation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - back to back
+     - Four NAPOT walks ending in one cycle, one cycle apart and nine apart
+   * - full queue
+     - Twelve NAPOT walks as fast as four engines allow, among 4 KiB fills
+       and by-address fence probes, so the fill queue fills up
+   * - fence in the install
+     - A by-address fence covering one range at eight points from its answer
+       to past its install, with a second range behind it uncovered
+   * - over 4 KiB entries
+     - 4 KiB entries of the range, one global from another ASID, in the L2
+       when the range is rewritten as NAPOT without a fence, with lookups of
+       them through the install
+   * - reset in the install
+     - Reset at eight points from the answer on, then every page walks again
+       and a new install of the range lands
