@@ -308,8 +308,7 @@ at the top level.
 In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
 ``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
-also hit ``c_orphan_read``. The cover point of a NAPOT scrub that takes a
-lookup slot is not written yet.
+also hit ``c_orphan_read``.
 
 Answer bound of the checkers
 ----------------------------
@@ -1326,8 +1325,8 @@ bounded check therefore runs on ``bsw_l2`` alone in CI, where free miss, fill
 and fence inputs make the first entry valid at step 6 and two entries at
 step 7 (task ``l2_sa reach``). Depth 10 is what fits in CI, because each
 step past 8 takes about twice as long as the one before (step 10 alone took
-76 s). It covers fills that meet in the pipeline, but not a NAPOT install
-over older 4 KiB entries.
+76 s). It covers fills that meet in the pipeline. Whether it reaches a NAPOT
+install over older 4 KiB entries was not checked.
 
 Limitations
 ~~~~~~~~~~~
