@@ -18,7 +18,7 @@ match: read_slang -D BSW_CHECK_MATCH --allow-use-before-declare -I rtl/include -
 reach: read_slang -D BSW_COVER_FILL --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 --top bsw_l2 \
   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
-  rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2_napot.v rtl/l2/bsw_l2.v \
+  rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
   rtl/formal/bsw_formal_l2_sa.sv rtl/formal/bsw_formal_bind_l2_sa.sv
 prep -top bsw_l2
 memory_map
