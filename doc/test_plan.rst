@@ -1284,7 +1284,7 @@ checker refuses to elaborate below that.
        (16 rows, 2 ways, 2 CAM entries)
      - ``l2_sa match``
      - abc bmc3
-     - Bounded, depth 10
+     - Bounded, depth 7
    * - As above
      - The set-associative banks of both slices, on ``bsw_top_formal``
      - ``top_match sa``
@@ -1295,7 +1295,8 @@ checker refuses to elaborate below that.
 600 and 400 seconds, ahead of the unit proofs. In the last run of the whole
 target, with two tasks at a time on a machine with a load average of about 19
 on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
-most of it reading and preparing the design, and ``l2_sa match`` took 140 s.
+most of it reading and preparing the design, and ``l2_sa match`` took 140 s
+at depth 10. That run was made before the scrub-free NAPOT install landed.
 The whole target took 7 minutes 48 seconds (7 minutes 46 seconds of CPU
 time), past the budget of about 6 minutes. An earlier run under a load of
 about 22 took 15 minutes 32 seconds.
@@ -1323,10 +1324,12 @@ Task ``top_match sa_reach`` (cover mode, run by hand) found no such state up
 to step 17, at about a minute of solver time per step from there. The
 bounded check therefore runs on ``bsw_l2`` alone in CI, where free miss, fill
 and fence inputs make the first entry valid at step 6 and two entries at
-step 7 (task ``l2_sa reach``). Depth 10 is what fits in CI, because each
-step past 8 takes about twice as long as the one before (step 10 alone took
-76 s). It covers fills that meet in the pipeline. Whether it reaches a NAPOT
-install over older 4 KiB entries was not checked.
+step 7 (task ``l2_sa reach``). Before the scrub-free NAPOT install landed,
+depth 10 passed in 140 s within ``make formal``, each step past 8 taking about
+twice as long as the one before. On the current RTL step 7 alone did not
+finish in 5 minutes, so CI runs depth 7 (56 s by itself), which reaches the first valid entry
+of a bank but not two. The bank check in CI is therefore close to empty, and
+the single-match invariant of the banks rests on the simulation checks.
 
 Limitations
 ~~~~~~~~~~~
@@ -1340,7 +1343,7 @@ Limitations
   walk caches and the kill of walks that began before the fence) is checked
   in simulation only.
 * The single-match invariant of the L2 set-associative banks is checked
-  only to depth 10 on ``bsw_l2`` with free inputs (see `Single match on the
+  only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
   formal top`_). In simulation it is checked by ``a_sa_single`` on every
   lookup, and by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
   write.

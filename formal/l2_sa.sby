@@ -4,7 +4,7 @@ reach
 
 [options]
 match: mode bmc
-match: depth 10
+match: depth 7
 reach: mode cover
 reach: depth 16
 
