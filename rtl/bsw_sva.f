@@ -21,6 +21,9 @@ rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_formal_twin_l1_env.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
 rtl/sva/bsw_formal_twin_l2_cam.sv
+rtl/sva/bsw_formal_twin_l2_sa.sv
 rtl/sva/bsw_formal_twin_pwc_node.sv
 rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
+rtl/sva/bsw_formal_twin_top.sv
+rtl/sva/bsw_formal_twin_bind_top.sv

@@ -1,8 +1,10 @@
 // L2 and MSHR checker bindings
 bind bsw_l2 bsw_l2_sva #(
-    .L2_ROWS(L2_ROWS),
-    .L2_WAYS(L2_WAYS),
-    .L2_CAM (L2_CAM)
+    .L2_ROWS  (L2_ROWS),
+    .L2_WAYS  (L2_WAYS),
+    .L2_CAM   (L2_CAM),
+    .NUM_HARTS(NUM_HARTS),
+    .NUM_WALK (NUM_WALK)
 ) u_l2_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -63,5 +65,6 @@ bind bsw_mshr bsw_mshr_sva #(
     .sf_finish_valid (sf_finish_valid),
     .free_ptr        (free_ptr),
     .is_free         (is_free),
-    .ent_state       (ent_state)
+    .ent_state       (ent_state),
+    .rsp_waiters     (rsp_waiters)
 );

@@ -196,10 +196,8 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 | The L2 park buffer and response queue do not report to the aged hold yet | `bsw_slice` ORs only the MSHR's and the walk engines' flags until `bsw_l2` has its `l2_aged` output. A parked miss is covered meanwhile by its L1 slot, which reports until the answer, and the park head is checked by `bsw_age_sva`. An answer in the response queue carries a number no older than its miss's, except a walk result that a joined miss shares and that waited to be taken by the MSHR, so it is covered through the slot except for that wait. |
 | `rtl/walk/bsw_walk_engine.v` still has about 740 lines of logic | The A/D update sequencer (`bsw_walk_ad.v`) and the request register (`bsw_walk_req.v`) were split out, but the rest is one state machine whose steps share the walk's registers. Getting below the house limit of about 600 needs that state machine divided, for example the G-stage translation of a nested walk as a sequencer of its own. |
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
-| Three SVA cover points are not written | Coalesced waiters woken together, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
-| The L1 checker uses the full-configuration answer bound in every build, and the L2 checker's bound is 50,000 cycles | The first is looser than needed in small builds. The second is below the worst case of the specification's formula. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
 | CI takes about 31 minutes on 8 cores (1,855 s in the last clean run of `.ci/run`) | The half-hour aim is just missed. `make test` takes 13.5 minutes, most of it the full-size build and the serial full-size performance run, and `make mutants` 13 minutes. From the CPU time of each target, a 2-core machine should take about 80 minutes, inside the 120-minute limit, but that was not measured. |
