@@ -289,8 +289,10 @@ NAPOT install review
        Removing the range clear fails the case with 4 KiB entries of the
        range in the L2.
      - ``dv/unit/slice/test_slice_napot.py``, whose probes come at the
-       stated 24 cycles. A 4 KiB fill of the range issued one cycle before
-       the install is not a directed case.
+       stated 24 cycles, and ``dv/unit/slice/test_slice_range.py``
+       test_range_fill_next_to_install, where a global 4 KiB fill of the
+       range and the install reach P3 three to five cycles apart in either
+       order. The one-cycle distance is not reached by a directed case.
    * - 5
      - A flash clear of a fence and an install write fall on one way in the
        same cycle, and the documents did not say which wins. If the clear

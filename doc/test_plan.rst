@@ -79,6 +79,9 @@ Test files
        row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR and reset under
        traffic.
+   * - ``dv/unit/slice/test_slice_range.py``
+     - A global 4 KiB fill of another ASID inside a NAPOT range swept around
+       the NAPOT install, then lookups of the page from both contexts.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG

@@ -632,3 +632,8 @@ that must be answered from the L2 with the NAPOT translation.
    * - reset in the install
      - Reset at eight points from the answer on, then every page walks again
        and a new install of the range lands
+
+``dv/unit/slice/test_slice_range.py`` sweeps a global 4 KiB fill of another
+ASID inside a NAPOT range from six cycles before to six cycles after the
+NAPOT walk's end, so the two reach P3 three to five cycles apart in either
+order, and then looks the page up from both contexts.
