@@ -501,7 +501,9 @@ figures below with these commands:
    make sta SYN_TOP=bsw_slice STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay.
-Placement and routing have not been run. The port budgets are those of
+Placement and routing have not been run. They were taken before the NAPOT
+range clear (7 flops and one comparator per bank entry), ``look_due`` and
+``l2_aged`` were added, and the slice has not been synthesized since. The port budgets are those of
 ``syn/constraint.sdc``, so a path that ends at an output has only 70 % of the
 period.
 
