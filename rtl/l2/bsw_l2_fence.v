@@ -42,6 +42,9 @@ module bsw_l2_fence (
   localparam [2:0] F_WAIT = 3'd3;
   localparam [2:0] F_FINISH = 3'd4;
   localparam HIST_IDX_W = 3;
+  localparam OLD_IDX_W = BSW_SEQ_W - 1;
+  localparam OLD = 1 << OLD_IDX_W;
+  localparam H = BSW_L2_HASH_W;
 
   reg  [           2:0] fence_state;
   reg  [BSW_FMSG_W-1:0] fence_cur;
@@ -140,6 +143,52 @@ module bsw_l2_fence (
     end
   end
 
+  function automatic [H-1:0] fold_asid;
+    input [BSW_ASID_W-1:0] asid;
+    begin
+      fold_asid = asid[3:0] ^ asid[7:4] ^ asid[11:8] ^ asid[15:12];
+    end
+  endfunction
+
+  function automatic [H-1:0] fold_vmid;
+    input [BSW_VMID_W-1:0] vmid;
+    begin
+      fold_vmid = vmid[3:0] ^ vmid[7:4] ^ vmid[11:8] ^ {2'b00, vmid[13:12]};
+    end
+  endfunction
+
+  // Keep the context of the last 128 fences in short form, without addresses
+  reg  [      OLD-1:0] old_live;
+  reg  [      OLD-1:0] old_virt;
+  reg  [      OLD-1:0] old_by_asid;
+  reg  [      OLD-1:0] old_all_vmid;
+  reg  [    OLD*H-1:0] old_ahash;
+  reg  [    OLD*H-1:0] old_vhash;
+  wire [OLD_IDX_W-1:0] head_slot = head_seq[OLD_IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin : record_old
+    integer o;
+    if (!rst_n) begin
+      old_live <= {OLD{1'b0}};
+      old_virt <= {OLD{1'b0}};
+      old_by_asid <= {OLD{1'b0}};
+      old_all_vmid <= {OLD{1'b0}};
+      old_ahash <= {(OLD * H) {1'b0}};
+      old_vhash <= {(OLD * H) {1'b0}};
+    end else if (fence_start) begin
+      for (o = 0; o < OLD; o = o + 1) begin
+        if (head_slot == o[OLD_IDX_W-1:0]) begin
+          old_live[o] <= !queue_head[BSW_FMSG_NOP_BIT];
+          old_virt[o] <= queue_head[BSW_FMSG_VIRT_BIT];
+          old_by_asid[o] <= queue_head[BSW_FMSG_USE_ASID_BIT] && !queue_head[BSW_FMSG_GSTAGE_BIT];
+          old_all_vmid[o] <= queue_head[BSW_FMSG_ALL_VMID_BIT];
+          old_ahash[o*H+:H] <= fold_asid(queue_head[BSW_FMSG_ASID_LSB+:BSW_ASID_W]);
+          old_vhash[o*H+:H] <= fold_vmid(queue_head[BSW_FMSG_VMID_LSB+:BSW_VMID_W]);
+        end
+      end
+    end
+  end
+
   // Select the history slots between a stamp and the started count
   function automatic [BSW_L2_HIST:0] hist_range;
     input [BSW_SEQ_W-1:0] started;
@@ -191,10 +240,28 @@ module bsw_l2_fence (
     end
   endgenerate
 
-  assign fill_covered_p1 = fill_range[BSW_L2_HIST] || |(fill_range[BSW_L2_HIST-1:0] & fill_hit);
+  // Judge a fill older than the history by the short forms of the fences since its stamp
+  wire [BSW_SEQ_W-1:0] fill_gap = fence_started - fill_seq_p1;
+  wire [H-1:0] fill_asid_hash = fold_asid(fill_asid_p1);
+  wire [H-1:0] fill_vmid_hash = fold_vmid(fill_vmid_p1);
+  reg [OLD-1:0] fill_old_hit;
+
+  always @(*) begin : judge_old
+    integer o;
+    reg [OLD_IDX_W-1:0] age;
+    for (o = 0; o < OLD; o = o + 1) begin
+      age = fence_started[OLD_IDX_W-1:0] - o[OLD_IDX_W-1:0];
+      fill_old_hit[o] = ({1'b0, age} < fill_gap) && old_live[o] && (old_virt[o] == fill_virt_p1) &&
+          (!fill_virt_p1 || old_all_vmid[o] || (old_vhash[o*H+:H] == fill_vmid_hash)) &&
+          (!old_by_asid[o] || (!fill_g_p1 && (old_ahash[o*H+:H] == fill_asid_hash)));
+    end
+  end
+
+  assign fill_covered_p1 = (fill_range[BSW_L2_HIST] && |fill_old_hit) ||
+                           |(fill_range[BSW_L2_HIST-1:0] & fill_hit);
 
   // Rule 3 check of a lookup
-  assign look_retry_p2   = look_range[BSW_L2_HIST] || |(look_range[BSW_L2_HIST-1:0] & look_hit);
+  assign look_retry_p2 = look_range[BSW_L2_HIST] || |(look_range[BSW_L2_HIST-1:0] & look_hit);
 
   /* verilator lint_off UNUSEDSIGNAL */  // overflow is flagged by the bound checker
   wire unused_queue = &{1'b0, queue_full, queue_count};

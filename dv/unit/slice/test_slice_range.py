@@ -1,4 +1,4 @@
-"""Slice pipeline testbench: 4 KiB fills of a NAPOT range next to its install"""
+"""Slice pipeline testbench: NAPOT installs next to 4 KiB fills of the range and behind many fences"""
 
 import os
 import sys
@@ -47,6 +47,56 @@ async def test_range_fill_next_to_install(dut):
         bench.send_fence()
         await bench.drain()
     bench.finish("range fill next to install")
+
+
+@cocotb.test()
+async def test_old_result_installed(dut):
+    """A NAPOT walk result waits to be taken by the MSHR, which cannot answer while fill_ready is low, as
+    twelve fences of another ASID start; once taken it must still be installed, and the range must hit.
+    The walker holds a shown result's stamp, as bsw_walk does, so the fill arrives 12 fences behind."""
+    bench = SliceBench(dut, 62)
+    await bench.start()
+    bench.walker.nocache_rate = 0.0
+    bench.walker.count = 4
+    bench.walker.judge_presented = False
+    for round_index in range(3):
+        region = 0x340000 + 0x100 * round_index
+        napot = bench.map_page(CTX_A, region, SIZE_64K, 0x3200000 + 0x10 * round_index)
+        small = [bench.map_page(CTX_A, 0x360000 + 0x40 * round_index + 0x20 * k, SIZE_4K,
+                                0x3300000 + 0x10 * round_index + k) for k in range(3)]
+
+        # Hold the answers: the first two fill the output registers and the third keeps the MSHR busy,
+        # so the NAPOT result waits as shown
+        bench.fill_ready_rate = 0.0
+        bench.walker.fixed = {small[0].vpn: 3, small[1].vpn: 4, small[2].vpn: 5, region + 2: 14}
+        for page in small:
+            bench.send_miss(CTX_A, page.vpn)
+        bench.send_miss(CTX_A, region + 2)
+        await bench.cycles(30)
+        for _ in range(12):
+            bench.send_fence(use_asid=1, asid=CTX_B.fields["asid"])
+        while bench.fences or bench.unacked:
+            await bench.cycles(1)
+        bench.log.info(f"round {round_index}: 12 fences done in cycle {bench.cycle} with the NAPOT result held")
+        bench.fill_ready_rate = 1.0
+        await bench.drain()
+        bench.walker.fixed = {}
+
+        # Every other page of the range must now be answered from the L2
+        walks = len(bench.walker.walked)
+        hits = bench.hits
+        for k in (0, 5, 9, 15):
+            bench.send_miss(CTX_A, region + k)
+            await bench.drain()
+        again = [vpn for vpn in bench.walker.walked[walks:] if region <= vpn < region + 16]
+        bench.log.info(f"round {round_index}: {bench.hits - hits} of 4 lookups hit, walks {again}")
+        assert not again, f"round {round_index}: range {region:#x} walked again at {[hex(v) for v in again]}"
+        bench.unmap(napot)
+        for page in small:
+            bench.unmap(page)
+        bench.send_fence()
+        await bench.drain()
+    bench.finish("old result installed")
 
 
 def test_slice_range():
