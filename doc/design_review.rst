@@ -246,15 +246,15 @@ NAPOT install review
        dropped although no fence covers it, and a later miss to the range
        reads the page table, which the install bound did not allow.
      - high
-     - Not fixed in the RTL. The walk engine restamps a walk at every fence
-       finish until the MSHR sees its result, and the fill queue holds a
-       taken result at most 17 cycles, so the gap is reached only while a
-       result waits to be taken. The interface now lists more than 8 fences
-       between the request and 24 cycles after its answer as an exception. A
-       summary filter of older fences was not built.
-     - Not covered by a directed test. ``dv/unit/slice/test_slice.py``
-       test_fence_storm runs fences at 30 % of cycles with the scoreboard
-       accepting such walks
+     - The slice keeps a short form of the last 128 fences (V, ASID filter,
+       all VMIDs, 4-bit ASID and VMID hashes, no address), and a fill more
+       than 8 fences behind is dropped only if one of the fences since its
+       stamp may cover its context by these fields. The interface lists the
+       remaining case, a fence of the same hashed context older than the
+       last 8, as an exception.
+     - ``dv/unit/slice/test_slice_range.py`` test_old_result_installed,
+       where a NAPOT result waits behind twelve fences of another ASID (it
+       fails on the 8-entry check alone)
    * - 2
      - Two harts with different SPACE values, or one process in Sv39 and one
        in Sv48, use ASID 1. A NAPOT install of one clears the other's 4 KiB

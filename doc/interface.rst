@@ -243,7 +243,10 @@ without a page-table read. The exceptions are these:
 * A fence that covers the translation is accepted between R's acceptance and
   cycle *a* + 24, or was accepted before R and was not yet done.
 * More than 8 fences are accepted between R's acceptance and cycle *a* + 24,
-  counting those accepted earlier and not yet done.
+  counting those accepted earlier and not yet done, and one of them that is
+  not among the last 8 has the translation's V, for V=1 its VMID or all
+  VMIDs, and no ASID or, unless the translation is global, an ASID, where
+  the VMID and the ASID are compared by their 4-bit hashes.
 * A later walk result of the slice replaced the entry, as the victim of its
   row or as an overlapping translation, or a NAPOT install removed it (see
   below).

@@ -334,21 +334,23 @@ A fill is installed only if no fence that covers it has started since its
 FILL_SEQ (rule 2). The FILL_SEQ of a walk result is the sequence number of
 the last fence that finished in the slice before the MSHR saw the result,
 because the walk engine restamps its walk at every finish until then. P1
-checks the fences in the filter history, P1 and P2 each check a fence
-starting in that cycle, and a gap of more than 8 fences installs nothing.
-Each check compares the full VMID and ASID of the fill, and a by-address
-fence under the page size of the fill (64 KiB for a NAPOT result). A fill
-that fails the check is dropped, since its waiters are answered by the MSHR
-in any case.
+checks the fences in the filter history, and P1 and P2 each check a fence
+starting in that cycle. Each of these checks compares the full VMID and ASID
+of the fill, and a by-address fence under the page size of the fill (64 KiB
+for a NAPOT result). A fill that fails the check is dropped, since its
+waiters are answered by the MSHR in any case.
 
 A walk result waits at most 17 cycles from the MSHR taking it to P1, in
-which fences start at most one in three cycles, so the gap of 8 is reached
-only while the result waits to be taken. That wait is not bounded by the
-slice, because the MSHR answers one waiter per cycle and its answers wait for
-``fill_ready``, so more than 8 fences can start meanwhile, and the result is
-then not installed although no fence covers it. The interface document lists
-this as an exception. Keeping a summary filter of the fences older than the
-history would remove it, and has not been built.
+which fences start at most one in three cycles, so a gap of more than 8
+fences arises only while the result waits to be taken. That wait is not
+bounded by the slice, because the MSHR answers one waiter per cycle and its
+answers wait for ``fill_ready``. For such a fill P1 also checks a short form
+of the last 128 fences, kept in flops by the low seven bits of their
+sequence numbers: live, V, ASID-filtered, all VMIDs and 4-bit hashes of the
+ASID and VMID, without the address. The fill is dropped if any fence since
+its stamp may cover its context by these fields, which is a superset of
+coverage. A gap of 128 or more cannot arise, because the aged hold stops new
+fences first. The short forms cost 1,536 flops per slice.
 
 MSHR
 ----

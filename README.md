@@ -188,7 +188,7 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 |---|---|
 | `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
-| NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed although no fence covers it, because the filter history holds 8 fences. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
+| NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if one of the older ones has its V and the same VMID or ASID hash, because fences older than the last 8 are kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
