@@ -81,7 +81,9 @@ Test files
        traffic.
    * - ``dv/unit/slice/test_slice_range.py``
      - A global 4 KiB fill of another ASID inside a NAPOT range swept around
-       the NAPOT install, then lookups of the page from both contexts.
+       the NAPOT install, then lookups of the page from both contexts. A
+       NAPOT result held behind twelve fences of another ASID while the
+       answers wait for ``fill_ready``, after which the range must hit.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG

@@ -640,4 +640,7 @@ that must be answered from the L2 with the NAPOT translation.
 ``dv/unit/slice/test_slice_range.py`` sweeps a global 4 KiB fill of another
 ASID inside a NAPOT range from six cycles before to six cycles after the
 NAPOT walk's end, so the two reach P3 three to five cycles apart in either
-order, and then looks the page up from both contexts.
+order, and then looks the page up from both contexts. It also holds a NAPOT
+result as shown while twelve fences of another ASID start, by keeping
+``fill_ready`` low so that the MSHR cannot answer, and then requires every
+page of the range to hit.
