@@ -246,15 +246,15 @@ NAPOT install review
        dropped although no fence covers it, and a later miss to the range
        reads the page table, which the install bound did not allow.
      - high
-     - Not fixed in the RTL. The walk engine restamps a walk at every fence
-       finish until the MSHR sees its result, and the fill queue holds a
-       taken result at most 17 cycles, so the gap is reached only while a
-       result waits to be taken. The interface now lists more than 8 fences
-       between the request and 24 cycles after its answer as an exception. A
-       summary filter of older fences was not built.
-     - Not covered by a directed test. ``dv/unit/slice/test_slice.py``
-       test_fence_storm runs fences at 30 % of cycles with the scoreboard
-       accepting such walks
+     - The slice keeps a short form of the last 128 fences (V, ASID filter,
+       all VMIDs, 4-bit ASID and VMID hashes, no address), and a fill more
+       than 8 fences behind is dropped only if one of the fences since its
+       stamp may cover its context by these fields. The interface lists the
+       remaining case, a fence of the same hashed context older than the
+       last 8, as an exception.
+     - ``dv/unit/slice/test_slice_range.py`` test_old_result_installed,
+       where a NAPOT result waits behind twelve fences of another ASID (it
+       fails on the 8-entry check alone)
    * - 2
      - Two harts with different SPACE values, or one process in Sv39 and one
        in Sv48, use ASID 1. A NAPOT install of one clears the other's 4 KiB
@@ -289,8 +289,10 @@ NAPOT install review
        Removing the range clear fails the case with 4 KiB entries of the
        range in the L2.
      - ``dv/unit/slice/test_slice_napot.py``, whose probes come at the
-       stated 24 cycles. A 4 KiB fill of the range issued one cycle before
-       the install is not a directed case.
+       stated 24 cycles, and ``dv/unit/slice/test_slice_range.py``
+       test_range_fill_next_to_install, where a global 4 KiB fill of the
+       range and the install reach P3 three to five cycles apart in either
+       order. The one-cycle distance is not reached by a directed case.
    * - 5
      - A flash clear of a fence and an install write fall on one way in the
        same cycle, and the documents did not say which wins. If the clear

@@ -92,6 +92,11 @@ Test files
        passed after the walk's answer must hit with the NAPOT translation, a
        covered range must walk, and after reset every page of the range must
        walk. Each case runs as its own pytest case.
+   * - ``dv/unit/slice/test_slice_range.py``
+     - A global 4 KiB fill of another ASID inside a NAPOT range swept around
+       the NAPOT install, then lookups of the page from both contexts. A
+       NAPOT result held behind twelve fences of another ASID while the
+       answers wait for ``fill_ready``, after which the range must hit.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG

@@ -334,21 +334,23 @@ A fill is installed only if no fence that covers it has started since its
 FILL_SEQ (rule 2). The FILL_SEQ of a walk result is the sequence number of
 the last fence that finished in the slice before the MSHR saw the result,
 because the walk engine restamps its walk at every finish until then. P1
-checks the fences in the filter history, P1 and P2 each check a fence
-starting in that cycle, and a gap of more than 8 fences installs nothing.
-Each check compares the full VMID and ASID of the fill, and a by-address
-fence under the page size of the fill (64 KiB for a NAPOT result). A fill
-that fails the check is dropped, since its waiters are answered by the MSHR
-in any case.
+checks the fences in the filter history, and P1 and P2 each check a fence
+starting in that cycle. Each of these checks compares the full VMID and ASID
+of the fill, and a by-address fence under the page size of the fill (64 KiB
+for a NAPOT result). A fill that fails the check is dropped, since its
+waiters are answered by the MSHR in any case.
 
 A walk result waits at most 17 cycles from the MSHR taking it to P1, in
-which fences start at most one in three cycles, so the gap of 8 is reached
-only while the result waits to be taken. That wait is not bounded by the
-slice, because the MSHR answers one waiter per cycle and its answers wait for
-``fill_ready``, so more than 8 fences can start meanwhile, and the result is
-then not installed although no fence covers it. The interface document lists
-this as an exception. Keeping a summary filter of the fences older than the
-history would remove it, and has not been built.
+which fences start at most one in three cycles, so a gap of more than 8
+fences arises only while the result waits to be taken. That wait is not
+bounded by the slice, because the MSHR answers one waiter per cycle and its
+answers wait for ``fill_ready``. For such a fill P1 also checks a short form
+of the last 128 fences, kept in flops by the low seven bits of their
+sequence numbers: live, V, ASID-filtered, all VMIDs and 4-bit hashes of the
+ASID and VMID, without the address. The fill is dropped if any fence since
+its stamp may cover its context by these fields, which is a superset of
+coverage. A gap of 128 or more cannot arise, because the aged hold stops new
+fences first. The short forms cost 1,536 flops per slice.
 
 MSHR
 ----
@@ -501,7 +503,9 @@ figures below with these commands:
    make sta SYN_TOP=bsw_slice STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay.
-Placement and routing have not been run. The port budgets are those of
+Placement and routing have not been run. They were taken before the NAPOT
+range clear (7 flops and one comparator per bank entry), ``look_due`` and
+``l2_aged`` were added, and the slice has not been synthesized since. The port budgets are those of
 ``syn/constraint.sdc``, so a path that ends at an output has only 70 % of the
 period.
 
@@ -632,3 +636,11 @@ that must be answered from the L2 with the NAPOT translation.
    * - reset in the install
      - Reset at eight points from the answer on, then every page walks again
        and a new install of the range lands
+
+``dv/unit/slice/test_slice_range.py`` sweeps a global 4 KiB fill of another
+ASID inside a NAPOT range from six cycles before to six cycles after the
+NAPOT walk's end, so the two reach P3 three to five cycles apart in either
+order, and then looks the page up from both contexts. It also holds a NAPOT
+result as shown while twelve fences of another ASID start, by keeping
+``fill_ready`` low so that the MSHR cannot answer, and then requires every
+page of the range to hit.
