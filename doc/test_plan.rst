@@ -676,7 +676,9 @@ and free afterwards, so every proof also covers a reset at any time.
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
 which runs the SymbiYosys tasks of ``formal/*.sby`` two at a time
 (``BSW_JOBS``) with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). The target fails if any task fails, is undecided or runs out of
+default). The cluster task ``top ci`` has its own limit of 480 seconds in
+the script, because its model alone takes up to two minutes to build on a
+loaded machine. The target fails if any task fails, is undecided or runs out of
 time. Each task runs in ``formal/<file>_<task>`` under the build folder, and
 its log is next to that folder.
 
@@ -1103,6 +1105,10 @@ not in the design.
        fence is applied
      - ``l1 install``
      - Induction fails
+   * - The L1 response buffer is never popped, so a taken response is
+       presented again
+     - ``top ci``
+     - Counterexample at step 5
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it
@@ -1111,20 +1117,32 @@ fails the target.
 Limitations
 ~~~~~~~~~~~
 
-* No proof runs on ``bsw_top_formal`` (two L1s, two slices, one walker).
-  A bounded check of the L1 alone slows down sharply past about 18 cycles,
-  and one walk at the top level takes longer than that, so each invariant is
-  proved on the units that hold its state. The AXI and PMA/PMP ports are
-  therefore not abstracted in any proof.
-* The fence invariant is proved in the L1 only. The slice side (L2 entries,
-  walk caches and the kill of walks that began before the fence) is checked
-  in simulation only.
+* The cluster checks on ``bsw_top_formal`` are bounded, and the depths
+  they reach are small. ``top ci`` checks 12 cycles after reset. The deepest
+  run, ``top full``, is given under `Results`_. Neither reaches a nested walk
+  with its A/D update and a fill, so the slice side of the fence invariant
+  (L2 entries, walk caches and the kill of walks that began before the
+  fence) and exactly-once answers through the network and the MSHR are still
+  covered mainly by simulation.
+* The cluster answer bound (302,864 cycles) is never at stake within these
+  depths. Only the bound of requests that need no walk (18 cycles) is.
+* The cluster fence check is black-box and sees only the PTE whose PPN
+  reaches the PA. It misses a stale non-leaf PTE unless the leaf under it was
+  also read before the store, a stale VS-stage leaf under an active G-stage,
+  a stale PTE that changes only whether the response faults, and requests in
+  another 4 KiB page of the superpage that a by-address fence names.
+  HFENCE.VVMA forms are checked with ``hgatp`` Bare only, and HFENCE.GVMA by
+  address with ``vsatp`` Bare only.
+* The formal top has one hart with APB idle, so the broadcast scope, other
+  harts' L1s and the SPACE register are not in the cluster checks.
+* The fence invariant is proved without a bound in the L1 only.
 * The single-match invariant is not proved for the L2 set-associative
   banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
   checked by ``a_sa_single`` in simulation.
-* Exactly-once answers are proved in the L1 only, not in the MSHR or the
-  network.
-* The answer bound is bounded and holds in the restricted environment above.
+* Exactly-once answers are proved without a bound in the L1 only, not in
+  the MSHR or the network.
+* The L1 answer bound is bounded and holds in the restricted environment
+  above.
 
 Planned
 -------
@@ -1137,7 +1155,7 @@ The items below are not tested yet.
 
    * - Item
      - Plan
-   * - Formal proofs at the top level
-     - The invariants at two L1s, two slices and one walker on
-       ``bsw_top_formal``, with the AXI and PMA/PMP ports abstracted, and
-       the items under "Limitations" in `Formal proofs`_.
+   * - Deeper formal checks at the top level
+     - The fence invariant and exactly-once answers on ``bsw_top_formal``
+       to a depth that holds a nested walk with its A/D update and a fill,
+       and the items under "Limitations" in `Formal proofs`_.

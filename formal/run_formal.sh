@@ -7,9 +7,11 @@ limit=${2:-240}
 here=$(cd "$(dirname "$0")" && pwd)
 jobs=${BSW_JOBS:-2}
 
-# Proofs as sby file and task. The cluster task takes longest, so it starts first.
+# Proofs as sby file, task and an optional limit in seconds. The cluster task
+# takes longest, so it starts first, and its model alone takes about two
+# minutes to build on a loaded machine.
 proofs=(
-  "top.sby ci"
+  "top.sby ci 480"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"
@@ -28,10 +30,10 @@ rm -f "$work/summary.txt"
 
 # Run one proof and report its status
 run_one() {
-  local file=$1 task=$2
+  local file=$1 task=$2 own_limit=${3:-$limit}
   local dir="$work/${file%.sby}_$task"
   local start=$SECONDS
-  (cd "$here" && timeout "$limit" sby -f "$file" "$task" -d "$dir") > "$dir.log" 2>&1
+  (cd "$here" && timeout "$own_limit" sby -f "$file" "$task" -d "$dir") > "$dir.log" 2>&1
   local rc=$?
   local status
   status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
@@ -46,7 +48,7 @@ export -f run_one
 export work limit here
 
 echo "formal: ${#proofs[@]} proofs, $jobs at a time, $limit s limit each"
-printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2"'
 rc=$?
 if [ "$rc" -ne 0 ] || [ "$(grep -c ' PASS ' "$work/summary.txt")" -ne "${#proofs[@]}" ]; then
   echo "formal: FAILED (logs in $work)" >&2

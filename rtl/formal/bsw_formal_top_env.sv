@@ -535,6 +535,12 @@ module bsw_formal_top_env #(
   wire covered_answer = fence_over_q && pick_open_q && pick_answer && pick_covered && read_seen_q &&
       !trsp_fault[pick_port];
 
+`ifdef BSW_PROBE_WALK
+  always @(*) begin
+    if (rst_n) assert (!(pick_open_q && pick_answer && read_seen_q && !trsp_fault[pick_port]));
+  end
+`endif
+
 `ifdef BSW_COVER_TOP
   always @(*) begin
     if (rst_n) begin
