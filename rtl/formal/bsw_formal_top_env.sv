@@ -535,9 +535,14 @@ module bsw_formal_top_env #(
   wire covered_answer = fence_over_q && pick_open_q && pick_answer && pick_covered && read_seen_q &&
       !trsp_fault[pick_port];
 
-`ifdef BSW_PROBE_WALK
+  // Find the shortest run that holds a fence, a nested walk with an A/D update and a fill
+`ifdef BSW_PROBE_NESTED
   always @(*) begin
-    if (rst_n) assert (!(pick_open_q && pick_answer && read_seen_q && !trsp_fault[pick_port]));
+    if (rst_n) begin
+      assert (!(fence_over_q && pick_open_q && pick_answer && read_seen_q && atomic_seen_q &&
+                !trsp_fault[pick_port] && pick_virt_q && (pick_vsatp_mode_q != BSW_MODE_BARE) &&
+                (pick_hgatp_mode_q != BSW_MODE_BARE)));
+    end
   end
 `endif
 
@@ -551,6 +556,9 @@ module bsw_formal_top_env #(
       cover (fence_over_q);
       cover (fence_taken_q && !fence_over_q && pick_open_q && pick_answer && pick_covered && pick_stale);
       cover (fence_over_q && pick_open_q && pick_answer && pick_covered && !trsp_fault[pick_port]);
+      cover (fence_over_q && pick_open_q && pick_answer && read_seen_q && atomic_seen_q &&
+             !trsp_fault[pick_port] && pick_virt_q && (pick_vsatp_mode_q != BSW_MODE_BARE) &&
+             (pick_hgatp_mode_q != BSW_MODE_BARE));
       cover (covered_answer && cover_s && chosen_rs1_x0_q && chosen_rs2_x0_q);
       cover (covered_answer && cover_s && !chosen_rs1_x0_q);
       cover (covered_answer && cover_s && !chosen_rs2_x0_q);
