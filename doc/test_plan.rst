@@ -122,6 +122,11 @@ Test files
        single-stage miss in a 2 MiB region reads only its leaf, and
        WALK_READS matches the reads on the AXI port. SHOOT_LAST and SHOOT_MAX
        of every slice are checked against the fence latency at the hart port.
+   * - ``dv/top/test_top_twin.py``
+     - Marked leaves for the cluster fence twin. For every local fence form a
+       page is mapped into the marked region, read on both L1s of hart 0,
+       remapped and fenced, with random traffic on both ports, and read
+       again (see `Simulation twins`_).
    * - ``dv/top/test_top_traffic.py``
      - Coalesced misses from several L1s, hits under four outstanding misses,
        and random traffic on every port with stalls, faults, denials, AXI
@@ -941,29 +946,42 @@ transfer that waits behind eight others of its port. That bound is 302,864
 cycles, far beyond any depth that a bounded check reaches, so within the
 depth it is never at stake.
 
-Both checks are bounded model checks in one task, because the model takes
-longer to build than the first steps take to check. Covers of walks, A/D
-updates, fence done and covered answers run in a separate task.
+The fence check and the exactly-once checks run in one task, because the
+model takes longer to build than the first steps take to check. Task
+``top nested`` asserts that no run holds the done of a chosen fence, an
+AtomicCompare and a page-table read after the watched request was accepted,
+and then a response that is not a fault to that request, with V 1 and both
+``vsatp`` and ``hgatp`` not Bare. Its first counterexample would be the
+shortest run with a fence, a complete nested walk with its A/D update and a
+fill, so its depth is the depth that the other tasks must reach. The
+environment already lets AXI and PMA/PMP answer in the next cycle and lets
+both stages end at 1 GiB leaves, so no restriction is needed to find it.
+Task ``top reach`` holds covers of walks, A/D updates, fence done and covered
+answers of every fence form.
 
 .. list-table:: Cluster tasks
    :header-rows: 1
-   :widths: 18 22 18 42
+   :widths: 16 28 22 34
 
    * - Task
      - Checks
-     - Kind
+     - Engine and kind
      - Run
    * - ``top ci``
      - fence, exactly once, both bounds
-     - Bounded, depth 12
+     - smtbmc yices, bounded, depth 12
      - ``make formal`` (CI)
    * - ``top full``
      - fence, exactly once, both bounds
-     - Bounded, depth FULLDEPTH
+     - abc bmc3, bounded
      - Outside CI, ``sby -f formal/top.sby full``
+   * - ``top nested``
+     - shortest nested run
+     - abc bmc3, bounded
+     - Outside CI, ``sby -f formal/top.sby nested``
    * - ``top reach``
      - covers
-     - Cover, up to depth 60
+     - smtbmc yices, cover
      - Outside CI, ``sby -f formal/top.sby reach``
 
 Environment
