@@ -1120,6 +1120,47 @@ added.
    * - ``l1 bound``
      - 40 s
 
+With ``top ci`` added, ``make formal`` took 5 minutes 47 seconds for the
+twelve tasks under a load of about 21, and ``top ci`` itself took 255 s, of
+which about two thirds is the model build. Run alone it took 152 s at a
+lower load and 438 s under a load of 25, so its own limit is 480 s.
+
+The deeper runs below were made once, outside CI, with ``sby -f
+formal/top.sby <task>``, and the smtbmc and btormc rows with the engine
+line of ``top full`` changed. Each ran until it was stopped, and the table
+gives the last step that finished without a counterexample. None of them reaches
+the depth of a nested walk with its A/D update and a fill.
+
+.. list-table:: Cluster runs outside CI
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Task and engine
+     - Result
+   * - ``top full``, smtbmc yices
+     - No counterexample in the first 16 cycles (steps 0 to 15) after 4
+       minutes 35 seconds of solving and 3 minutes of model build. Step 16
+       did not finish in a further 17 minutes.
+   * - ``top full``, btor btormc
+     - No counterexample in the first 13 cycles (bounds 0 to 12) after 17
+       minutes 36 seconds of solving and 3 minutes of model build. At bound
+       13, eight of the nine properties had passed when the run was stopped
+       4 minutes later.
+   * - ``top full``, abc bmc3
+     - No counterexample in the first 11 cycles (frames 0 to 10) after 61 s
+       of solving and 11 minutes of model and AIG build under a load of 25.
+       Frame 11 did not finish in 10 minutes.
+   * - ``top nested``, abc bmc3
+     - No run with a fence, a nested walk with its A/D update and a fill in
+       the first 29 cycles (frames 0 to 28), after 106 s of solving. Frame
+       29 did not finish in a further 41 minutes. Such a run therefore needs
+       at least 30 cycles, or frame 29 itself, and no other task comes near
+       that depth.
+   * - ``top reach``, smtbmc yices
+     - Not run on the current design. On an earlier version, whose L2 had
+       16 rows, the cover of a fence's done was reached at step 11 and no
+       other cover by step 14 (about 8 minutes).
+
 To check that the proofs can fail, each was run once against a deliberate
 fault applied to a copy of its unit. The faults are test faults only and are
 not in the design.
