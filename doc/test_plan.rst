@@ -1220,9 +1220,10 @@ Limitations
 ~~~~~~~~~~~
 
 * The cluster checks on ``bsw_top_formal`` are bounded, and the depths
-  they reach are small. ``top ci`` checks 12 cycles after reset. The deepest
-  run, ``top full``, is given under `Results`_. Neither reaches a nested walk
-  with its A/D update and a fill, so the slice side of the fence invariant
+  they reach are small. ``top ci`` checks 12 cycles after reset and the
+  deepest run 16 (see `Results`_). A run with a fence, a nested walk with its
+  A/D update and a fill needs at least 30 cycles, so none of them reaches it,
+  and the slice side of the fence invariant
   (L2 entries, walk caches and the kill of walks that began before the
   fence) and exactly-once answers through the network and the MSHR are still
   covered mainly by simulation.
