@@ -76,9 +76,22 @@ Test files
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, fill races on one
-       row, global overlap, the fill and fence race, NAPOT scrubs, CAM
+       row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR and reset under
        traffic.
+   * - ``dv/unit/slice/test_slice_napot.py``
+     - NAPOT installs in the slice pipeline testbench, with the checkers
+       bound and hot lookups in every cycle. Four NAPOT results back to back,
+       twelve NAPOT walks in a row among 4 KiB fills and by-address fence
+       probes with a full fill queue, a by-address fence that covers a NAPOT
+       result at points from 0 to 240 cycles after its answer while a second
+       range is installed behind it, 4 KiB entries of a range (one of them
+       global) in the L2 when the range is walked as NAPOT, and reset at
+       points from 0 to 260 cycles after a NAPOT answer. A page of an
+       uncovered range that reaches the slice once the install bound has
+       passed after the walk's answer must hit with the NAPOT translation, a
+       covered range must walk, and after reset every page of the range must
+       walk. Each case runs as its own pytest case.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
@@ -151,6 +164,19 @@ Test files
    * - ``dv/top/test_top_spaces.py``
      - Random traffic over global pages shared by the harts of one SPACE,
        with remaps, fences, ASID switches and ASID fences.
+   * - ``dv/top/test_top_age.py``
+     - The sequence-number limit. The R channel of slice 1 is held while a
+       hart presents 160 local SFENCE.VMA of an ASID that no translation uses.
+       In the first case every port misses into both slices. In the second,
+       hart 0's DTLB has four misses out to the held slice and a fifth in its
+       replay register while the other ports miss into slice 0 and hart 1
+       streams the fences. The slice is released once the aged hold has been
+       high for 400 cycles, the stream has been accepted, or no fence has been
+       accepted for 1,500 cycles. Every translation is checked against the
+       model, every fence must reach done, the hold must have risen, and no
+       fence may be accepted once it has been high for two cycles. The fence
+       latencies from acceptance and from presentation to done are printed
+       for fences that saw the hold and for the others.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
    * - ``dv/top/test_top_perf.py``
@@ -183,20 +209,6 @@ Test files
        images. Spike runs the 16 single-stage images, and QEMU runs the
        two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
-
-The test below is an expected failure. It stays in the suite and is listed
-as a known issue in the README.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Reason
-   * - ``dv/top/test_top_perf.py`` NapotLookupRate
-     - Under steady traffic some NAPOT pages are walked again and never
-       installed, because a waiting NAPOT install is dropped when another
-       walk of its slice ends
 
 Cover points
 ------------
@@ -282,6 +294,13 @@ at the top level.
      - ``bsw_l2_sva``
      - A fence reaches the L2 in the cycle a walk result is taken from the
        MSHR
+   * - ``c_napot_over_lookup``
+     - ``bsw_l2_sva``
+     - A NAPOT install takes the P0 slot while a new miss waits
+   * - ``c_look_due``
+     - ``bsw_l2_sva``
+     - A fill waits at the head of the fill queue while ``look_due`` holds
+       the slot for a lookup
    * - ``c_fence_over_ac``
      - ``bsw_shoot_sva``
      - A fence is accepted while an AtomicCompare waits for ``ac_hold`` to
@@ -333,6 +352,9 @@ check. The instances are listed below.
    * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
      - Network: presented misses, skid registers, slice buffer heads
      - The last number broadcast
+   * - ``u_age_park_sva``
+     - Park buffer head
+     - The slice's finished count
    * - ``u_age_result_sva``, ``u_age_answer_sva``
      - MSHR result being answered, answer register
      - The slice's finished count
@@ -474,8 +496,12 @@ Mutants
 fault given by its file, line, old text, new text and the test that must catch
 it. The rows were drawn once by ``scripts/mutants.py`` with ``shuf``, half of
 them in control logic, and later draws only add rows. A row leaves the table
-only when its mutated design does not build or its line is gone. The faults
-are applied to copies of the committed tree, never to the product.
+only when its mutated design does not build or its line is gone. Rows 7 and
+12 left when the scrub operation was removed from the L2, which took the
+line of row 12 and joined the line of row 7 with the next. Rows 31 and 32
+were drawn in their place from the L2 lines (``scripts/mutants.py --count 1
+--units l2`` with seeds 12 and 7). The faults are applied to copies of the
+committed tree, never to the product.
 
 ``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
 rows at a time. The runner exports the committed tree once, and for each row
@@ -1240,8 +1266,9 @@ Limitations
   harts' L1s and the SPACE register are not in the cluster checks.
 * The fence invariant is proved without a bound in the L1 only.
 * The single-match invariant is not proved for the L2 set-associative
-  banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
-  checked by ``a_sa_single`` in simulation.
+  banks, whose rows sit in RAM. It is checked in simulation by
+  ``a_sa_single`` on every lookup and by ``a_sa_overlap`` after every bank
+  write.
 * Exactly-once answers are proved without a bound in the L1 only, not in
   the MSHR or the network.
 * The L1 answer bound is bounded and holds in the restricted environment

@@ -433,6 +433,10 @@ module bsw_tb_top #(
     end
   endgenerate
 
+  // Aged hold of the shootdown unit, read by the age tests. Its value is only observed and never
+  // decides an expected result.
+  wire obs_aged_hold = u_top.top_aged_hold;
+
   bsw_top #(
       .NUM_HARTS(NUM_HARTS),
       .NUM_SLICES(NUM_SLICES),
