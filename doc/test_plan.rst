@@ -1154,7 +1154,9 @@ lower load and 438 s under a load of 25, so its own limit is 480 s.
 The deeper runs below were made once, outside CI, with ``sby -f
 formal/top.sby <task>``, and the smtbmc and btormc rows with the engine
 line of ``top full`` changed. Each ran until it was stopped, and the table
-gives the last step that finished without a counterexample. None of them reaches
+gives the last step that finished without a counterexample. They ran on the
+design before the scrub-free NAPOT install of the L2 banks. Only ``top ci``
+(257 s, pass) and the marked-leaf test were run again after it. None of them reaches
 the depth of a nested walk with its A/D update and a fill.
 
 .. list-table:: Cluster runs outside CI
