@@ -140,6 +140,11 @@ Test files
        single-stage miss in a 2 MiB region reads only its leaf, and
        WALK_READS matches the reads on the AXI port. SHOOT_LAST and SHOOT_MAX
        of every slice are checked against the fence latency at the hart port.
+   * - ``dv/top/test_top_twin.py``
+     - Marked leaves for the cluster fence twin. For every local fence form a
+       page is mapped into the marked region, read on both L1s of hart 0,
+       remapped and fenced, with random traffic on both ports, and read
+       again (see `Simulation twins`_).
    * - ``dv/top/test_top_traffic.py``
      - Coalesced misses from several L1s, hits under four outstanding misses,
        and random traffic on every port with stalls, faults, denials, AXI
@@ -827,7 +832,9 @@ and free afterwards, so every proof also covers a reset at any time.
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
 which runs the SymbiYosys tasks of ``formal/*.sby`` two at a time
 (``BSW_JOBS``) with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). The target fails if any task fails, is undecided or runs out of
+default). The cluster task ``top ci`` has its own limit of 480 seconds in
+the script, because its model alone takes up to two minutes to build on a
+loaded machine. The target fails if any task fails, is undecided or runs out of
 time. Each task runs in ``formal/<file>_<task>`` under the build folder, and
 its log is next to that folder.
 
@@ -1047,29 +1054,42 @@ transfer that waits behind eight others of its port. That bound is 302,864
 cycles, far beyond any depth that a bounded check reaches, so within the
 depth it is never at stake.
 
-Both checks are bounded model checks in one task, because the model takes
-longer to build than the first steps take to check. Covers of walks, A/D
-updates, fence done and covered answers run in a separate task.
+The fence check and the exactly-once checks run in one task, because the
+model takes longer to build than the first steps take to check. Task
+``top nested`` asserts that no run holds the done of a chosen fence, an
+AtomicCompare and a page-table read after the watched request was accepted,
+and then a response that is not a fault to that request, with V 1 and both
+``vsatp`` and ``hgatp`` not Bare. Its first counterexample would be the
+shortest run with a fence, a complete nested walk with its A/D update and a
+fill, so its depth is the depth that the other tasks must reach. The
+environment already lets AXI and PMA/PMP answer in the next cycle and lets
+both stages end at 1 GiB leaves, so no restriction is needed to find it.
+Task ``top reach`` holds covers of walks, A/D updates, fence done and covered
+answers of every fence form.
 
 .. list-table:: Cluster tasks
    :header-rows: 1
-   :widths: 18 22 18 42
+   :widths: 16 28 22 34
 
    * - Task
      - Checks
-     - Kind
+     - Engine and kind
      - Run
    * - ``top ci``
      - fence, exactly once, both bounds
-     - Bounded, depth 12
+     - smtbmc yices, bounded, depth 12
      - ``make formal`` (CI)
    * - ``top full``
      - fence, exactly once, both bounds
-     - Bounded, depth FULLDEPTH
+     - abc bmc3, bounded
      - Outside CI, ``sby -f formal/top.sby full``
+   * - ``top nested``
+     - shortest nested run
+     - abc bmc3, bounded
+     - Outside CI, ``sby -f formal/top.sby nested``
    * - ``top reach``
      - covers
-     - Cover, up to depth 60
+     - smtbmc yices, cover
      - Outside CI, ``sby -f formal/top.sby reach``
 
 Environment
@@ -1213,6 +1233,49 @@ added.
    * - ``l1 bound``
      - 40 s
 
+With ``top ci`` added, ``make formal`` took 5 minutes 47 seconds for the
+twelve tasks under a load of about 21, and ``top ci`` itself took 255 s, of
+which about two thirds is the model build. Run alone it took 152 s at a
+lower load and 438 s under a load of 25, so its own limit is 480 s.
+
+The deeper runs below were made once, outside CI, with ``sby -f
+formal/top.sby <task>``, and the smtbmc and btormc rows with the engine
+line of ``top full`` changed. Each ran until it was stopped, and the table
+gives the last step that finished without a counterexample. They ran on the
+design before the scrub-free NAPOT install of the L2 banks. Only ``top ci``
+(257 s, pass) and the marked-leaf test were run again after it. None of them reaches
+the depth of a nested walk with its A/D update and a fill.
+
+.. list-table:: Cluster runs outside CI
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Task and engine
+     - Result
+   * - ``top full``, smtbmc yices
+     - No counterexample in the first 16 cycles (steps 0 to 15) after 4
+       minutes 35 seconds of solving and 3 minutes of model build. Step 16
+       did not finish in a further 17 minutes.
+   * - ``top full``, btor btormc
+     - No counterexample in the first 13 cycles (bounds 0 to 12) after 17
+       minutes 36 seconds of solving and 3 minutes of model build. At bound
+       13, eight of the nine properties had passed when the run was stopped
+       4 minutes later.
+   * - ``top full``, abc bmc3
+     - No counterexample in the first 11 cycles (frames 0 to 10) after 61 s
+       of solving and 11 minutes of model and AIG build under a load of 25.
+       Frame 11 did not finish in 10 minutes.
+   * - ``top nested``, abc bmc3
+     - No run with a fence, a nested walk with its A/D update and a fill in
+       the first 29 cycles (frames 0 to 28), after 106 s of solving. Frame
+       29 did not finish in a further 41 minutes. Such a run therefore needs
+       at least 30 cycles, or frame 29 itself, and no other task comes near
+       that depth.
+   * - ``top reach``, smtbmc yices
+     - Not run on the current design. On an earlier version, whose L2 had
+       16 rows, the cover of a fence's done was reached at step 11 and no
+       other cover by step 14 (about 8 minutes).
+
 To check that the proofs can fail, each was run once against a deliberate
 fault applied to a copy of its unit. The faults are test faults only and are
 not in the design.
@@ -1259,6 +1322,10 @@ not in the design.
        fence is applied
      - ``l1 install``
      - Induction fails
+   * - The L1 response buffer is never popped, so a taken response is
+       presented again
+     - ``top ci``
+     - Counterexample at step 5
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it
@@ -1365,22 +1432,35 @@ the single-match invariant of the banks rests on the simulation checks.
 Limitations
 ~~~~~~~~~~~
 
-* No proof runs on ``bsw_top_formal`` (two L1s, two slices, one walker).
-  A bounded check of the L1 alone slows down sharply past about 18 cycles,
-  and one walk at the top level takes longer than that, so each invariant is
-  proved on the units that hold its state. The AXI and PMA/PMP ports are
-  therefore not abstracted in any proof.
-* The fence invariant is proved in the L1 only. The slice side (L2 entries,
-  walk caches and the kill of walks that began before the fence) is checked
-  in simulation only.
+* The cluster checks on ``bsw_top_formal`` are bounded, and the depths
+  they reach are small. ``top ci`` checks 12 cycles after reset and the
+  deepest run 16 (see `Results`_). A run with a fence, a nested walk with its
+  A/D update and a fill needs at least 30 cycles, so none of them reaches it,
+  and the slice side of the fence invariant
+  (L2 entries, walk caches and the kill of walks that began before the
+  fence) and exactly-once answers through the network and the MSHR are still
+  covered mainly by simulation.
+* The cluster answer bound (302,864 cycles) is never at stake within these
+  depths. Only the bound of requests that need no walk (18 cycles) is.
+* The cluster fence check is black-box and sees only the PTE whose PPN
+  reaches the PA. It misses a stale non-leaf PTE unless the leaf under it was
+  also read before the store, a stale VS-stage leaf under an active G-stage,
+  a stale PTE that changes only whether the response faults, and requests in
+  another 4 KiB page of the superpage that a by-address fence names.
+  HFENCE.VVMA forms are checked with ``hgatp`` Bare only, and HFENCE.GVMA by
+  address with ``vsatp`` Bare only.
+* The formal top has one hart with APB idle, so the broadcast scope, other
+  harts' L1s and the SPACE register are not in the cluster checks.
+* The fence invariant is proved without a bound in the L1 only.
 * The single-match invariant of the L2 set-associative banks is checked
   only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
   formal top`_). In simulation it is checked by ``a_sa_single`` on every
   lookup, and by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
   write.
-* Exactly-once answers are proved in the L1 only, not in the MSHR or the
-  network.
-* The answer bound is bounded and holds in the restricted environment above.
+* Exactly-once answers are proved without a bound in the L1 only, not in
+  the MSHR or the network.
+* The L1 answer bound is bounded and holds in the restricted environment
+  above.
 
 Planned
 -------
@@ -1393,7 +1473,7 @@ The items below are not tested yet.
 
    * - Item
      - Plan
-   * - Formal proofs at the top level
-     - The invariants at two L1s, two slices and one walker on
-       ``bsw_top_formal``, with the AXI and PMA/PMP ports abstracted, and
-       the items under "Limitations" in `Formal proofs`_.
+   * - Deeper formal checks at the top level
+     - The fence invariant and exactly-once answers on ``bsw_top_formal``
+       to a depth that holds a nested walk with its A/D update and a fill,
+       and the items under "Limitations" in `Formal proofs`_.
