@@ -24,6 +24,7 @@ rtl/walk/bsw_walk_pte.v
 rtl/walk/bsw_walk_cover.v
 rtl/walk/bsw_walk_ad.v
 rtl/walk/bsw_walk_req.v
+rtl/walk/bsw_walk_step.v
 rtl/walk/bsw_walk_engine.v
 rtl/walk/bsw_walk.v
 rtl/pwc/bsw_pwc_pick.v

@@ -57,38 +57,6 @@ module bsw_walk_engine (
 
   localparam G_RECORDS = 6;
 
-  // Engine states
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_LOOKUP0 = 4'd1;
-  localparam [3:0] ST_LOOKUP1 = 4'd2;
-  localparam [3:0] ST_ADDR = 4'd3;
-  localparam [3:0] ST_READ = 4'd4;
-  localparam [3:0] ST_WAIT = 4'd5;
-  localparam [3:0] ST_CHECK = 4'd6;
-  localparam [3:0] ST_DONE = 4'd7;
-  localparam [3:0] ST_GREQ = 4'd8;
-  localparam [3:0] ST_GLOOK = 4'd9;
-  localparam [3:0] ST_UPDATE = 4'd10;
-
-  // Install kinds
-  localparam [1:0] INST_VS_NODE = 2'd0;
-  localparam [1:0] INST_G_NODE = 2'd1;
-  localparam [1:0] INST_G_LEAF = 2'd2;
-
-  // Low page-number bits inside a page of the given size
-  function automatic [BSW_PPN_W-1:0] size_mask;
-    input [BSW_SIZE_W-1:0] size;
-    begin
-      case (size)
-        BSW_SIZE_4K: size_mask = {BSW_PPN_W{1'b0}};
-        BSW_SIZE_64K: size_mask = {{(BSW_PPN_W - 4) {1'b0}}, 4'hf};
-        BSW_SIZE_2M: size_mask = {{(BSW_PPN_W - 9) {1'b0}}, 9'h1ff};
-        BSW_SIZE_1G: size_mask = {{(BSW_PPN_W - 18) {1'b0}}, 18'h3ffff};
-        default: size_mask = {{(BSW_PPN_W - 27) {1'b0}}, 27'h7ffffff};
-      endcase
-    end
-  endfunction
-
   // Largest page a read at this level can return
   function automatic [BSW_SIZE_W-1:0] level_size;
     input [BSW_LEVEL_W-1:0] level;
@@ -98,20 +66,6 @@ module bsw_walk_engine (
         2'd1: level_size = BSW_SIZE_2M;
         2'd2: level_size = BSW_SIZE_1G;
         default: level_size = BSW_SIZE_512G;
-      endcase
-    end
-  endfunction
-
-  // Nine-bit table index of a page number
-  function automatic [8:0] level_index;
-    input [35:0] page;
-    input [BSW_LEVEL_W-1:0] level;
-    begin
-      case (level)
-        2'd0: level_index = page[8:0];
-        2'd1: level_index = page[17:9];
-        2'd2: level_index = page[26:18];
-        default: level_index = page[35:27];
       endcase
     end
   endfunction
@@ -137,76 +91,57 @@ module bsw_walk_engine (
   wire eng_s2_pbmte;
   wire eng_s1_adue;
   wire eng_s2_adue;
+  wire [BSW_PWC_KEY_W-1:0] eng_gkey;
 
-  // Walk progress
-  reg [3:0] eng_state;
+  // Walk state
+  wire eng_busy;
+  wire eng_in_lookup;
+  wire eng_reading;
+  wire eng_checking;
+  wire eng_done;
+  wire eng_pte_read;
+  wire eng_used_pwc;
+  wire eng_global;
+  wire eng_phase_g;
+  wire eng_g_final;
+  wire eng_g_write;
+  wire [BSW_LEVEL_W-1:0] eng_vs_level;
+  wire [BSW_LEVEL_W-1:0] eng_g_level;
+  wire [BSW_VPN_W-1:0] eng_target_vpn;
+  wire [BSW_PA_W-1:0] eng_pte_addr;
+  wire [BSW_AXI_DATA_W-1:0] eng_pte;
+  wire eng_pte_error;
   reg [BSW_SEQ_W-1:0] eng_stamp;
   reg eng_taint;
-  reg eng_used_pwc;
-  reg eng_mxr_used;
-  reg eng_global;
-  reg eng_phase_g;
-  reg eng_g_final;
-  reg [BSW_LEVEL_W-1:0] eng_vs_level;
-  reg [BSW_PPN_W-1:0] eng_vs_table;
-  reg [BSW_LEVEL_W-1:0] eng_g_level;
-  reg [BSW_PPN_W-1:0] eng_g_table;
-  reg [BSW_PPN_W-1:0] eng_target_page;
-  reg [11:0] eng_target_offset;
-  reg [BSW_PA_W-1:0] eng_pte_addr;
-  reg [BSW_AXI_DATA_W-1:0] eng_pte;
-  reg eng_pte_error;
-  reg eng_bypass;
-  reg eng_g_write;
-
-  // G-stage leaf of the last implicit read, as read in this attempt
-  reg eng_gl_valid;
-  reg [BSW_AXI_DATA_W-1:0] eng_gl_pte;
-  reg [BSW_PA_W-1:0] eng_gl_addr;
-  reg [BSW_LEVEL_W-1:0] eng_gl_level;
-
-  // VS-stage leaf held while its table page is checked for the write
-  reg [BSW_AXI_DATA_W-1:0] eng_vs_pte;
-  reg [BSW_PA_W-1:0] eng_vs_addr;
 
   // VS-stage or single-stage leaf
-  reg eng_vs_done;
-  reg [BSW_SIZE_W-1:0] eng_vs_size;
-  reg eng_vs_r;
-  reg eng_vs_w;
-  reg eng_vs_x;
-  reg eng_vs_u;
-  reg eng_vs_a;
-  reg eng_vs_d;
-  reg [BSW_PBMT_W-1:0] eng_vs_pbmt;
+  wire eng_vs_done;
+  wire [BSW_SIZE_W-1:0] eng_vs_size;
+  wire eng_vs_r;
+  wire eng_vs_w;
+  wire eng_vs_x;
+  wire eng_vs_u;
+  wire eng_vs_a;
+  wire eng_vs_d;
 
   // G-stage leaves used
-  reg [G_RECORDS-1:0] eng_g_rec_valid;
-  reg [G_RECORDS*BSW_VPN_W-1:0] eng_g_rec_page;
-  reg [G_RECORDS*BSW_SIZE_W-1:0] eng_g_rec_size;
+  wire [G_RECORDS-1:0] eng_g_rec_valid;
+  wire [G_RECORDS*BSW_VPN_W-1:0] eng_g_rec_page;
+  wire [G_RECORDS*BSW_SIZE_W-1:0] eng_g_rec_size;
 
   // Result
-  reg [1:0] eng_kind;
-  reg [BSW_SIZE_W-1:0] eng_size;
-  reg [BSW_PPN_W-1:0] eng_ppn;
-  reg [BSW_PBMT_W-1:0] eng_pbmt;
-  reg eng_g_r;
-  reg eng_g_w;
-  reg eng_g_x;
-  reg eng_g_d;
-  reg [BSW_CAUSE_W-1:0] eng_cause;
-  reg [BSW_GPA_W-1:0] eng_gpa;
-  reg eng_implicit;
-  reg eng_impl_write;
-
-  // Walk cache install
-  reg eng_inst_valid;
-  reg [1:0] eng_inst_kind;
-  reg [BSW_SIZE_W-1:0] eng_inst_size;
-  reg eng_g_looked;
-  reg [BSW_LEVEL_W-1:0] eng_inst_level;
-  reg [BSW_PPN_W-1:0] eng_inst_ppn;
-  reg eng_inst_global;
+  wire [1:0] eng_kind;
+  wire [BSW_SIZE_W-1:0] eng_size;
+  wire [BSW_PPN_W-1:0] eng_ppn;
+  wire [BSW_PBMT_W-1:0] eng_pbmt;
+  wire eng_g_r;
+  wire eng_g_w;
+  wire eng_g_x;
+  wire eng_g_d;
+  wire [BSW_CAUSE_W-1:0] eng_cause;
+  wire [BSW_GPA_W-1:0] eng_gpa;
+  wire eng_implicit;
+  wire eng_impl_write;
 
   // Stage modes
   wire eng_s1_on = (eng_s1_mode != BSW_MODE_BARE);
@@ -218,18 +153,12 @@ module bsw_walk_engine (
   wire [BSW_CAUSE_W-1:0] eng_cause_guest;
   wire [BSW_CAUSE_W-1:0] eng_cause_access;
 
-  // Decode the incoming request
-  wire [BSW_MISS_W-1:0] start_miss = eng_start_msg[BSW_WREQ_MISS_LSB+:BSW_MISS_W];
-  wire start_s1_on = (start_miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE);
-  wire start_s2_on = start_miss[BSW_MISS_VIRT_BIT] &&
-      (start_miss[BSW_MISS_S2_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE);
-
   bsw_walk_req u_req (
       .clk             (clk),
       .rst_n           (rst_n),
-      .req_load        (eng_start && (eng_state == ST_IDLE)),
+      .req_load        (eng_start && !eng_busy),
       .req_msg         (eng_start_msg),
-      .req_target_vpn  (eng_target_page[BSW_VPN_W-1:0]),
+      .req_target_vpn  (eng_target_vpn),
       .req_mshr        (eng_mshr),
       .req_vpn         (eng_vpn),
       .req_acc         (eng_acc),
@@ -291,35 +220,9 @@ module bsw_walk_engine (
       .pte_ppn           (pte_ppn)
   );
 
-  wire [BSW_PPN_W-1:0] pte_mask = size_mask(pte_size);
-  wire [BSW_PPN_W-1:0] pte_vs_page = (pte_ppn & ~pte_mask) | ({{(BSW_PPN_W - BSW_VPN_W) {1'b0}}, eng_vpn} & pte_mask);
-  wire [BSW_PPN_W-1:0] pte_g_page = (pte_ppn & ~pte_mask) | (eng_target_page & pte_mask);
-  wire [BSW_PBMT_W-1:0] pte_pbmt = eng_pte[BSW_PTE_PBMT_LSB+:BSW_PBMT_W];
-
-  // Combine the two stages
-  wire [BSW_SIZE_W-1:0] final_size = (eng_s1_on && (eng_vs_size < pte_size)) ? eng_vs_size : pte_size;
-  wire [BSW_PBMT_W-1:0] final_pbmt = (eng_s1_on && (eng_vs_pbmt != BSW_PBMT_PMA)) ? eng_vs_pbmt : pte_pbmt;
-
-  // Next PTE address
-  wire [8:0] vs_index = level_index(eng_vpn[35:0], eng_vs_level);
-  wire [8:0] g_index = level_index(eng_target_page[35:0], eng_g_level);
-  wire g_at_top = (eng_g_level == eng_g_top);
-  wire [1:0] g_index_high = (eng_g_top == 2'd3) ? eng_target_page[37:36] : eng_target_page[28:27];
-  wire g_too_wide = (eng_g_top == 2'd3) ? (|eng_target_page[BSW_PPN_W-1:38]) : (|eng_target_page[BSW_PPN_W-1:29]);
-  wire [BSW_PPN_W-1:0] gleaf_mask = size_mask(eng_gleaf_size);
-  wire [BSW_PPN_W-1:0] gleaf_page = (eng_gleaf_ppn & ~gleaf_mask) | (eng_target_page & gleaf_mask);
-  wire [BSW_PA_W-1:0] g_addr = g_at_top ? {eng_g_table[BSW_PPN_W-1:2], g_index_high, g_index, 3'b000} :
-      {eng_g_table, g_index, 3'b000};
-
   // Fence coverage
-  wire eng_busy = (eng_state != ST_IDLE);
-  wire eng_in_lookup = (eng_state == ST_LOOKUP0) || (eng_state == ST_LOOKUP1);
-  wire eng_updating = (eng_state == ST_UPDATE);
-  wire eng_reading = (eng_state == ST_READ) || (eng_state == ST_WAIT) || (eng_state == ST_CHECK) ||
-      eng_updating;
-
   // A walk that stopped at a G-stage PTE keeps that PTE's region, since the PTE acts as its leaf
-  wire eng_g_stopped = (eng_state == ST_DONE) && (eng_kind == BSW_FILL_FAULT);
+  wire eng_g_stopped = eng_done && (eng_kind == BSW_FILL_FAULT);
   wire cover_hit;
 
   bsw_walk_cover #(
@@ -338,7 +241,7 @@ module bsw_walk_engine (
       .cover_vs_valid    (!eng_in_lookup),
       .cover_vs_size     (eng_vs_done ? eng_vs_size : level_size(eng_vs_level)),
       .cover_g_pend_valid(eng_phase_g && (eng_reading || eng_g_stopped)),
-      .cover_g_pend_page (eng_target_page[BSW_VPN_W-1:0]),
+      .cover_g_pend_page (eng_target_vpn),
       .cover_g_pend_size (level_size(eng_g_level)),
       .cover_g_rec_valid (eng_g_rec_valid),
       .cover_g_rec_page  (eng_g_rec_page),
@@ -358,15 +261,14 @@ module bsw_walk_engine (
     end
   end
 
-  wire judge_hit = (eng_state == ST_DONE) ? eng_cover_q : cover_hit;
+  wire judge_hit = eng_done ? eng_cover_q : cover_hit;
   // A result the MSHR has seen and not yet taken stays as it was shown. Its old stamp makes the L2
   // and the L1 judge it against the fences that finished since.
   wire eng_judged = sf_finish_valid && !eng_rsp_locked;
   wire eng_abandon = eng_judged && judge_hit;
 
-
   // Start an A/D update from the leaf check, or from the write check of a held VS-stage leaf
-  wire check_leaf = (eng_state == ST_CHECK) && !eng_pte_error && !pte_fault && pte_leaf;
+  wire check_leaf = eng_checking && !eng_pte_error && !pte_fault && pte_leaf;
   wire ad_start_leaf = check_leaf && pte_update && !(!eng_phase_g && eng_s2_on);
   wire ad_start_write = check_leaf && !pte_update && eng_phase_g && eng_g_write;
   wire ad_read_valid;
@@ -397,366 +299,16 @@ module bsw_walk_engine (
       .ad_new_pte    (ad_new_pte)
   );
 
-  // Step the walk
+  // Judge the walk on fence events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_state <= ST_IDLE;
       eng_stamp <= {BSW_SEQ_W{1'b0}};
       eng_taint <= 1'b0;
-      eng_used_pwc <= 1'b0;
-      eng_mxr_used <= 1'b0;
-      eng_global <= 1'b0;
-      eng_phase_g <= 1'b0;
-      eng_g_final <= 1'b0;
-      eng_vs_level <= 2'd0;
-      eng_vs_table <= {BSW_PPN_W{1'b0}};
-      eng_g_level <= 2'd0;
-      eng_g_table <= {BSW_PPN_W{1'b0}};
-      eng_target_page <= {BSW_PPN_W{1'b0}};
-      eng_target_offset <= 12'd0;
-      eng_pte_addr <= {BSW_PA_W{1'b0}};
-      eng_pte <= {BSW_AXI_DATA_W{1'b0}};
-      eng_pte_error <= 1'b0;
-      eng_bypass <= 1'b0;
-      eng_g_write <= 1'b0;
-      eng_gl_valid <= 1'b0;
-      eng_gl_pte <= {BSW_AXI_DATA_W{1'b0}};
-      eng_gl_addr <= {BSW_PA_W{1'b0}};
-      eng_gl_level <= 2'd0;
-      eng_vs_pte <= {BSW_AXI_DATA_W{1'b0}};
-      eng_vs_addr <= {BSW_PA_W{1'b0}};
-      eng_vs_done <= 1'b0;
-      eng_vs_size <= BSW_SIZE_4K;
-      eng_vs_r <= 1'b0;
-      eng_vs_w <= 1'b0;
-      eng_vs_x <= 1'b0;
-      eng_vs_u <= 1'b0;
-      eng_vs_a <= 1'b0;
-      eng_vs_d <= 1'b0;
-      eng_vs_pbmt <= BSW_PBMT_PMA;
-      eng_g_rec_valid <= {G_RECORDS{1'b0}};
-      eng_g_rec_page <= {(G_RECORDS * BSW_VPN_W) {1'b0}};
-      eng_g_rec_size <= {(G_RECORDS * BSW_SIZE_W) {1'b0}};
-      eng_kind <= BSW_FILL_ENTRY;
-      eng_size <= BSW_SIZE_4K;
-      eng_ppn <= {BSW_PPN_W{1'b0}};
-      eng_pbmt <= BSW_PBMT_PMA;
-      eng_g_r <= 1'b0;
-      eng_g_w <= 1'b0;
-      eng_g_x <= 1'b0;
-      eng_g_d <= 1'b0;
-      eng_cause <= {BSW_CAUSE_W{1'b0}};
-      eng_gpa <= {BSW_GPA_W{1'b0}};
-      eng_implicit <= 1'b0;
-      eng_impl_write <= 1'b0;
-      eng_inst_valid <= 1'b0;
-      eng_inst_kind <= INST_VS_NODE;
-      eng_inst_size <= BSW_SIZE_4K;
-      eng_g_looked <= 1'b0;
-      eng_inst_level <= 2'd0;
-      eng_inst_ppn <= {BSW_PPN_W{1'b0}};
-      eng_inst_global <= 1'b0;
     end else begin
-      eng_inst_valid <= 1'b0;
-
-      case (eng_state)
-        ST_IDLE: begin
-          if (eng_start) begin
-            eng_bypass <= 1'b0;
-            eng_g_write <= 1'b0;
-            eng_gl_valid <= 1'b0;
-            eng_stamp <= eng_start_seq;
-            eng_taint <= 1'b0;
-            eng_used_pwc <= 1'b0;
-            eng_mxr_used <= 1'b0;
-            eng_global <= 1'b0;
-            eng_phase_g <= !start_s1_on;
-            eng_g_final <= 1'b1;
-            eng_vs_done <= 1'b0;
-            eng_vs_level <= (start_miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] == BSW_MODE_SV48) ? 2'd3 : 2'd2;
-            eng_vs_table <= start_miss[BSW_MISS_S1_PPN_LSB+:BSW_PPN_W];
-            eng_g_level <= (start_miss[BSW_MISS_S2_MODE_LSB+:BSW_MODE_W] == BSW_MODE_SV48) ? 2'd3 : 2'd2;
-            eng_g_table <= {start_miss[BSW_MISS_S2_PPN_LSB+2+:BSW_PPN_W-2], 2'b00};
-            eng_target_page <= {
-              {(BSW_PPN_W - BSW_VPN_W) {1'b0}}, start_miss[BSW_MISS_VPN_LSB+:BSW_VPN_W]
-            };
-            eng_target_offset <= 12'd0;
-            eng_g_looked <= 1'b0;
-            eng_g_rec_valid <= {G_RECORDS{1'b0}};
-            eng_pbmt <= BSW_PBMT_PMA;
-            eng_implicit <= 1'b0;
-            eng_impl_write <= 1'b0;
-            eng_gpa <= {BSW_GPA_W{1'b0}};
-            eng_cause <= {BSW_CAUSE_W{1'b0}};
-            if (start_s1_on) begin
-              eng_state <= ST_LOOKUP0;
-            end else if (start_s2_on) begin
-              eng_state <= ST_ADDR;
-            end else begin
-              // Both stages Bare never reach a slice, so answer with the identity map
-              eng_state <= ST_DONE;
-              eng_kind <= BSW_FILL_ENTRY;
-              eng_size <= BSW_SIZE_4K;
-              eng_vs_size <= BSW_SIZE_4K;
-              eng_ppn <= {
-                {(BSW_PPN_W - BSW_VPN_W) {1'b0}}, start_miss[BSW_MISS_VPN_LSB+:BSW_VPN_W]
-              };
-              {eng_vs_r, eng_vs_w, eng_vs_x, eng_vs_u, eng_vs_a, eng_vs_d} <= 6'b111111;
-              {eng_g_r, eng_g_w, eng_g_x, eng_g_d} <= 4'b1111;
-            end
-          end
-        end
-
-        ST_LOOKUP0: begin
-          eng_state <= ST_LOOKUP1;
-        end
-
-        ST_LOOKUP1: begin
-          if (eng_lookup_valid && eng_lookup_hit) begin
-            eng_used_pwc <= 1'b1;
-            eng_global   <= eng_lookup_global;
-            eng_vs_level <= eng_lookup_level;
-            eng_vs_table <= eng_lookup_ppn;
-          end
-          eng_state <= ST_ADDR;
-        end
-
-        ST_ADDR: begin
-          if (!eng_phase_g) begin
-            if (eng_s2_on) begin
-              eng_phase_g <= 1'b1;
-              eng_g_final <= 1'b0;
-              eng_g_level <= eng_g_top;
-              eng_g_table <= eng_s2_root;
-              eng_target_page <= eng_vs_table;
-              eng_target_offset <= {vs_index, 3'b000};
-              eng_g_looked <= 1'b0;
-            end else begin
-              eng_pte_addr <= {eng_vs_table, vs_index, 3'b000};
-              eng_state <= ST_READ;
-            end
-          end else if (g_at_top && g_too_wide) begin
-            eng_state <= ST_DONE;
-            eng_kind <= BSW_FILL_FAULT;
-            eng_cause <= eng_cause_guest;
-            eng_gpa <= {eng_target_page[BSW_VPN_W-1:0], eng_target_offset};
-            eng_implicit <= !eng_g_final;
-            eng_impl_write <= eng_g_write;
-          end else if (!eng_g_looked && !eng_bypass) begin
-            eng_state <= ST_GREQ;
-          end else begin
-            eng_pte_addr <= g_addr;
-            eng_state <= ST_READ;
-          end
-        end
-
-        ST_GREQ: begin
-          if (eng_glookup_grant) begin
-            eng_state <= ST_GLOOK;
-          end
-        end
-
-        ST_GLOOK: begin
-          eng_g_looked <= 1'b1;
-          eng_state <= ST_ADDR;
-          // Take a cached leaf for implicit reads only, since its A and D bits are not kept
-          if (eng_glookup_valid && eng_gleaf_hit && !eng_g_final && !eng_g_write) begin
-            eng_gl_valid <= 1'b0;
-            eng_g_rec_valid <= {eng_g_rec_valid[G_RECORDS-2:0], 1'b1};
-            eng_g_rec_page <= {
-              eng_g_rec_page[(G_RECORDS-1)*BSW_VPN_W-1:0], eng_target_page[BSW_VPN_W-1:0]
-            };
-            eng_g_rec_size <= {eng_g_rec_size[(G_RECORDS-1)*BSW_SIZE_W-1:0], eng_gleaf_size};
-            eng_phase_g <= 1'b0;
-            eng_pte_addr <= {gleaf_page, eng_target_offset};
-            eng_state <= ST_READ;
-          end else if (eng_glookup_valid && eng_gnode_hit) begin
-            eng_g_level <= eng_gnode_level;
-            eng_g_table <= eng_gnode_ppn;
-          end
-        end
-
-        ST_READ: begin
-          if (eng_read_ready) begin
-            eng_state <= ST_WAIT;
-          end
-        end
-
-        ST_WAIT: begin
-          if (eng_read_rsp_valid) begin
-            eng_pte <= eng_read_rsp_data;
-            eng_pte_error <= eng_read_rsp_fault;
-            eng_state <= ST_CHECK;
-          end
-        end
-
-        ST_CHECK: begin
-          if (eng_pte_error) begin
-            eng_state <= ST_DONE;
-            eng_kind  <= BSW_FILL_FAULT;
-            eng_cause <= eng_cause_access;
-          end else if (pte_fault) begin
-            eng_state <= ST_DONE;
-            eng_kind <= BSW_FILL_FAULT;
-            eng_cause <= eng_phase_g ? eng_cause_guest : eng_cause_page;
-            eng_gpa <= eng_phase_g ? {eng_target_page[BSW_VPN_W-1:0], eng_target_offset} : {BSW_GPA_W{1'b0}};
-            eng_implicit <= eng_phase_g && !eng_g_final;
-            eng_impl_write <= eng_phase_g && eng_g_write;
-          end else if (!pte_leaf && !eng_phase_g) begin
-            eng_vs_level <= eng_vs_level - 2'd1;
-            eng_vs_table <= pte_ppn;
-            eng_global <= eng_global || eng_pte[BSW_PTE_G_BIT];
-            eng_inst_valid <= !eng_taint && !eng_mxr_used && !sf_start_valid;
-            eng_inst_kind <= INST_VS_NODE;
-            eng_inst_level <= eng_vs_level - 2'd1;
-            eng_inst_ppn <= pte_ppn;
-            eng_inst_global <= eng_global || eng_pte[BSW_PTE_G_BIT];
-            eng_state <= ST_ADDR;
-          end else if (!pte_leaf) begin
-            eng_g_level <= eng_g_level - 2'd1;
-            eng_g_table <= pte_ppn;
-            eng_inst_valid <= !eng_taint && !sf_start_valid;
-            eng_inst_kind <= INST_G_NODE;
-            eng_inst_level <= eng_g_level - 2'd1;
-            eng_inst_ppn <= pte_ppn;
-            eng_inst_global <= 1'b1;
-            eng_state <= ST_ADDR;
-          end else if (pte_update && !eng_phase_g && eng_s2_on) begin
-            // Hold the VS-stage leaf and check its table page for the write first
-            eng_vs_pte  <= eng_pte;
-            eng_vs_addr <= eng_pte_addr;
-            eng_phase_g <= 1'b1;
-            eng_g_final <= 1'b0;
-            eng_g_write <= 1'b1;
-            if (eng_gl_valid) begin
-              eng_pte <= eng_gl_pte;
-              eng_pte_addr <= eng_gl_addr;
-              eng_g_level <= eng_gl_level;
-              eng_state <= ST_CHECK;
-            end else begin
-              eng_g_level <= eng_g_top;
-              eng_g_table <= eng_s2_root;
-              eng_g_looked <= 1'b0;
-              eng_state <= ST_ADDR;
-            end
-          end else if (pte_update) begin
-            eng_state <= ST_UPDATE;
-          end else if (!eng_phase_g) begin
-            eng_vs_done <= 1'b1;
-            eng_vs_size <= pte_size;
-            eng_vs_r <= eng_pte[BSW_PTE_R_BIT];
-            eng_vs_w <= eng_pte[BSW_PTE_W_BIT];
-            eng_vs_x <= eng_pte[BSW_PTE_X_BIT];
-            eng_vs_u <= eng_pte[BSW_PTE_U_BIT];
-            eng_vs_a <= eng_pte[BSW_PTE_A_BIT];
-            eng_vs_d <= eng_pte[BSW_PTE_D_BIT];
-            eng_vs_pbmt <= pte_pbmt;
-            eng_global <= eng_global || eng_pte[BSW_PTE_G_BIT];
-            if (eng_s2_on) begin
-              eng_phase_g <= 1'b1;
-              eng_g_final <= 1'b1;
-              eng_g_level <= eng_g_top;
-              eng_g_table <= eng_s2_root;
-              eng_target_page <= pte_vs_page;
-              eng_target_offset <= 12'd0;
-              eng_g_looked <= 1'b0;
-              eng_state <= ST_ADDR;
-            end else begin
-              eng_state <= ST_DONE;
-              eng_kind <= BSW_FILL_ENTRY;
-              eng_size <= pte_size;
-              eng_ppn <= pte_ppn & ~pte_mask;
-              eng_pbmt <= pte_pbmt;
-              {eng_g_r, eng_g_w, eng_g_x, eng_g_d} <= 4'b1111;
-            end
-          end else begin
-            eng_g_rec_valid <= {eng_g_rec_valid[G_RECORDS-2:0], 1'b1};
-            eng_g_rec_page <= {
-              eng_g_rec_page[(G_RECORDS-1)*BSW_VPN_W-1:0], eng_target_page[BSW_VPN_W-1:0]
-            };
-            eng_g_rec_size <= {eng_g_rec_size[(G_RECORDS-1)*BSW_SIZE_W-1:0], pte_size};
-            if (eng_g_write) begin
-              // Update the held VS-stage leaf now that its table page allows the write
-              eng_pte <= eng_vs_pte;
-              eng_pte_addr <= eng_vs_addr;
-              eng_phase_g <= 1'b0;
-              eng_g_write <= 1'b0;
-              eng_state <= ST_UPDATE;
-            end else if (!eng_g_final) begin
-              eng_gl_valid <= 1'b1;
-              eng_gl_pte   <= eng_pte;
-              eng_gl_addr  <= eng_pte_addr;
-              eng_gl_level <= eng_g_level;
-              // A table page readable only through MXR must not be skipped later under MXR clear
-              if (!eng_pte[BSW_PTE_R_BIT]) begin
-                eng_mxr_used <= 1'b1;
-              end
-              eng_inst_valid <= !eng_taint && eng_pte[BSW_PTE_R_BIT] && !sf_start_valid;
-              eng_inst_kind <= INST_G_LEAF;
-              eng_inst_size <= pte_size;
-              eng_inst_ppn <= pte_ppn & ~pte_mask;
-              eng_inst_global <= 1'b1;
-              eng_phase_g <= 1'b0;
-              eng_pte_addr <= {pte_g_page, eng_target_offset};
-              eng_state <= ST_READ;
-            end else begin
-              eng_state <= ST_DONE;
-              eng_kind  <= BSW_FILL_ENTRY;
-              eng_size  <= final_size;
-              eng_ppn   <= pte_g_page & ~size_mask(final_size);
-              eng_pbmt  <= final_pbmt;
-              eng_g_r   <= eng_pte[BSW_PTE_R_BIT];
-              eng_g_w   <= eng_pte[BSW_PTE_W_BIT];
-              eng_g_x   <= eng_pte[BSW_PTE_X_BIT];
-              eng_g_d   <= eng_pte[BSW_PTE_D_BIT];
-              if (!eng_s1_on) begin
-                eng_vs_size <= pte_size;
-                {eng_vs_r, eng_vs_w, eng_vs_x, eng_vs_u, eng_vs_a, eng_vs_d} <= 6'b111111;
-              end
-            end
-          end
-        end
-
-        ST_UPDATE: begin
-          if (ad_check && ad_error) begin
-            eng_state <= ST_DONE;
-            eng_kind <= BSW_FILL_FAULT;
-            eng_cause <= eng_cause_access;
-            eng_implicit <= 1'b0;
-            eng_impl_write <= 1'b0;
-          end else if (ad_check && ad_match) begin
-            eng_pte   <= ad_new_pte;
-            eng_state <= ST_CHECK;
-          end else if (ad_check) begin
-            // Restart from the root without the walk caches, which may have led to the changed PTE
-            eng_bypass <= 1'b1;
-            eng_phase_g <= !eng_s1_on;
-            eng_g_final <= 1'b1;
-            eng_g_write <= 1'b0;
-            eng_gl_valid <= 1'b0;
-            eng_vs_done <= 1'b0;
-            eng_vs_level <= (eng_s1_mode == BSW_MODE_SV48) ? 2'd3 : 2'd2;
-            eng_vs_table <= eng_s1_root;
-            eng_g_level <= eng_g_top;
-            eng_g_table <= eng_s2_root;
-            eng_target_page <= {{(BSW_PPN_W - BSW_VPN_W) {1'b0}}, eng_vpn};
-            eng_target_offset <= 12'd0;
-            eng_g_looked <= 1'b0;
-            eng_g_rec_valid <= {G_RECORDS{1'b0}};
-            eng_global <= 1'b0;
-            eng_mxr_used <= 1'b0;
-            eng_state <= ST_ADDR;
-          end
-        end
-
-        default: begin
-          if (eng_rsp_ready) begin
-            eng_state <= ST_IDLE;
-          end
-        end
-      endcase
-
-      // Judge the walk on fence events
+      if (eng_start && !eng_busy) begin
+        eng_stamp <= eng_start_seq;
+        eng_taint <= 1'b0;
+      end
       if (eng_busy && sf_start_valid && cover_hit && !eng_rsp_shown) begin
         eng_taint <= 1'b1;
       end
@@ -764,29 +316,113 @@ module bsw_walk_engine (
       if (eng_busy && eng_judged) begin
         eng_stamp <= sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
       end
-      if (eng_busy && eng_abandon && !(eng_state == ST_DONE && eng_rsp_ready)) begin
-        eng_state <= ST_DONE;
-        eng_kind <= BSW_FILL_RETRY;
-        eng_inst_valid <= 1'b0;
-      end
     end
   end
 
-  assign eng_idle = !eng_busy;
-  wire [BSW_PWC_KEY_W-1:0] eng_gkey;
+  // Step the walk
+  bsw_walk_step #(
+      .G_RECORDS(G_RECORDS)
+  ) u_step (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .eng_start         (eng_start),
+      .eng_start_miss    (eng_start_msg[BSW_WREQ_MISS_LSB+:BSW_MISS_W]),
+      .eng_vpn           (eng_vpn),
+      .eng_s1_mode       (eng_s1_mode),
+      .eng_s1_root       (eng_s1_root),
+      .eng_s2_root       (eng_s2_root),
+      .eng_s1_on         (eng_s1_on),
+      .eng_s2_on         (eng_s2_on),
+      .eng_g_top         (eng_g_top),
+      .eng_cause_page    (eng_cause_page),
+      .eng_cause_guest   (eng_cause_guest),
+      .eng_cause_access  (eng_cause_access),
+      .eng_key           (eng_key),
+      .eng_gkey          (eng_gkey),
+      .eng_lookup_valid  (eng_lookup_valid),
+      .eng_lookup_hit    (eng_lookup_hit),
+      .eng_lookup_level  (eng_lookup_level),
+      .eng_lookup_ppn    (eng_lookup_ppn),
+      .eng_lookup_global (eng_lookup_global),
+      .eng_glookup_req   (eng_glookup_req),
+      .eng_glookup_grant (eng_glookup_grant),
+      .eng_glookup_valid (eng_glookup_valid),
+      .eng_gleaf_hit     (eng_gleaf_hit),
+      .eng_gleaf_size    (eng_gleaf_size),
+      .eng_gleaf_ppn     (eng_gleaf_ppn),
+      .eng_gnode_hit     (eng_gnode_hit),
+      .eng_gnode_level   (eng_gnode_level),
+      .eng_gnode_ppn     (eng_gnode_ppn),
+      .eng_install_valid (eng_install_valid),
+      .eng_install_kind  (eng_install_kind),
+      .eng_install_key   (eng_install_key),
+      .eng_install_level (eng_install_level),
+      .eng_install_size  (eng_install_size),
+      .eng_install_ppn   (eng_install_ppn),
+      .eng_install_global(eng_install_global),
+      .eng_pte_read      (eng_pte_read),
+      .eng_read_ready    (eng_read_ready),
+      .eng_read_rsp_valid(eng_read_rsp_valid),
+      .eng_read_rsp_fault(eng_read_rsp_fault),
+      .eng_read_rsp_data (eng_read_rsp_data),
+      .pte_fault         (pte_fault),
+      .pte_update        (pte_update),
+      .pte_leaf          (pte_leaf),
+      .pte_size          (pte_size),
+      .pte_ppn           (pte_ppn),
+      .ad_check          (ad_check),
+      .ad_error          (ad_error),
+      .ad_match          (ad_match),
+      .ad_new_pte        (ad_new_pte),
+      .sf_start_valid    (sf_start_valid),
+      .eng_taint         (eng_taint),
+      .eng_abandon       (eng_abandon),
+      .eng_rsp_ready     (eng_rsp_ready),
+      .eng_busy          (eng_busy),
+      .eng_in_lookup     (eng_in_lookup),
+      .eng_reading       (eng_reading),
+      .eng_checking      (eng_checking),
+      .eng_done          (eng_done),
+      .eng_used_pwc      (eng_used_pwc),
+      .eng_global        (eng_global),
+      .eng_phase_g       (eng_phase_g),
+      .eng_g_final       (eng_g_final),
+      .eng_g_write       (eng_g_write),
+      .eng_vs_level      (eng_vs_level),
+      .eng_g_level       (eng_g_level),
+      .eng_target_vpn    (eng_target_vpn),
+      .eng_pte_addr      (eng_pte_addr),
+      .eng_pte           (eng_pte),
+      .eng_pte_error     (eng_pte_error),
+      .eng_vs_done       (eng_vs_done),
+      .eng_vs_size       (eng_vs_size),
+      .eng_vs_r          (eng_vs_r),
+      .eng_vs_w          (eng_vs_w),
+      .eng_vs_x          (eng_vs_x),
+      .eng_vs_u          (eng_vs_u),
+      .eng_vs_a          (eng_vs_a),
+      .eng_vs_d          (eng_vs_d),
+      .eng_g_rec_valid   (eng_g_rec_valid),
+      .eng_g_rec_page    (eng_g_rec_page),
+      .eng_g_rec_size    (eng_g_rec_size),
+      .eng_kind          (eng_kind),
+      .eng_size          (eng_size),
+      .eng_ppn           (eng_ppn),
+      .eng_pbmt          (eng_pbmt),
+      .eng_g_r           (eng_g_r),
+      .eng_g_w           (eng_g_w),
+      .eng_g_x           (eng_g_x),
+      .eng_g_d           (eng_g_d),
+      .eng_cause         (eng_cause),
+      .eng_gpa           (eng_gpa),
+      .eng_implicit      (eng_implicit),
+      .eng_impl_write    (eng_impl_write)
+  );
 
-  assign eng_glookup_req = (eng_state == ST_GREQ);
+  assign eng_idle = !eng_busy;
   assign eng_glookup_key = eng_gkey;
 
-  assign eng_install_valid = eng_inst_valid;
-  assign eng_install_kind = eng_inst_kind;
-  assign eng_install_key = (eng_inst_kind == INST_VS_NODE) ? eng_key : eng_gkey;
-  assign eng_install_size = eng_inst_size;
-  assign eng_install_level = eng_inst_level;
-  assign eng_install_ppn = eng_inst_ppn;
-  assign eng_install_global = eng_inst_global;
-
-  assign eng_read_valid = (eng_state == ST_READ) || ad_read_valid;
+  assign eng_read_valid = eng_pte_read || ad_read_valid;
   assign eng_read_addr = eng_pte_addr;
   assign eng_read_atomic = ad_read_valid;
   assign eng_read_set_d = ad_read_set_d;
@@ -823,7 +459,7 @@ module bsw_walk_engine (
         sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] : eng_stamp;
   end
 
-  assign eng_rsp_valid = (eng_state == ST_DONE);
+  assign eng_rsp_valid = eng_done;
   assign eng_rsp_msg   = {rsp_fill, eng_mshr};
 
 endmodule
