@@ -33,9 +33,9 @@ of the original access type.
 Steps of a walk
 ~~~~~~~~~~~~~~~
 
-An engine is a small state machine that runs one walk at a time. Throughput
-comes from the engines working in parallel and from ``bsw_mem``, which keeps
-up to eight reads in flight. The states are:
+An engine is a small state machine (``bsw_walk_step``) that runs one walk at
+a time. Throughput comes from the engines working in parallel and from
+``bsw_mem``, which keeps up to eight reads in flight. The states are:
 
 .. list-table:: Engine states
    :header-rows: 1
@@ -88,6 +88,42 @@ bits 40:30 for Sv39x4, 49:39 for Sv48x4), and ``hgatp`` PPN bits 1:0 are
 treated as zero. Before the first G-stage read of a translation, the engine
 checks that the guest physical address fits the mode (41 or 50 bits) and
 raises a guest-page fault if it does not.
+
+Modules
+~~~~~~~
+
+The walk unit is built from the modules below, and each engine holds one of
+each of the last five. The state machine and the registers that its steps
+write are in ``bsw_walk_step``. The walk's stamp and taint bit change only at
+dispatch and on fence events, so they stay with the fence judgement in
+``bsw_walk_engine``, which wraps the state machine with the parts that face
+the rest of the slice.
+
+.. list-table:: Walk unit modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Content
+   * - ``bsw_walk``
+     - Dispatch, the walk-cache lookup and install arbitration, the result
+       arbitration, the lost-compare count and the aged flag of the engines
+   * - ``bsw_walk_engine``
+     - One engine. It connects the modules below, judges fences with the
+       walk's stamp and taint bit, starts A/D updates and forms the result
+       message
+   * - ``bsw_walk_step``
+     - The engine states, the level counters and table pointers, the G-stage
+       target, the held leaves, the result fields and the walk-cache install
+       request
+   * - ``bsw_walk_req``
+     - The request register, the walk-cache keys and the fault causes
+   * - ``bsw_walk_pte``
+     - The PTE rules of the ``ST_CHECK`` cycle
+   * - ``bsw_walk_cover``
+     - The fence cover compare
+   * - ``bsw_walk_ad``
+     - The AtomicCompare of an A/D update
 
 PTE rules
 ~~~~~~~~~

@@ -184,7 +184,6 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, one slice's R channel held under a stream of 160 local fences) the fences that met the hold reached done up to 1,306 cycles after acceptance, and the other fences within 24. |
 | The L2 park buffer and response queue do not report to the aged hold yet | `bsw_slice` ORs only the MSHR's and the walk engines' flags until `bsw_l2` has its `l2_aged` output. A parked miss is covered meanwhile by its L1 slot, which reports until the answer, and the park head is checked by `bsw_age_sva`. An answer in the response queue carries a number no older than its miss's, except a walk result that a joined miss shares and that waited to be taken by the MSHR, so it is covered through the slot except for that wait. |
-| `rtl/walk/bsw_walk_engine.v` still has about 740 lines of logic | The A/D update sequencer (`bsw_walk_ad.v`) and the request register (`bsw_walk_req.v`) were split out, but the rest is one state machine whose steps share the walk's registers. Getting below the house limit of about 600 needs that state machine divided, for example the G-stage translation of a nested walk as a sequencer of its own. |
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
 | Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
