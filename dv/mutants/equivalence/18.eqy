@@ -3,32 +3,34 @@
 # Elaborate without opt_merge, which would share the state decode of the case
 # statement with output ports and cut the state machine apart
 [gold]
-read_verilog -I gold/rtl/include gold/rtl/chk/bsw_chk.v gold/rtl/walk/bsw_walk_pte.v gold/rtl/walk/bsw_walk_cover.v gold/rtl/walk/bsw_walk_ad.v gold/rtl/walk/bsw_walk_req.v gold/rtl/walk/bsw_walk_engine.v
+read_verilog -I gold/rtl/include gold/rtl/chk/bsw_chk.v gold/rtl/walk/bsw_walk_pte.v gold/rtl/walk/bsw_walk_cover.v gold/rtl/walk/bsw_walk_ad.v gold/rtl/walk/bsw_walk_req.v gold/rtl/walk/bsw_walk_step.v gold/rtl/walk/bsw_walk_engine.v
 hierarchy -top bsw_walk_engine
 proc
 flatten
 opt_clean
 
 [gate]
-read_verilog -I gate/rtl/include gate/rtl/chk/bsw_chk.v gate/rtl/walk/bsw_walk_pte.v gate/rtl/walk/bsw_walk_cover.v gate/rtl/walk/bsw_walk_ad.v gate/rtl/walk/bsw_walk_req.v gate/rtl/walk/bsw_walk_engine.v
+read_verilog -I gate/rtl/include gate/rtl/chk/bsw_chk.v gate/rtl/walk/bsw_walk_pte.v gate/rtl/walk/bsw_walk_cover.v gate/rtl/walk/bsw_walk_ad.v gate/rtl/walk/bsw_walk_req.v gate/rtl/walk/bsw_walk_step.v gate/rtl/walk/bsw_walk_engine.v
 hierarchy -top bsw_walk_engine
 proc
 flatten
 opt_clean
 
-# Cut at the ports, the named engine signals and the A/D sequencer registers,
-# and leave the G-stage table pointer unmatched. The nomatch line must come
-# first, because the name pattern would otherwise claim it.
+# Cut at the ports, the named engine signals, the step sequencer registers
+# that the engine does not see and the A/D sequencer registers, and leave the
+# G-stage table pointer unmatched. The nomatch line must come first, because
+# the name patterns would otherwise claim it.
 [match bsw_walk_engine]
 nodefault
-gold-nomatch eng_g_table
+gold-nomatch u_step.eng_g_table
 gold-match /clk|rst_n|sf_.*|eng_.*/
+gold-match /u_step\.eng_(state|mxr_used|vs_table|target_page|target_offset|bypass|gl_.*|vs_pte|vs_addr|vs_pbmt|inst_.*|g_looked)/
 gold-match /u_ad\.ad_(state|set_d|fault|same)/
 
 # Keep the state register with the PTE address it steers, so the proof sees
 # that the pointer is read only after a walk has started and loaded it
 [partition bsw_walk_engine]
-merge eng_pte_addr eng_state
+merge eng_pte_addr u_step.eng_state
 
 # Join the per-bit output partitions, since sby starts once per partition
 merge eng_rsp_msg eng_rsp_valid
