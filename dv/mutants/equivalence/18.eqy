@@ -41,6 +41,19 @@ merge eng_read_addr eng_read_valid
 merge eng_install_ppn eng_install_valid
 merge eng_install_key eng_install_kind
 
+# Join the per-bit partitions of the wide engine registers as well, because a
+# loaded machine spends most of the proof starting one sby run per bit
+merge eng_g_rec_page eng_g_rec_valid
+merge eng_g_rec_size eng_g_rec_valid
+merge eng_pte eng_pte_error
+merge eng_gpa eng_cause
+merge eng_ppn eng_size
+merge eng_s1_root eng_s1_mode
+merge eng_s2_root eng_s2_mode
+merge eng_vpn eng_vmid
+merge eng_asid eng_vmid
+merge eng_target_vpn u_step.eng_target_page
+
 # Try k-induction first, because PDR stalls on the wide fence-compare cone.
 # The sat strategy is left out because it passes non-equivalent sequential
 # partitions.
