@@ -189,12 +189,13 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 | `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if one of the older ones has its V and the same VMID or ASID hash, because fences older than the last 8 are kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
+| The closest meeting of a 4 KiB fill and a NAPOT install of its range is not produced by any test | A 4 KiB fill that reaches P3 one cycle before the NAPOT install of its range is not reached (the slice case sweeps to three cycles), and no test makes the range-clear hash collide. The L2 checker's overlap check at every bank write and the single-match check run in every test. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, one slice's R channel held under a stream of 160 local fences) the fences that met the hold reached done up to 1,306 cycles after acceptance, and the other fences within 24. |
-| The L2 park buffer and response queue do not report to the aged hold yet | `bsw_slice` ORs only the MSHR's and the walk engines' flags until `bsw_l2` has its `l2_aged` output. A parked miss is covered meanwhile by its L1 slot, which reports until the answer, and the park head is checked by `bsw_age_sva`. An answer in the response queue carries a number no older than its miss's, except a walk result that a joined miss shares and that waited to be taken by the MSHR, so it is covered through the slot except for that wait. |
-| Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
+| A request can wait long after an aged hold ends | In the L1 case of `dv/top/test_top_age.py` the request in the replay register was answered about 3,500 cycles after the held slice was released, and some fences that never met the hold waited up to 2,951 cycles from presentation to done, probably behind the starvation guard. No checker fired and every answer matched the model. The cause was not investigated. The network case raises the hold from misses waiting in the L1s, so a miss held 64 fences in the network itself is not shown by a test. |
+| The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, and single match in the L2 banks is not proved | `make formal` checks the formal top (one hart, two slices, one walk engine) for 12 cycles after reset, and the deepest run outside CI reached 16 cycles (see the test plan). A fence with a nested walk, its A/D update and a fill takes at least 30 cycles, so the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches, but the L2 banks are checked only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
