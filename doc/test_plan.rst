@@ -76,9 +76,27 @@ Test files
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, fill races on one
-       row, global overlap, the fill and fence race, NAPOT scrubs, CAM
+       row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR and reset under
        traffic.
+   * - ``dv/unit/slice/test_slice_napot.py``
+     - NAPOT installs in the slice pipeline testbench, with the checkers
+       bound and hot lookups in every cycle. Four NAPOT results back to back,
+       twelve NAPOT walks in a row among 4 KiB fills and by-address fence
+       probes with a full fill queue, a by-address fence that covers a NAPOT
+       result at points from 0 to 240 cycles after its answer while a second
+       range is installed behind it, 4 KiB entries of a range (one of them
+       global) in the L2 when the range is walked as NAPOT, and reset at
+       points from 0 to 260 cycles after a NAPOT answer. A page of an
+       uncovered range that reaches the slice once the install bound has
+       passed after the walk's answer must hit with the NAPOT translation, a
+       covered range must walk, and after reset every page of the range must
+       walk. Each case runs as its own pytest case.
+   * - ``dv/unit/slice/test_slice_range.py``
+     - A global 4 KiB fill of another ASID inside a NAPOT range swept around
+       the NAPOT install, then lookups of the page from both contexts. A
+       NAPOT result held behind twelve fences of another ASID while the
+       answers wait for ``fill_ready``, after which the range must hit.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
@@ -122,6 +140,11 @@ Test files
        single-stage miss in a 2 MiB region reads only its leaf, and
        WALK_READS matches the reads on the AXI port. SHOOT_LAST and SHOOT_MAX
        of every slice are checked against the fence latency at the hart port.
+   * - ``dv/top/test_top_twin.py``
+     - Marked leaves for the cluster fence twin. For every local fence form a
+       page is mapped into the marked region, read on both L1s of hart 0,
+       remapped and fenced, with random traffic on both ports, and read
+       again (see `Simulation twins`_).
    * - ``dv/top/test_top_traffic.py``
      - Coalesced misses from several L1s, hits under four outstanding misses,
        and random traffic on every port with stalls, faults, denials, AXI
@@ -146,6 +169,19 @@ Test files
    * - ``dv/top/test_top_spaces.py``
      - Random traffic over global pages shared by the harts of one SPACE,
        with remaps, fences, ASID switches and ASID fences.
+   * - ``dv/top/test_top_age.py``
+     - The sequence-number limit. The R channel of slice 1 is held while a
+       hart presents 160 local SFENCE.VMA of an ASID that no translation uses.
+       In the first case every port misses into both slices. In the second,
+       hart 0's DTLB has four misses out to the held slice and a fifth in its
+       replay register while the other ports miss into slice 0 and hart 1
+       streams the fences. The slice is released once the aged hold has been
+       high for 400 cycles, the stream has been accepted, or no fence has been
+       accepted for 1,500 cycles. Every translation is checked against the
+       model, every fence must reach done, the hold must have risen, and no
+       fence may be accepted once it has been high for two cycles. The fence
+       latencies from acceptance and from presentation to done are printed
+       for fences that saw the hold and for the others.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
    * - ``dv/top/test_top_perf.py``
@@ -178,20 +214,6 @@ Test files
        images. Spike runs the 16 single-stage images, and QEMU runs the
        two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
-
-The test below is an expected failure. It stays in the suite and is listed
-as a known issue in the README.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test
-     - Reason
-   * - ``dv/top/test_top_perf.py`` NapotLookupRate
-     - Under steady traffic some NAPOT pages are walked again and never
-       installed, because a waiting NAPOT install is dropped when another
-       walk of its slice ends
 
 Cover points
 ------------
@@ -277,6 +299,13 @@ at the top level.
      - ``bsw_l2_sva``
      - A fence reaches the L2 in the cycle a walk result is taken from the
        MSHR
+   * - ``c_napot_over_lookup``
+     - ``bsw_l2_sva``
+     - A NAPOT install takes the P0 slot while a new miss waits
+   * - ``c_look_due``
+     - ``bsw_l2_sva``
+     - A fill waits at the head of the fill queue while ``look_due`` holds
+       the slot for a lookup
    * - ``c_fence_over_ac``
      - ``bsw_shoot_sva``
      - A fence is accepted while an AtomicCompare waits for ``ac_hold`` to
@@ -297,6 +326,129 @@ at the top level.
    * - ``c_reset_busy``
      - ``bsw_top_sva``
      - Reset is asserted while an L1 has a request outstanding
+   * - ``c_waiters_woken``
+     - ``bsw_mshr_sva``
+     - A walk result is taken for a leader with at least one joined miss,
+       so the waiters are woken together
+   * - ``c_addr_fence_walk``
+     - ``bsw_walk_engine_sva``
+     - A by-address fence finishes while it covers a walk that has not
+       reached its result, and the engine abandons the walk
+   * - ``c_orphan_read``
+     - ``bsw_mem_sva``
+     - The R beat of a read whose walk was abandoned returns and is dropped
+   * - ``c_aged_hold``
+     - ``bsw_shoot_sva``
+     - A fence is presented while the aged hold is raised
+
+In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
+``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
+``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
+also hit ``c_orphan_read``.
+
+Answer bound of the checkers
+----------------------------
+
+``bsw_l1_sva``, ``bsw_l2_sva`` and ``bsw_top_sva`` compute their answer bound
+from the formula of the interface specification ("Answer bound"), with the
+cluster size of the build they are bound in and the environment limits of
+the testbench. ``bsw_top`` passes ``NUM_HARTS`` and ``NUM_WALK`` down to each
+L1 and slice for this. The function is in ``rtl/include/bsw_bound.vh``.
+
+.. list-table:: Environment limits
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Limit
+     - Value
+   * - PTE read latency ``Lr`` and AtomicCompare latency ``La``
+     - 120 cycles
+   * - PMA/PMP check latency ``Lp``
+     - 8 cycles
+   * - Core stall of a presented response ``S``
+     - 16 cycles
+   * - Fence latency ``D``
+     - 128 cycles
+   * - Lost AtomicCompares ``C``
+     - 0
+
+One walk attempt then takes at most 8,832 cycles. The top-level checker
+counts to ``trsp_valid``, as the formula does. The L1 checker keeps an ID
+open until its response is taken, so it adds one core stall. The L2 checker
+counts from the slice's acceptance of a miss to the acceptance of its answer.
+A miss is one attempt of a request and is answered before the request is, so
+the request bound is used for it.
+
+.. list-table:: Answer bound by build
+   :header-rows: 1
+   :widths: 34 14 14 19 19
+
+   * - Build
+     - ``NUM_HARTS``
+     - ``NUM_WALK``
+     - Top and L2 checkers
+     - L1 checker
+   * - Full configuration
+     - 8
+     - 4
+     - 6,158,784
+     - 6,158,800
+   * - Reduced build of the top-level tests
+     - 2
+     - 2
+     - 1,352,640
+     - 1,352,656
+   * - ``bsw_top_formal``
+     - 1
+     - 1
+     - 919,616
+     - 919,632
+
+The L1 and slice unit testbenches use the default parameters, which are
+those of the full configuration.
+
+Stamp age checks
+----------------
+
+``bsw_age_sva`` is bound once for each place that reports to the aged hold
+(see Sequence-number limit in the interface document) and for the fills that
+arrive at an L1. In every cycle it checks each valid entry's stamp against
+the count that the place compares it with, and fails when the stamp is 96 or
+more fences behind that count or more than eight ahead of it. Because a count
+moves by one fence at a time, a stamp cannot wrap without first failing the
+check. The instances are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Instance
+     - Entries
+     - Count
+   * - ``u_age_slot_sva``, ``u_age_replay_sva``, ``u_age_miss_sva``
+     - L1 slots not yet sent, replay entries, miss register
+     - The L1's applied count
+   * - ``u_age_fill_sva``, ``u_age_arrive_sva``
+     - L1 fill buffers, fills arriving from the network
+     - The L1's applied count
+   * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
+     - Network: presented misses, skid registers, slice buffer heads
+     - The last number broadcast
+   * - ``u_age_park_sva``
+     - Park buffer head
+     - The slice's finished count
+   * - ``u_age_result_sva``, ``u_age_answer_sva``
+     - MSHR result being answered, answer register
+     - The slice's finished count
+   * - ``u_age_engine_sva``
+     - Busy walk engines
+     - The slice's finished count
+
+``bsw_shoot_sva`` checks that every aged flag raises the hold in the next
+cycle, that no fence is broadcast and no fence port is open in the cycle
+after the hold is high, and covers a fence presented while the hold is
+raised (``c_aged_hold``). ``bsw_top_sva`` leaves the cycles with the hold
+raised out of its fence-latency bound.
 
 Code coverage
 -------------
@@ -426,8 +578,12 @@ Mutants
 fault given by its file, line, old text, new text and the test that must catch
 it. The rows were drawn once by ``scripts/mutants.py`` with ``shuf``, half of
 them in control logic, and later draws only add rows. A row leaves the table
-only when its mutated design does not build or its line is gone. The faults
-are applied to copies of the committed tree, never to the product.
+only when its mutated design does not build or its line is gone. Rows 7 and
+12 left when the scrub operation was removed from the L2, which took the
+line of row 12 and joined the line of row 7 with the next. Rows 31 and 32
+were drawn in their place from the L2 lines (``scripts/mutants.py --count 1
+--units l2`` with seeds 12 and 7). The faults are applied to copies of the
+committed tree, never to the product.
 
 ``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
 rows at a time. The runner exports the committed tree once, and for each row
@@ -660,7 +816,9 @@ Formal proofs
 -------------
 
 The three invariants of the requirements are proved with SymbiYosys on the
-units that hold the state they are about. Each proof reads the sources of one
+units that hold the state they are about, and the fence invariant and
+exactly-once answers are also checked, bounded, on the formal top (see
+`Cluster proofs`_). Each unit proof reads the sources of one
 unit and binds a checker from ``rtl/formal`` to it, so every other unit is
 replaced by free inputs that the checker constrains with assumptions. A
 checker states each property as an immediate assertion of one expression over
@@ -674,7 +832,9 @@ and free afterwards, so every proof also covers a reset at any time.
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
 which runs the SymbiYosys tasks of ``formal/*.sby`` two at a time
 (``BSW_JOBS``) with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). The target fails if any task fails, is undecided or runs out of
+default). The cluster task ``top ci`` has its own limit of 480 seconds in
+the script, because its model alone takes up to two minutes to build on a
+loaded machine. The target fails if any task fails, is undecided or runs out of
 time. Each task runs in ``formal/<file>_<task>`` under the build folder, and
 its log is next to that folder.
 
@@ -790,6 +950,148 @@ stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
 
+Cluster proofs
+~~~~~~~~~~~~~~
+
+``formal/top.sby`` checks the fence invariant and exactly-once answers on
+``bsw_top_formal`` (see the parameter table of the interface specification):
+one hart with its two L1s of four entries, two slices with one walk engine
+each, L2 banks of 16 rows by two ways, two CAM entries, two MSHR entries and
+two entries in each walk cache. Sixteen rows is the smallest L2 that keeps
+every VPN bit of a 4 KiB entry in its row index or tag. The L1 miss slots
+(four), the replay entries (two), the fence history (eight) and the AXI
+tracking of ``bsw_mem`` are fixed by localparams and stay at their full size.
+
+The checker ``rtl/formal/bsw_formal_top_env.sv`` is bound to
+``bsw_top_formal`` by ``rtl/formal/bsw_formal_bind_top.sv`` and sees only
+its ports. No internal signal is read, so every check below is black-box and
+no ghost bit is placed in the design or in a bound checker. Every input is
+free except for the rules in the table. ``rst_n`` is low in the first cycle
+and free afterwards.
+
+.. list-table:: Cluster environment
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - Rule
+   * - Translation requests
+     - A request is held stable until accepted. Privilege 2 and access type
+       3 are never used, HLVX comes with HLV and a read, HLV with V 1, and
+       V 1 never with privilege M. An ID is not presented while it is open
+       on its port.
+   * - Translation responses
+     - ``trsp_ready`` is high at the latest in the second cycle of a
+       presented response (``CORE_STALL`` 1).
+   * - Context writes
+     - Held stable until accepted. ``ctx_sel`` is 0 to 4, and the MODE of
+       ``satp``, ``vsatp`` and ``hgatp`` is Bare, Sv39 or Sv48.
+   * - Fences
+     - Held stable until accepted. Type and operands are free.
+   * - AXI
+     - ``arready``, ``awready`` and ``wready`` are high at the latest in the
+       second cycle of a presented transfer (``READY_WAIT`` 1). An R beat
+       comes only for an open read ID, or for the open AtomicCompare once
+       both W beats are taken, and has ``rlast`` set. A B response comes only
+       for the open AtomicCompare once both W beats are taken. While a read
+       is open, an R beat comes at most ``LAT_READ`` (2) cycles after the
+       previous one, and while an AtomicCompare is open, an R or B comes at
+       most ``LAT_ATOMIC`` (3) cycles after the previous one. Data and
+       responses are free.
+   * - PMA/PMP checks
+     - The request is taken at the latest in its second cycle, a response
+       comes only for an open check and at most ``LAT_PMP`` (2) cycles
+       after the previous one, and ``pmp_rsp_deny`` is free.
+   * - APB
+     - Idle, so every register keeps its reset value.
+
+The fence invariant is checked against a versioned memory. A free constant
+``mark`` names a 512 GiB region (PA bits 55:39), and a free input marks the
+cycle of a store. R beats before the store carry any data, marked leaf PPNs
+included. From the store on, no R beat carries PPN bits 43:27 equal to
+``mark``, and no request VA has bits 55:39 equal to ``mark``, so a response
+that is not a fault and whose PA lies in the marked region was computed from
+a PTE read before the store. The chosen fence is the first one accepted after
+the store, and its done is found by counting the done pulses of the fences
+accepted before it. One request, on a port and with an ID that are free
+constants, is watched. After the chosen fence's done, its response must not
+be in the marked region if the fence covers it. Coverage is decided from the
+watched request's V, privilege, VPN and the context of its hart at
+acceptance, and the request counts only if no context write was accepted
+from its acceptance to its response.
+
+.. list-table:: Coverage of the watched request
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Chosen fence
+     - The watched request is covered when
+   * - SFENCE.VMA or SINVAL.VMA, V 0
+     - it has V 0, privilege S or U and ``satp`` not Bare. With rs1, its 4 KiB
+       page holds rs1. With rs2, its ASID is rs2 and no PTE has G set.
+   * - HFENCE.VVMA, HINVAL.VVMA, or SFENCE.VMA and SINVAL.VMA with V 1
+     - it has V 1, the VMID of ``fence_vmid``, ``vsatp`` not Bare and
+       ``hgatp`` Bare, so its PA comes from the VS-stage leaf. The rs1 and
+       rs2 rules are those of SFENCE.VMA with the ``vsatp`` ASID.
+   * - HFENCE.GVMA or HINVAL.GVMA
+     - it has V 1 and ``hgatp`` not Bare, so its PA comes from the G-stage
+       leaf. With rs2, its VMID is rs2. With rs1, ``vsatp`` is Bare and its
+       4 KiB guest page holds the address in rs1.
+
+Whether PTEs may have G set is a free constant, so the forms without rs2 are
+also checked with global leaves.
+
+Exactly-once answers are checked for every ID of both ports. A response is
+presented only for an ID that is open on its port, so no request is answered
+twice and no answer comes without a request, and a presented response stays
+presented until it is taken. No request is accepted in the cycle after a
+context write. The watched request must be presented by its answer bound.
+When it needs no walk (privilege M with V 0, or a Bare context), that bound
+is 2 + 16 * ``CORE_STALL`` cycles. Otherwise it is the bound of the interface
+specification at the formal sizes, with ``D`` set to 128 cycles and with
+``Lr`` 17, ``La`` 32 and ``Lp`` 16 cycles, which the rules above give for a
+transfer that waits behind eight others of its port. That bound is 302,864
+cycles, far beyond any depth that a bounded check reaches, so within the
+depth it is never at stake.
+
+The fence check and the exactly-once checks run in one task, because the
+model takes longer to build than the first steps take to check. Task
+``top nested`` asserts that no run holds the done of a chosen fence, an
+AtomicCompare and a page-table read after the watched request was accepted,
+and then a response that is not a fault to that request, with V 1 and both
+``vsatp`` and ``hgatp`` not Bare. Its first counterexample would be the
+shortest run with a fence, a complete nested walk with its A/D update and a
+fill, so its depth is the depth that the other tasks must reach. The
+environment already lets AXI and PMA/PMP answer in the next cycle and lets
+both stages end at 1 GiB leaves, so no restriction is needed to find it.
+Task ``top reach`` holds covers of walks, A/D updates, fence done and covered
+answers of every fence form.
+
+.. list-table:: Cluster tasks
+   :header-rows: 1
+   :widths: 16 28 22 34
+
+   * - Task
+     - Checks
+     - Engine and kind
+     - Run
+   * - ``top ci``
+     - fence, exactly once, both bounds
+     - smtbmc yices, bounded, depth 12
+     - ``make formal`` (CI)
+   * - ``top full``
+     - fence, exactly once, both bounds
+     - abc bmc3, bounded
+     - Outside CI, ``sby -f formal/top.sby full``
+   * - ``top nested``
+     - shortest nested run
+     - abc bmc3, bounded
+     - Outside CI, ``sby -f formal/top.sby nested``
+   * - ``top reach``
+     - covers
+     - smtbmc yices, cover
+     - Outside CI, ``sby -f formal/top.sby reach``
+
 Environment
 ~~~~~~~~~~~
 
@@ -839,8 +1141,8 @@ Simulation twins
 
 Every proved property has a concurrent SVA twin that runs in Verilator. The
 new twins are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
-``rtl/sva/bsw_formal_twins.sv``, which ``rtl/bsw_sva.f`` lists, so they run
-in every top-level test. The unit testbenches of the L1 and the slice name
+``rtl/sva/bsw_formal_twins.sv`` and ``rtl/sva/bsw_formal_twin_bind_top.sv``,
+which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
 their checkers one by one and do not bind them.
 
 .. list-table::
@@ -853,6 +1155,11 @@ their checkers one by one and do not bind them.
      - ``a_single_match`` in ``bsw_l1_sva``, ``a_array_no_overlap``
    * - Single match in the L2 CAM
      - ``a_cam_single`` in ``bsw_l2_sva``, ``a_cam_no_overlap``
+   * - Single match in the L2 set-associative banks
+     - ``a_sa_single`` in ``bsw_l2_sva``, ``a_sa_no_overlap`` in
+       ``bsw_formal_twin_l2_sa``. The twin compares the row written in the
+       last cycle with every valid entry of both banks, because an entry
+       becomes valid only by a write of its row.
    * - Single match in the walk caches
      - ``a_node_no_overlap``, ``a_leaf_no_overlap``
    * - Covered entries cleared at the acknowledgment
@@ -867,7 +1174,30 @@ their checkers one by one and do not bind them.
      - ``a_answer_once`` and ``a_id_unique`` in ``bsw_l1_sva``
    * - Answer bound
      - ``a_answer_bound`` in ``bsw_l1_sva`` (from the formula of the interface
-       specification at the full configuration)
+       specification for the build's cluster size)
+   * - Cluster exactly-once answers
+     - ``a_twin_top_once``, ``a_twin_top_hold`` and ``a_twin_top_ctx_gap`` in
+       ``bsw_formal_twin_top``
+   * - Cluster answer bounds
+     - ``a_twin_top_walkless`` and ``a_twin_top_bound`` (from the formula of
+       the interface specification at the simulated configuration)
+   * - Cluster fence invariant
+     - ``a_twin_top_fence``, with ``a_twin_top_mark`` and the cover
+       ``c_twin_top_fence``
+
+The cluster twin follows every request of every port, not one watched
+request. A store to a page table cannot be seen at the ports in simulation,
+so the fence twin starts a round at the first R beat that carries a marked
+leaf (PA bits 55:39 equal to ``MARK``, 0x1B5), takes the first accepted fence
+of the round that removes anything as the chosen fence, and checks the L1s
+of the issuing hart. The testbench must replace every marked leaf before it
+presents that fence, which ``a_twin_top_mark`` checks, and a marked R beat
+after the chosen fence's done starts the next round. A marked leaf with G set
+keeps the forms with rs2 from covering the round's requests. The test
+``test_top_twin`` (``MarkedLeafEveryForm``) maps a page into the marked
+region for every local fence form, warms both L1s of hart 0, remaps the page,
+presents the fence and reads the page again, with random traffic on both
+ports. Other tests read no marked PTE, so the fence twin stays idle in them.
 
 Results
 ~~~~~~~
@@ -902,6 +1232,49 @@ added.
      - 103 s
    * - ``l1 bound``
      - 40 s
+
+With ``top ci`` added, ``make formal`` took 5 minutes 47 seconds for the
+twelve tasks under a load of about 21, and ``top ci`` itself took 255 s, of
+which about two thirds is the model build. Run alone it took 152 s at a
+lower load and 438 s under a load of 25, so its own limit is 480 s.
+
+The deeper runs below were made once, outside CI, with ``sby -f
+formal/top.sby <task>``, and the smtbmc and btormc rows with the engine
+line of ``top full`` changed. Each ran until it was stopped, and the table
+gives the last step that finished without a counterexample. They ran on the
+design before the scrub-free NAPOT install of the L2 banks. Only ``top ci``
+(257 s, pass) and the marked-leaf test were run again after it. None of them reaches
+the depth of a nested walk with its A/D update and a fill.
+
+.. list-table:: Cluster runs outside CI
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Task and engine
+     - Result
+   * - ``top full``, smtbmc yices
+     - No counterexample in the first 16 cycles (steps 0 to 15) after 4
+       minutes 35 seconds of solving and 3 minutes of model build. Step 16
+       did not finish in a further 17 minutes.
+   * - ``top full``, btor btormc
+     - No counterexample in the first 13 cycles (bounds 0 to 12) after 17
+       minutes 36 seconds of solving and 3 minutes of model build. At bound
+       13, eight of the nine properties had passed when the run was stopped
+       4 minutes later.
+   * - ``top full``, abc bmc3
+     - No counterexample in the first 11 cycles (frames 0 to 10) after 61 s
+       of solving and 11 minutes of model and AIG build under a load of 25.
+       Frame 11 did not finish in 10 minutes.
+   * - ``top nested``, abc bmc3
+     - No run with a fence, a nested walk with its A/D update and a fill in
+       the first 29 cycles (frames 0 to 28), after 106 s of solving. Frame
+       29 did not finish in a further 41 minutes. Such a run therefore needs
+       at least 30 cycles, or frame 29 itself, and no other task comes near
+       that depth.
+   * - ``top reach``, smtbmc yices
+     - Not run on the current design. On an earlier version, whose L2 had
+       16 rows, the cover of a fence's done was reached at step 11 and no
+       other cover by step 14 (about 8 minutes).
 
 To check that the proofs can fail, each was run once against a deliberate
 fault applied to a copy of its unit. The faults are test faults only and are
@@ -949,28 +1322,145 @@ not in the design.
        fence is applied
      - ``l1 install``
      - Induction fails
+   * - The L1 response buffer is never popped, so a taken response is
+       presented again
+     - ``top ci``
+     - Counterexample at step 5
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it
 fails the target.
 
+Single match on the formal top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The single-match invariant is also proved on ``bsw_top_formal``, the whole
+cluster at one hart (two L1s), two slices and one walk engine, with 4 entries
+in each L1, 16 rows of 2 ways in each L2 bank (the fewest rows at which the
+banks compare every VPN bit), 2 CAM entries and 2 entries in each walk
+cache. ``formal/top_match.sby`` reads every RTL file of the formal build and
+binds the unit checkers into every instance of their arrays, so both L1
+arrays and the CAM and the three walk caches of both slices are checked in
+one task. No environment is bound, so every input of the top is
+free and the proofs hold whatever the cores, the memory and the PMA/PMP
+checker do. The port rules that the L1 array and CAM proofs assume (see
+`Environment`_) are asserted here instead (``BSW_FORMAL_TOP``), so the
+units that drive those ports are proved to obey them. The lemmas of the unit
+proofs (the overlap marks of the fill or install in flight) are asserted and
+proved in the same task, and no further lemma was needed.
+
+The set-associative banks have their own checker, ``bsw_formal_l2_sa``. It
+reads each row from the RAM words of its bank and places every valid entry as
+the VPN bits that its bank, row and tag fix (all of them for a 4 KiB entry,
+all but bits 3 to 0 for a NAPOT entry). No two valid entries of the two banks
+may share a page under contexts that one lookup can match, and no lookup may
+hit two ways. The bounded task compares one pair of entries that the prover
+chooses (two free constants), which covers every pair at a fraction of the
+cost. The unbounded run compares every pair at once, so that the induction
+step assumes all of them. The placement needs at least 16 rows, and the
+checker refuses to elaborate below that.
+
+.. list-table:: Single-match checks of the whole cluster
+   :header-rows: 1
+   :widths: 30 16 12 14 28
+
+   * - Property
+     - Arrays and design
+     - Task
+     - Engine
+     - Proof
+   * - No two valid entries match one lookup, in each array, with the
+       lemmas and port rules above
+     - Both L1 arrays, and the CAM and the three walk caches of both
+       slices, on ``bsw_top_formal``
+     - ``top_match match``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - No two valid entries of the two banks match one lookup, and no lookup
+       hits two ways
+     - The set-associative banks, on ``bsw_l2`` with every input free
+       (16 rows, 2 ways, 2 CAM entries)
+     - ``l2_sa match``
+     - abc bmc3
+     - Bounded, depth 7
+   * - As above
+     - The set-associative banks of both slices, on ``bsw_top_formal``
+     - ``top_match sa``
+     - smtbmc, yices
+     - Bounded, depth 12 (by hand, not in CI)
+
+``make formal`` runs ``top_match match`` and ``l2_sa match`` with limits of
+600 and 400 seconds, ahead of the unit proofs. In the last run of the whole
+target, with two tasks at a time on a machine with a load average of about 19
+on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
+most of it reading and preparing the design, and ``l2_sa match`` took 140 s
+at depth 10. That run was made before the scrub-free NAPOT install landed.
+The whole target took 7 minutes 48 seconds (7 minutes 46 seconds of CPU
+time), past the budget of about 6 minutes. An earlier run under a load of
+about 22 took 15 minutes 32 seconds.
+
+To check that the cluster proof can fail, ``top_match match`` was run once
+against each of two deliberate faults, applied to a copy of the tree. With an
+L1 fill that clears no overlapping entry, induction fails at the L1 array
+check. With a CAM commit that clears no overlapping entry, induction fails at
+the CAM check.
+
+The bank check is bounded because it is not inductive as written. A fill
+writes in P3 the row that it read in P1, so an induction step needs lemmas on
+the row data held in P2 and P3, on the read data of the RAM, and, for a NAPOT
+install, on the range clear. They are not written, because the NAPOT path is
+being redesigned. The unbounded run on the formal top, task
+``top_match sa_full`` (k-induction at depth 4, every pair of entries, run by
+hand with ``sby -f top_match.sby sa_full`` in ``formal``), passed its base
+case and failed the induction step at the pair check, after 22 minutes (15
+minutes of CPU time). Its result is undecided, as expected without those
+lemmas.
+
+On the formal top a bounded check of the banks says little, because no entry
+of a bank can be valid within 17 cycles of reset even with every input free.
+Task ``top_match sa_reach`` (cover mode, run by hand) found no such state up
+to step 17, at about a minute of solver time per step from there. The
+bounded check therefore runs on ``bsw_l2`` alone in CI, where free miss, fill
+and fence inputs make the first entry valid at step 6 and two entries at
+step 7 (task ``l2_sa reach``). Before the scrub-free NAPOT install landed,
+depth 10 passed in 140 s within ``make formal``, each step past 8 taking about
+twice as long as the one before. On the current RTL step 7 alone did not
+finish in 5 minutes, so CI runs depth 7 (56 s by itself), which reaches the first valid entry
+of a bank but not two. The bank check in CI is therefore close to empty, and
+the single-match invariant of the banks rests on the simulation checks.
+
 Limitations
 ~~~~~~~~~~~
 
-* No proof runs on ``bsw_top_formal`` (two L1s, two slices, one walker).
-  A bounded check of the L1 alone slows down sharply past about 18 cycles,
-  and one walk at the top level takes longer than that, so each invariant is
-  proved on the units that hold its state. The AXI and PMA/PMP ports are
-  therefore not abstracted in any proof.
-* The fence invariant is proved in the L1 only. The slice side (L2 entries,
-  walk caches and the kill of walks that began before the fence) is checked
-  in simulation only.
-* The single-match invariant is not proved for the L2 set-associative
-  banks, whose rows sit in RAM and are cleared by NAPOT scrubs. It is
-  checked by ``a_sa_single`` in simulation.
-* Exactly-once answers are proved in the L1 only, not in the MSHR or the
-  network.
-* The answer bound is bounded and holds in the restricted environment above.
+* The cluster checks on ``bsw_top_formal`` are bounded, and the depths
+  they reach are small. ``top ci`` checks 12 cycles after reset and the
+  deepest run 16 (see `Results`_). A run with a fence, a nested walk with its
+  A/D update and a fill needs at least 30 cycles, so none of them reaches it,
+  and the slice side of the fence invariant
+  (L2 entries, walk caches and the kill of walks that began before the
+  fence) and exactly-once answers through the network and the MSHR are still
+  covered mainly by simulation.
+* The cluster answer bound (302,864 cycles) is never at stake within these
+  depths. Only the bound of requests that need no walk (18 cycles) is.
+* The cluster fence check is black-box and sees only the PTE whose PPN
+  reaches the PA. It misses a stale non-leaf PTE unless the leaf under it was
+  also read before the store, a stale VS-stage leaf under an active G-stage,
+  a stale PTE that changes only whether the response faults, and requests in
+  another 4 KiB page of the superpage that a by-address fence names.
+  HFENCE.VVMA forms are checked with ``hgatp`` Bare only, and HFENCE.GVMA by
+  address with ``vsatp`` Bare only.
+* The formal top has one hart with APB idle, so the broadcast scope, other
+  harts' L1s and the SPACE register are not in the cluster checks.
+* The fence invariant is proved without a bound in the L1 only.
+* The single-match invariant of the L2 set-associative banks is checked
+  only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
+  formal top`_). In simulation it is checked by ``a_sa_single`` on every
+  lookup, and by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
+  write.
+* Exactly-once answers are proved without a bound in the L1 only, not in
+  the MSHR or the network.
+* The L1 answer bound is bounded and holds in the restricted environment
+  above.
 
 Planned
 -------
@@ -983,7 +1473,7 @@ The items below are not tested yet.
 
    * - Item
      - Plan
-   * - Formal proofs at the top level
-     - The invariants at two L1s, two slices and one walker on
-       ``bsw_top_formal``, with the AXI and PMA/PMP ports abstracted, and
-       the items under "Limitations" in `Formal proofs`_.
+   * - Deeper formal checks at the top level
+     - The fence invariant and exactly-once answers on ``bsw_top_formal``
+       to a depth that holds a nested walk with its A/D update and a fill,
+       and the items under "Limitations" in `Formal proofs`_.

@@ -7,6 +7,7 @@ rtl/sva/bsw_mshr_sva.sv
 rtl/sva/bsw_bind_l2.sv
 rtl/sva/bsw_walk_sva.sv
 rtl/sva/bsw_walk_engine_sva.sv
+rtl/sva/bsw_walk_ad_sva.sv
 rtl/sva/bsw_mem_sva.sv
 rtl/sva/bsw_pwc_sva.sv
 rtl/sva/bsw_bind_walk.sv
@@ -14,10 +15,15 @@ rtl/sva/bsw_shoot_sva.sv
 rtl/sva/bsw_bind_shoot.sv
 rtl/sva/bsw_top_sva.sv
 rtl/sva/bsw_bind_top.sv
+rtl/sva/bsw_age_sva.sv
+rtl/sva/bsw_bind_age.sv
 rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_formal_twin_l1_env.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
 rtl/sva/bsw_formal_twin_l2_cam.sv
+rtl/sva/bsw_formal_twin_l2_sa.sv
 rtl/sva/bsw_formal_twin_pwc_node.sv
 rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
+rtl/sva/bsw_formal_twin_top.sv
+rtl/sva/bsw_formal_twin_bind_top.sv

@@ -166,6 +166,11 @@ module bsw_top #(
   wire [           NUM_SLICES-1:0] top_slice_ack;
   wire [            BSW_SEQ_W-1:0] top_fence_next_seq;
   wire                             top_miss_aged;
+  wire [               NUM_L1-1:0] top_l1_aged;
+  wire [           NUM_SLICES-1:0] top_slice_aged;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the top-level checker and the testbench
+  wire                             top_aged_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A/D updates against fences
   wire                             top_ac_hold;
@@ -187,7 +192,9 @@ module bsw_top #(
       bsw_l1 #(
           .ENTRIES   ((g % 2 == 0) ? ITLB_ENTRIES : DTLB_ENTRIES),
           .L1_INDEX  (g),
-          .HART_INDEX(g / 2)
+          .HART_INDEX(g / 2),
+          .NUM_HARTS (NUM_HARTS),
+          .NUM_WALK  (NUM_WALK)
       ) u_l1 (
           .clk               (clk),
           .rst_n             (rst_n),
@@ -227,7 +234,8 @@ module bsw_top #(
           .fence_valid       (top_fb_valid),
           .fence_msg         (top_fb_msg),
           .fence_ack         (top_l1_ack[g]),
-          .starve            (top_starve[g])
+          .starve            (top_starve[g]),
+          .aged              (top_l1_aged[g])
       );
     end
   endgenerate
@@ -267,6 +275,7 @@ module bsw_top #(
     for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_slice
       bsw_slice #(
           .SLICE_INDEX (g),
+          .NUM_HARTS   (NUM_HARTS),
           .NUM_WALK    (NUM_WALK),
           .L2_ROWS     (L2_ROWS),
           .L2_WAYS     (L2_WAYS),
@@ -285,6 +294,7 @@ module bsw_top #(
           .fence_valid  (top_fb_valid),
           .fence_msg    (top_fb_msg),
           .fence_ack    (top_slice_ack[g]),
+          .aged         (top_slice_aged[g]),
           .ac_hold      (top_ac_hold),
           .ac_issued    (top_ac_issued[g]),
           .ac_waiting   (top_ac_waiting[g]),
@@ -368,7 +378,10 @@ module bsw_top #(
       .ac_issued     (top_ac_issued),
       .ac_waiting    (top_ac_waiting),
       .fence_next_seq(top_fence_next_seq),
-      .miss_aged     (top_miss_aged)
+      .miss_aged     (top_miss_aged),
+      .l1_aged       (top_l1_aged),
+      .slice_aged    (top_slice_aged),
+      .aged_hold     (top_aged_hold)
   );
 
   // Registers

@@ -25,14 +25,17 @@ each side judges its own walks and none is missed in between.
 In the cycle after dispatch the engine's walk-cache key is sent to
 ``bsw_pwc``, and the lookup result reaches the engine one cycle later. A
 G-stage-only walk has no VS-stage tables to skip, so it goes straight to its
-first read. The engine stamps the walk with ``sf_seq`` at dispatch.
+first read. The engine stamps the walk with ``sf_seq`` at dispatch. Each
+engine keeps the request in its own request register (``bsw_walk_req``),
+loaded at dispatch, which also forms the walk-cache keys and the fault causes
+of the original access type.
 
 Steps of a walk
 ~~~~~~~~~~~~~~~
 
-An engine is a small state machine that runs one walk at a time. Throughput
-comes from the engines working in parallel and from ``bsw_mem``, which keeps
-up to eight reads in flight. The states are:
+An engine is a small state machine (``bsw_walk_step``) that runs one walk at
+a time. Throughput comes from the engines working in parallel and from
+``bsw_mem``, which keeps up to eight reads in flight. The states are:
 
 .. list-table:: Engine states
    :header-rows: 1
@@ -59,14 +62,10 @@ up to eight reads in flight. The states are:
    * - ``ST_CHECK``
      - Applies the PTE rules and moves to the next level, the next stage, an
        A/D update, or the result
-   * - ``ST_AC_REQ``
-     - Presents an AtomicCompare of the PTE to ``bsw_mem`` until it is taken
-   * - ``ST_AC_WAIT``
-     - Waits for the returned value and registers whether it equals the
-       compare value
-   * - ``ST_AC_CHECK``
-     - Goes on with the updated PTE, raises an access fault, or restarts the
-       walk after a lost compare
+   * - ``ST_UPDATE``
+     - Waits while ``bsw_walk_ad`` makes the AtomicCompare, then goes on with
+       the updated PTE, raises an access fault, or restarts the walk after a
+       lost compare
    * - ``ST_DONE``
      - Presents the result until the MSHR takes it
 
@@ -89,6 +88,42 @@ bits 40:30 for Sv39x4, 49:39 for Sv48x4), and ``hgatp`` PPN bits 1:0 are
 treated as zero. Before the first G-stage read of a translation, the engine
 checks that the guest physical address fits the mode (41 or 50 bits) and
 raises a guest-page fault if it does not.
+
+Modules
+~~~~~~~
+
+The walk unit is built from the modules below, and each engine holds one of
+each of the last five. The state machine and the registers that its steps
+write are in ``bsw_walk_step``. The walk's stamp and taint bit change only at
+dispatch and on fence events, so they stay with the fence judgement in
+``bsw_walk_engine``, which wraps the state machine with the parts that face
+the rest of the slice.
+
+.. list-table:: Walk unit modules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Content
+   * - ``bsw_walk``
+     - Dispatch, the walk-cache lookup and install arbitration, the result
+       arbitration, the lost-compare count and the aged flag of the engines
+   * - ``bsw_walk_engine``
+     - One engine. It connects the modules below, judges fences with the
+       walk's stamp and taint bit, starts A/D updates and forms the result
+       message
+   * - ``bsw_walk_step``
+     - The engine states, the level counters and table pointers, the G-stage
+       target, the held leaves, the result fields and the walk-cache install
+       request
+   * - ``bsw_walk_req``
+     - The request register, the walk-cache keys and the fault causes
+   * - ``bsw_walk_pte``
+     - The PTE rules of the ``ST_CHECK`` cycle
+   * - ``bsw_walk_cover``
+     - The fence cover compare
+   * - ``bsw_walk_ad``
+     - The AtomicCompare of an A/D update
 
 PTE rules
 ~~~~~~~~~
@@ -124,9 +159,14 @@ An update is one AtomicCompare of the leaf. ``mem_req_pte`` carries the PTE
 as the walk read it, and ``mem_req_set_d`` is high when the checked access is
 a write, so the swap value has A set and, for a write, D set as well. A
 non-leaf PTE, a PTE that fails any rule, and an abandoned walk never ask for
-an update. ``ST_AC_WAIT`` compares the returned value with the compare value
-in the cycle it arrives and registers the result, which keeps the 64-bit
-compare off the state decode. ``ST_AC_CHECK`` then acts on it:
+an update. The AtomicCompare itself is sequenced by ``bsw_walk_ad``, one in
+each engine, which the engine starts from ``ST_CHECK`` with the D request and
+cancels when a fence abandons the walk. It presents the AtomicCompare until
+``bsw_mem`` takes it (``AD_REQ``), compares the returned value with the
+compare value in the cycle it arrives and registers the result, which keeps
+the 64-bit compare off the state decode (``AD_WAIT``), and reports the
+outcome for one cycle (``AD_CHECK``). The engine waits in ``ST_UPDATE`` and
+acts on the outcome in that cycle:
 
 * equal, so the update landed: A (and D) are set in the engine's copy of the
   PTE and the engine goes back to ``ST_CHECK``, which now passes the leaf and
@@ -165,7 +205,7 @@ AtomicCompares per attempt: ``n1`` table-page leaves, the G-stage leaf for the
 implicit write, the VS-stage leaf and the final G-stage leaf.
 
 The compare of a lost walk is counted even when a fence abandons the walk in
-the ``ST_AC_CHECK`` cycle. An AtomicCompare whose walk is abandoned earlier
+the ``AD_CHECK`` cycle. An AtomicCompare whose walk is abandoned earlier
 is dropped or completed by ``bsw_mem`` and never judged, so it is not
 counted.
 
@@ -723,6 +763,11 @@ request, and that ``walk_ac_lost`` follows exactly one engine's loss.
 each compared PTE from the walk request and checks that the access is
 allowed, that ``mem_req_set_d`` matches a write, and that the stage's ADUE bit
 is set.
+``bsw_walk_ad_sva``, bound to every A/D sequencer, checks that an update
+starts only when none is in progress, that the AtomicCompare stays presented
+until it is taken or the walk is abandoned, and that the outcome is shown for
+one cycle, after a response. The stamp age checks of the engines are
+described in the test plan.
 
 Timing
 ------

@@ -4,7 +4,10 @@
 module bsw_l1 #(
     parameter ENTRIES = 32,
     parameter L1_INDEX = 0,
-    parameter HART_INDEX = 0
+    parameter HART_INDEX = 0,
+    // Cluster size, read only by the bound checker
+    parameter NUM_HARTS = 8,
+    parameter NUM_WALK = 4
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -47,7 +50,8 @@ module bsw_l1 #(
     input  wire                     fence_valid,
     input  wire [   BSW_FMSG_W-1:0] fence_msg,
     output wire                     fence_ack,
-    output wire                     starve
+    output wire                     starve,
+    output wire                     aged
 );
 
   `include "bsw_defs.vh"
@@ -297,7 +301,8 @@ module bsw_l1 #(
       .miss_valid     (miss_valid),
       .miss_ready     (miss_ready),
       .miss_msg       (miss_msg),
-      .starve         (starve)
+      .starve         (starve),
+      .aged           (aged)
   );
 
   // Response buffer

@@ -3,6 +3,7 @@
 
 module bsw_slice #(
     parameter SLICE_INDEX = 0,
+    parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4,
     parameter L2_ROWS = 64,
     parameter L2_WAYS = 8,
@@ -25,6 +26,7 @@ module bsw_slice #(
     input  wire                  fence_valid,
     input  wire [BSW_FMSG_W-1:0] fence_msg,
     output wire                  fence_ack,
+    output wire                  aged,
 
     // AtomicCompare hold for fences
     input  wire ac_hold,
@@ -156,12 +158,17 @@ module bsw_slice #(
   wire [               NUM_WALK-1:0] mem_req_set_d;
   wire [NUM_WALK*BSW_AXI_DATA_W-1:0] mem_req_pte;
   wire                               walk_ac_lost;
+  wire                               mshr_aged;
+  wire                               walk_aged;
+  wire                               l2_aged;
 
   // Second-level TLB and slice fence sequencer
   bsw_l2 #(
-      .L2_ROWS(L2_ROWS),
-      .L2_WAYS(L2_WAYS),
-      .L2_CAM (L2_CAM)
+      .L2_ROWS  (L2_ROWS),
+      .L2_WAYS  (L2_WAYS),
+      .L2_CAM   (L2_CAM),
+      .NUM_HARTS(NUM_HARTS),
+      .NUM_WALK (NUM_WALK)
   ) u_l2 (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -190,7 +197,8 @@ module bsw_slice #(
       .mshr_rsp_ready  (mshr_rsp_ready),
       .mshr_rsp_msg    (mshr_rsp_msg),
       .cnt_l2_hit      (cnt_l2_hit),
-      .cnt_l2_miss     (cnt_l2_miss)
+      .cnt_l2_miss     (cnt_l2_miss),
+      .l2_aged         (l2_aged)
   );
 
   // Miss status registers
@@ -218,7 +226,8 @@ module bsw_slice #(
       .walk_rsp_msg    (walk_rsp_msg),
       .sf_finish_valid (sf_finish_valid),
       .sf_msg          (sf_msg),
-      .sf_seq          (sf_seq)
+      .sf_seq          (sf_seq),
+      .mshr_aged       (mshr_aged)
   );
 
   // Walk engines
@@ -274,7 +283,8 @@ module bsw_slice #(
       .mem_rsp_valid          (mem_rsp_valid),
       .mem_rsp_fault          (mem_rsp_fault),
       .mem_rsp_data           (mem_rsp_data),
-      .walk_ac_lost           (walk_ac_lost)
+      .walk_ac_lost           (walk_ac_lost),
+      .walk_aged              (walk_aged)
   );
 
   // Walk caches
@@ -380,6 +390,9 @@ module bsw_slice #(
   );
 
   assign cnt_ac_lost = walk_ac_lost;
+
+  // Report aged stamps, each flag already a flop in its unit
+  assign aged = mshr_aged || walk_aged || l2_aged;
 
 endmodule
 

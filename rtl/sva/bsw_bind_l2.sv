@@ -1,8 +1,10 @@
 // L2 and MSHR checker bindings
 bind bsw_l2 bsw_l2_sva #(
-    .L2_ROWS(L2_ROWS),
-    .L2_WAYS(L2_WAYS),
-    .L2_CAM (L2_CAM)
+    .L2_ROWS  (L2_ROWS),
+    .L2_WAYS  (L2_WAYS),
+    .L2_CAM   (L2_CAM),
+    .NUM_HARTS(NUM_HARTS),
+    .NUM_WALK (NUM_WALK)
 ) u_l2_sva (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -36,7 +38,15 @@ bind bsw_l2 bsw_l2_sva #(
     .sa_write_data   (u_sa.p3_row_data),
     .cam_valid       (u_cam.cam_valid),
     .cam_tag         (u_cam.cam_tag),
-    .cam_data        (u_cam.cam_data)
+    .cam_data        (u_cam.cam_data),
+    .sa_write_way    (u_sa.p3_victim),
+    .mshr_fill_valid (mshr_fill_valid),
+    .mshr_fill_ready (mshr_fill_ready),
+    .fill_queue_empty(fq_empty),
+    .fill_queue_pop  (fq_pop),
+    .fill_issue      (issue_fill),
+    .fill_napot      (fq_is_napot),
+    .look_due        (look_due)
 );
 
 bind bsw_mshr bsw_mshr_sva #(
@@ -55,5 +65,6 @@ bind bsw_mshr bsw_mshr_sva #(
     .sf_finish_valid (sf_finish_valid),
     .free_ptr        (free_ptr),
     .is_free         (is_free),
-    .ent_state       (ent_state)
+    .ent_state       (ent_state),
+    .rsp_waiters     (rsp_waiters)
 );
