@@ -102,6 +102,8 @@ def read_final(path):
         if not match:
             raise ReportError(f"{path}: cannot parse cell type row '{line}'")
         rows[match.group(1)] = int(match.group(2))
+        if match.group(1) == "Total":
+            break
     if "Total" not in rows:
         raise ReportError(f"{path}: no total in the cell type report")
     cells = rows["Total"] - sum(rows.get(name, 0) for name in PHYSICAL_ROWS)
