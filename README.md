@@ -117,6 +117,7 @@ make lint test elab coverage formal mutants
 | `make mutants` | Every row of the mutant table, `BSW_JOBS` rows at a time, with the results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models, with rumur (outside CI) |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 at 600 MHz and OpenSTA on the synthesized netlist (outside CI, needs `FLOW_HOME`) |
+| `make pnr-report` | Prints the layout figures of each unit from the flow's reports, and fails on a missing or unreadable report or a missed figure |
 
 Builds go to `build/` unless you set `BUILD_DIR`. `BSW_JOBS` (2 by default,
 the core count in CI) sets the pytest workers, the Verilator and C++ build
@@ -154,7 +155,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.4% of branches, 7 of 7 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 11 proofs pass on the L1, L2 CAM and walk caches (see known issues) | `make formal` |
-| Worst setup and hold slack at 600 MHz | 0 or more | not measured after layout (post-synthesis figures below) | `make pnr` (not run) |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`: setup +278.9 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured unit by unit with `make synth SYN_TOP=<unit> SYN_PARAMS="..."` and
@@ -182,11 +183,75 @@ top-level tests, and before the A/D update logic landed.
 `bsw_shoot` was timed before its slice latency capture was gated by the fence's
 live bit, which adds one gate to a path with over 500 ps of slack.
 
+### Layout
+
+Each unit is laid out alone by the stock OpenROAD flow on ASAP7, from the one
+`syn/config.mk` and `syn/constraint.sdc`, with separate minimum and maximum
+delays on every port. For example:
+
+```
+make pnr SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 16"
+make pnr-report PNR_UNITS="bsw_regs bsw_l1"
+```
+
+`make pnr-report` reads each unit's flow reports under `build/syn/<unit>` (or
+the folders given in `PNR_DIRS`) and prints one row per unit: cells without
+fill and tap cells, area, routed signal nets, router DRC violations after
+detailed route, and the worst setup and hold slack at each corner on the
+parasitics extracted after detailed route. It fails on a missing report, a
+line it cannot parse, or a unit that misses any of these figures. The
+configuration adds a short script to the flow's final report
+(`syn/corner_report.tcl`), because the flow's own report gives the worst slack
+over both corners together.
+
+A unit of more than 40,000 cells is laid out at a reduced size, chosen by
+parameters only.
+
+| Unit | Full size (cells, `make synth`) | Laid out at (`SYN_PARAMS`) | Cells | Why this size |
+|---|---|---|---|---|
+| `bsw_l1` | 59,065 (`ENTRIES 48`), 47,284 (`ENTRIES 32`) | `ENTRIES 16` | 35,982 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
+| `bsw_net` | 55,323 | `NUM_L1 8` | 30,729 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
+| `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
+| `bsw_l2` | 142,542 | not laid out | 50,502 at `L2_WAYS 2 L2_CAM 16` | No size with the `fakeram7_64x256` bank macros is under 40,000 cells (see known issues) |
+| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,301, 27,769, 8,381, 19,730, 5,342 | full size | as synthesized | Under 40,000 cells |
+
+Inputs that go straight to a flop need about 150 ps of padding at the slow
+corner once the clock tree is in, because the external delay is taken from the
+ideal clock edge while the capturing flop sees the clock tree's insertion
+delay. The platform's dont-use list blocks every `xp` cell, the hold buffers
+`HB1xp67` to `HB4xp67` among them, and with `BUFx2` alone hold repair stops at
+the resizer's buffer limit. The configuration therefore allows the hold
+buffers in the layout steps (synthesis keeps the platform's list) and repairs
+hold to 10 ps above zero. Hold buffers add about 10% to the area of a unit.
+
+The figures below come from the RTL of commit 0749cf0 and the configuration of
+commit 87dee25, on a machine shared with other builds. A unit that did not
+finish is listed with the last stage it reached, and its figures after clock
+tree synthesis come from the flow's `4_cts_final.rpt`.
+
+| Unit (`SYN_PARAMS`) | Cells | Area (µm²) | Routed nets | DRC | Setup, slow (ps) | Hold, slow (ps) | Setup, fast (ps) | Hold, fast (ps) | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `bsw_regs` | 6,919 | 911 | 6,956 of 6,956 | 0 | +278.9 | +74.7 | +749.7 | +5.8 | met |
+| `bsw_mem` | | | | | | | | | not finished (in detailed route) |
+| `bsw_mshr` | | | | | +0.9 after CTS | | | +10.0 after CTS | not finished (in global route) |
+| `bsw_l1` (`ENTRIES 16`) | | | | | +12.9 after CTS | | | +10.0 after CTS | not finished (in global route) |
+| `bsw_net` (`NUM_L1 8`), `bsw_walk`, `bsw_pwc` (`PWC_ENTRIES 16`) | | | | | | | | | not finished (in global placement) |
+| `bsw_shoot` | | | | | | | | | not run |
+| `bsw_l2` | | | | | | | | | not run (see known issues) |
+
+The `bsw_regs` figures are printed by `make pnr-report`. Its 6,919 cells
+contain 1,079 hold and repair buffers and 854 tie cells. The flow took 2 hours
+7 minutes of wall time with 2 threads and peaked at 3.8 GB.
+
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
+| The full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. |
+| Layout has finished for `bsw_regs` only | The flow ran on a shared machine, where `bsw_regs` alone took over two hours, so the other runs were stopped unfinished and none of them is a pass. `bsw_mem` was in detailed route, `bsw_mshr` and `bsw_l1` (`ENTRIES 16`) in global route, and `bsw_net`, `bsw_walk` and `bsw_pwc` in global placement. `bsw_shoot` was not started. Run them again with `make pnr`. |
+| Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. After global route, the memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready` has +28.2 ps, with 30% of the period outside at each end. |
+| `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
+| The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if one of the older ones has its V and the same VMID or ASID hash, because fences older than the last 8 are kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | The closest meeting of a 4 KiB fill and a NAPOT install of its range is not produced by any test | A 4 KiB fill that reaches P3 one cycle before the NAPOT install of its range is not reached (the slice case sweeps to three cycles), and no test makes the range-clear hash collide. The L2 checker's overlap check at every bank write and the single-match check run in every test. |
