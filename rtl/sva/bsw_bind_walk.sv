@@ -116,7 +116,7 @@ bind bsw_walk_engine bsw_walk_engine_sva u_engine_sva (
     .eng_g_final     (eng_g_final),
     .eng_g_write     (eng_g_write),
     .eng_read_abandon(eng_read_abandon),
-    .eng_walking     (eng_state != ST_DONE),
+    .eng_walking     (!eng_done),
     .sf_msg          (sf_msg)
 );
 
