@@ -81,7 +81,11 @@ set channels {
   "broadcast enables and spaces, registers to shoot and L1s" u_regs {bcast_en space}
 }
 
+# Setup is signed off at the slow corner and hold at the fast one
+set channel_kinds [dict get {SS max FF min TT {max min}} $corner]
+
 proc report_channel {name instance ports} {
+  global channel_kinds
   set pins {}
   foreach port $ports {
     set found [get_pins -quiet $instance/$port*]
@@ -91,7 +95,7 @@ proc report_channel {name instance ports} {
     }
     lappend pins {*}$found
   }
-  foreach kind {max min} {
+  foreach kind $channel_kinds {
     set ends [find_timing_paths -through $pins -path_delay $kind -group_path_count 1]
     if {[llength $ends] == 0} {
       puts "sta: unit $kind no constrained path through $name"
