@@ -170,29 +170,23 @@ synth-top: syn-check
 	done < $(HIER_WORK)/units.txt
 	$(HIER_ENV) HIER_STEP=stitch $(YOSYS) -q -c syn/hier.tcl
 
-# Time the full-size top at STA_CORNER: each unit netlist flat for the paths
-# inside it, then the top over timing models of the units (OpenSTA's
-# write_timing_model) for the paths between units and to the ports
-HIER_MODELS := $(HIER_WORK)/models
+# Time the full-size top at STA_CORNER: each unit netlist alone against the
+# port budgets, then the joined netlist flat, with the worst path through each
+# boundary between units. The flat run takes about 8 GB.
 STA_CHECK = $(if $(filter FF,$(STA_CORNER)),min,max)
 PLATFORM_ENV = PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 STA_CORNER=$(STA_CORNER) STA_SDC=syn/constraint.sdc \
 	SYN_MACROS="$(STA_MACROS)"
 
 sta-top: syn-check
-	@test -f $(HIER_WORK)/top_only.v || { echo "sta-top: no top netlist, run make synth-top first" >&2; exit 1; }
-	@mkdir -p $(HIER_MODELS)
+	@test -f $(HIER_NETLIST) || { echo "sta-top: no netlist, run make synth-top first" >&2; exit 1; }
 	while read -r name module params; do \
-		netlist=$(HIER_WORK)/$$name/syn/$$module/results/asap7/bandsaw_$$module/base/1_2_yosys.v; \
 		echo "sta-top: $$name ($$module $$params), corner $(STA_CORNER)"; \
-		$(PLATFORM_ENV) STA_NETLIST=$$netlist STA_TOP=$$module \
+		$(PLATFORM_ENV) STA_TOP=$$module \
+			STA_NETLIST=$(HIER_WORK)/$$name/syn/$$module/results/asap7/bandsaw_$$module/base/1_2_yosys.v \
 			sta -exit syn/sta.tcl < /dev/null > $(HIER_WORK)/$$name/sta_$(STA_CORNER).log; \
 		grep -m 1 "^sta: $(STA_CHECK) " $(HIER_WORK)/$$name/sta_$(STA_CORNER).log; \
-		$(PLATFORM_ENV) STA_NETLIST=$$netlist STA_TOP=$$module STA_MODEL_CELL=$$name \
-			STA_MODEL=$(HIER_MODELS)/$${name}_$(STA_CORNER).lib sta -exit syn/model.tcl < /dev/null | grep "^sta:"; \
 	done < $(HIER_WORK)/units.txt
-	$(PLATFORM_ENV) STA_NETLIST=$(HIER_WORK)/top_only.v STA_TOP=bsw_top STA_UNITS=1 \
-		STA_MODELS="$$(awk '{print "$(HIER_MODELS)/" $$1 "_$(STA_CORNER).lib"}' $(HIER_WORK)/units.txt)" \
-		sta -exit syn/sta.tcl
+	$(PLATFORM_ENV) STA_NETLIST=$(HIER_NETLIST) STA_TOP=bsw_top STA_UNITS=1 sta -exit syn/sta.tcl
 
 # Gate-level checks of the reduced top of the tests (outside CI): reset from X
 # and one top-level case against the reference model, both in Icarus

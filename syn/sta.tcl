@@ -14,11 +14,6 @@ read_liberty [lindex [glob $lib_dir/asap7sc7p5t_SEQ_RVT_${corner}_nldm_*.lib] 0]
 foreach macro $::env(SYN_MACROS) {
   read_liberty $lib_dir/$macro.lib
 }
-if {[info exists ::env(STA_MODELS)]} {
-  foreach model $::env(STA_MODELS) {
-    read_liberty $model
-  }
-}
 
 read_verilog $::env(STA_NETLIST)
 link_design $::env(STA_TOP)
