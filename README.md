@@ -103,6 +103,8 @@ make lint test elab coverage formal mutants
 | `make mutants` | Every row of the mutant table, `BSW_JOBS` rows at a time, with the results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models, with rumur (outside CI) |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 at 600 MHz and OpenSTA on the synthesized netlist (outside CI, needs `FLOW_HOME`) |
+| `make synth-top`, `make sta-top` | The full-size top built from unit netlists, and its timing (outside CI, needs `FLOW_HOME`) |
+| `make gate` | The gate-level checks of the synthesized reduced top in Icarus (outside CI, needs `FLOW_HOME`) |
 
 Builds go to `build/` unless you set `BUILD_DIR`. `BSW_JOBS` (2 by default,
 the core count in CI) sets the pytest workers, the Verilator and C++ build
@@ -143,30 +145,98 @@ of up to 16 cycles.
 | Worst setup and hold slack at 600 MHz | 0 or more | not measured after layout (post-synthesis figures below) | `make pnr` (not run) |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
-measured unit by unit with `make synth SYN_TOP=<unit> SYN_PARAMS="..."` and
-`make sta SYN_TOP=<unit>` (slow corner for setup, `STA_CORNER=FF` for hold),
-at full size with the L2 bank words in `fakeram7_64x256` macros. These are
-post-synthesis figures until layout runs. Every unit meets setup at 1,667 ps,
-and `make sta` finds no path from `rst_n` to an output through logic. Hold is
-negative by up to 49 ps before placement, within the 50 ps clock uncertainty
-that the constraints also charge to hold, and is left to the hold repair of
-layout. The whole top was synthesized only at the reduced size of the
-top-level tests, and before the A/D update logic landed.
+measured with OpenSTA on the synthesized netlists, setup at the slow corner
+and hold at the fast corner (`STA_CORNER=FF`), with the separate minimum and
+maximum port delays of `syn/constraint.sdc` and the L2 bank words in
+`fakeram7_64x256` macros. These are post-synthesis figures until layout runs.
+Every unit and the full-size top meet setup at 1,667 ps, and `make sta` finds
+no path from `rst_n` to an output through logic. Hold is negative by up to
+49 ps before placement, within the 50 ps clock uncertainty that the
+constraints also charge to hold (the worst is a flop straight into a macro
+input with its 50 ps hold time), and is left to the hold repair of layout.
 
-| Unit (`SYN_PARAMS`) | Cells | Worst setup slack (ps) | Levels | Worst hold slack, fast corner (ps) |
+### Full-size top
+
+`make synth-top` builds `bsw_top` at its default parameters (8 harts, 16
+L1s, 4 slices, 4 walk engines each) from unit netlists. The script
+`syn/hier.tcl` reads the top with every unit as a black box and lists one
+unit run for each distinct parameter set of an instance. Each unit run is an
+ordinary `make synth` in its own folder under `build/hier/`, and the script
+then writes `build/hier/bsw_top.v`, which holds the top with the units as
+instances and one module for each unit netlist. The four slices share one
+netlist, because the slice logic does not read `SLICE_INDEX`. The L1 index
+and hart number are parameters of `bsw_l1` (they set the miss IDs and the
+hart compare of the fence filter), so an exact netlist has sixteen L1
+modules. With `HIER_SHARED="L1_INDEX HART_INDEX"` the L1s of hart 0 stand
+for all eight harts, which leaves the timing unchanged but not the function
+of the other harts. The figures below come from that build.
+
+`make sta-top` times each unit netlist alone against the port budgets, then
+the joined netlist flat (about 8 GB for two million cells), and reports the
+worst path through each boundary between units. Run it once as it is for
+setup and once with `STA_CORNER=FF` for hold.
+
+| Netlist (`SYN_PARAMS`) | Instances | Cells each | Worst setup slack alone (ps) | Levels |
 |---|---|---|---|---|
-| `bsw_l1` (`ENTRIES 48`) | 59,065 | +325 | 17 | -12 |
-| `bsw_l1` (`ENTRIES 32`) | 47,284 | +274 | 18 | -13 |
-| `bsw_slice` (defaults) | 274,278 | +180 | 19 | -49 |
-| `bsw_walk` (`NUM_WALK 4`) | 27,769 | +78 | 11 | -19 |
-| `bsw_mem` (`NUM_WALK 4`) | 8,381 | +359 | 7 | -16 |
-| `bsw_net` | 55,323 | +322 | 17 | -13 |
-| `bsw_shoot` | 19,730 | +582 | 14 | -17 |
-| `bsw_regs` | 5,342 | +602 | 10 | -12 |
-| `bsw_top`, reduced size, before A/D update | 313,154 | +441 | 14 | -49 |
+| `bsw_l1` (`ENTRIES 32`) | 8 | 47,284 | +274 | 18 |
+| `bsw_l1` (`ENTRIES 48`) | 8 | 59,196 | +252 | 19 |
+| `bsw_slice` (defaults) | 4 | 274,278 | +180 | 19 |
+| `bsw_net` | 1 | 55,323 | +322 | 17 |
+| `bsw_shoot` | 1 | 19,713 | +555 | 12 |
+| `bsw_regs` | 1 | 5,342 | +602 | 10 |
+| `bsw_top`, flat | 1 | 2,029,330 | +333 | 28 |
 
-`bsw_shoot` was timed before its slice latency capture was gated by the fence's
-live bit, which adds one gate to a path with over 500 ps of slack.
+The worst path of the whole top runs between units, from the read pointer of
+the fence queue in a slice's L2, through the slice's `miss_ready` and the
+network's arbitration, into the network's request buffer. The worst path
+through each boundary at the slow corner follows.
+
+| Boundary | Worst setup slack (ps) | Levels |
+|---|---|---|
+| Fence broadcast register, shootdown unit to all 20 targets | +738 | 7 |
+| Starvation flags, L1s to shootdown unit | +1,002 | 10 |
+| Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 |
+| A/D hold, shootdown unit and slices | +1,085 | 10 |
+| Fence sequence, shootdown unit and network | +795 | 14 |
+
+### Reduced top and gate-level checks
+
+The reduced top of the top-level tests (2 harts, 2 slices, 2 walk engines,
+with the sizes of `SMALL_SIZE` in `dv/env/bsw_config.py`) is synthesized
+whole by `make gate`, which then runs two checks on the netlist in Icarus
+with the ASAP7 RVT cell models of the flow and the project's own model of the
+macro (`dv/gate/fakeram7_64x256.v`). Icarus is installed from Debian if it is
+missing.
+
+- Reset from X (`dv/gate/bsw_gate_reset_tb.v`): every flop starts at X,
+  reset is asserted before the first clock edge and released after four
+  edges, with every input at zero. Every valid, ready and done, the AXI valids
+  and readies and the APB ready must be known in reset and for 16 cycles after
+  it.
+- One top-level case (`WalksHitAndFence` in `dv/gate/gate_top_cases.py`) in
+  the cocotb testbench of the top-level tests, with the reference model and
+  scoreboard: a single-stage Sv39 walk, an L1 hit, an Sv39 over Sv39x4 walk,
+  and a remap fenced by address and translated again. Memory answers after
+  four cycles, because the netlist simulates at about one cycle a second. The
+  testbench resolves X to zero when it reads a whole vector, because idle
+  ports can hold X, and the case fails on any unknown control output and on
+  unknown data under a valid.
+
+Either check fails on a crash, a missing file, a port width that does not
+match the reduced size, or an unknown output.
+
+| Result | Measured | Make target |
+|---|---|---|
+| Reduced top, cells | 329,411 | `make gate` (synthesis step) |
+| Reduced top, worst setup slack, slow corner | +445 ps, 12 levels (APB address to a slice counter) | `make sta BUILD_DIR=build/reduced` |
+| Reduced top, worst hold slack, fast corner | -49 ps (flop into the L2 macro's write data) | `make sta BUILD_DIR=build/reduced STA_CORNER=FF` |
+| Reset from X | every control output known in reset and 16 cycles after | `make gate` |
+| `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
+
+The figures of this section were measured on the RTL of commit 0749cf0.
+The earlier per-unit figures of `bsw_walk` (27,769 cells, +78 ps, 11 levels)
+and `bsw_mem` (8,381 cells, +359 ps, 7 levels) were measured unit by unit on
+earlier RTL, recorded in commit 3dac017, and are not repeated here.
 
 ## Known issues
 
