@@ -242,7 +242,7 @@ earlier RTL, recorded in commit 3dac017, and are not repeated here.
 
 | Issue | Reason |
 |---|---|
-| `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
+| `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. Hold is repaired only in layout. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT pages under steady traffic can be walked again and never installed | The NAPOT scrub now takes a lookup slot after 16 cycles of waiting, but a waiting NAPOT install is still dropped when another walk of its slice ends. `NapotLookupRate` in `dv/top/test_top_perf.py` runs as an expected failure (in the last CI run, 0.838 lookups per cycle per slice on NAPOT pages against 0.903 on 4 KiB pages, with 20 NAPOT pages walked again). |
 | Some L2 installs are dropped, and some fences abandon more walks than they cover | A 4 KiB fill inside a scrub range and a fill meeting a full fill queue are not installed. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
@@ -253,7 +253,7 @@ earlier RTL, recorded in commit 3dac017, and are not repeated here.
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
 | Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
-| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
+| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 738 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | The L1 checker uses the full-configuration answer bound in every build, and the L2 checker's bound is 50,000 cycles | The first is looser than needed in small builds. The second is below the worst case of the specification's formula. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
