@@ -194,10 +194,16 @@ through each boundary at the slow corner follows.
 | Boundary | Worst setup slack (ps) | Levels |
 |---|---|---|
 | Fence broadcast register, shootdown unit to all 20 targets | +738 | 7 |
-| Starvation flags, L1s to shootdown unit | +1,002 | 10 |
+| Starvation flags, shootdown unit and L1s | +1,002 | 10 |
 | Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 |
 | A/D hold, shootdown unit and slices | +1,085 | 10 |
 | Fence sequence, shootdown unit and network | +795 | 14 |
+| Misses, L1s to network | +692 | 20 |
+| Misses, network to slices | +333 | 28 |
+| Fills, slices to network | +778 | 15 |
+| Fills, network to L1s | +651 | 19 |
+| Counters, slices and shootdown unit to registers | +1,041 | 9 |
+| Broadcast enables and spaces, registers to shootdown unit and L1s | +1,400 | 3 |
 
 ### Reduced top and gate-level checks
 
