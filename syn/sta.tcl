@@ -72,6 +72,7 @@ set channels {
   "fence acknowledgments, L1s and slices to shoot" u_shoot {l1_ack slice_ack}
   "A/D hold, shoot and slices" u_shoot {ac_hold ac_issued ac_waiting}
   "fence sequence, shoot and network" u_shoot {fence_next_seq miss_aged}
+  "stamp age, L1s and slices to shoot" u_shoot {l1_aged slice_aged}
   "misses, L1s to network" u_net {l1_miss_valid l1_miss_msg l1_miss_ready}
   "misses, network to slices" u_net {sl_miss_valid sl_miss_msg sl_miss_ready}
   "fills, slices to network" u_net {sl_fill_valid sl_fill_msg sl_fill_ready}
