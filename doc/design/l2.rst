@@ -21,7 +21,11 @@ Modules
      - Contents
    * - ``bsw_l2``
      - P0 arbitration, stage registers, P3 outcome with ``bsw_chk``, fill
-       queue, park buffer, NAPOT scrub sequence
+       queue
+   * - ``bsw_l2_park``
+     - Park buffer of misses that wait for an MSHR entry or for a fence
+   * - ``bsw_l2_napot``
+     - NAPOT install register, scrub counter and ``scrub_due``
    * - ``bsw_l2_sa``
      - The two set-associative banks (one ``bsw_ram_sp`` each), per-entry
        flops, tag compare, victim choice, row merge and write, flash clear
@@ -262,8 +266,8 @@ joins the leader and waits in JOIN. The P2 compare runs against every leader
 and against the miss allocated in the cycle before, and P3 takes the free
 entry named by a one-hot pointer in flops.
 
-``bsw_mshr`` accepts one walk result at a time and answers its waiters one
-per cycle, freeing each entry. The leader receives the result as it is. A
+``bsw_mshr`` accepts one walk result at a time, only while the fill queue has
+room, and answers its waiters one per cycle, freeing each entry. The leader receives the result as it is. A
 joined miss is checked against its own access with ``bsw_chk``.
 
 .. list-table::
