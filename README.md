@@ -181,32 +181,39 @@ setup and once with `STA_CORNER=FF` for hold.
 
 | Netlist (`SYN_PARAMS`) | Instances | Cells each | Worst setup slack alone (ps) | Levels |
 |---|---|---|---|---|
-| `bsw_l1` (`ENTRIES 32`) | 8 | 47,284 | +274 | 18 |
-| `bsw_l1` (`ENTRIES 48`) | 8 | 59,196 | +252 | 19 |
-| `bsw_slice` (defaults) | 4 | 274,278 | +180 | 19 |
+| `bsw_l1` (`ENTRIES 32`) | 8 | 46,839 | +292 | 19 |
+| `bsw_l1` (`ENTRIES 48`) | 8 | 59,863 | +270 | 20 |
+| `bsw_slice` (defaults) | 4 | 273,888 | +169 | 19 |
 | `bsw_net` | 1 | 55,323 | +322 | 17 |
-| `bsw_shoot` | 1 | 19,713 | +555 | 12 |
+| `bsw_shoot` | 1 | 19,838 | +721 | 7 |
 | `bsw_regs` | 1 | 5,342 | +602 | 10 |
-| `bsw_top`, flat | 1 | 2,029,330 | +333 | 28 |
+| `bsw_top`, flat | 1 | 2,029,671 | +317 | 27 |
 
 The worst path of the whole top runs between units, from the read pointer of
 the fence queue in a slice's L2, through the slice's `miss_ready` and the
-network's arbitration, into the network's request buffer. The worst path
-through each boundary at the slow corner follows.
+network's arbitration, into the network's request buffer. It is the path
+that limits the slice alone (+169 ps against the port budget), and it keeps
++317 ps when the network's side is real logic rather than the budget. The
+worst path through each boundary at the slow corner follows.
 
 | Boundary | Worst setup slack (ps) | Levels |
 |---|---|---|
-| Fence broadcast register, shootdown unit to all 20 targets | +738 | 7 |
-| Starvation flags, shootdown unit and L1s | +1,002 | 10 |
+| Fence broadcast register, shootdown unit to all 20 targets | +673 | 7 |
+| Starvation flags, shootdown unit and L1s | +983 | 11 |
 | Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 |
-| A/D hold, shootdown unit and slices | +1,085 | 10 |
-| Fence sequence, shootdown unit and network | +795 | 14 |
-| Misses, L1s to network | +692 | 20 |
-| Misses, network to slices | +333 | 28 |
+| A/D hold, shootdown unit and slices | +1,041 | 10 |
+| Fence sequence, shootdown unit and network | +809 | 14 |
+| Stamp age flags, L1s and slices to shootdown unit | +1,259 | 5 |
+| Misses, L1s to network | +703 | 20 |
+| Misses, network to slices | +317 | 27 |
 | Fills, slices to network | +778 | 15 |
-| Fills, network to L1s | +651 | 19 |
+| Fills, network to L1s | +667 | 20 |
 | Counters, slices and shootdown unit to registers | +1,041 | 9 |
 | Broadcast enables and spaces, registers to shootdown unit and L1s | +1,400 | 3 |
+
+These figures come from the RTL of commit 4311892. On the RTL of commit
+0749cf0, before the stamp age bound and the L2 NAPOT install path, the same
+build had 2,029,330 cells and +333 ps of worst setup slack, on the same path.
 
 ### Reduced top and gate-level checks
 
@@ -262,7 +269,7 @@ earlier RTL, recorded in commit 3dac017, and are not repeated here.
 | Formal proofs run per unit, not on `bsw_top_formal` | The three invariants are proved on the L1, the L2 CAM and the walk caches at four entries (`make formal`, see the test plan). The slice side of the fence invariant, the L2 set-associative banks and exactly-once in the MSHR and network are checked only in simulation, and the answer bound is a bounded check (depth 18) in a restricted environment. |
 | Four SVA cover points are not written | Coalesced waiters woken together, a NAPOT scrub taking a lookup slot, a by-address fence covering a walk in flight and an orphaned read returning need checker ports that the bind files do not pass yet. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
-| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 738 ps of setup slack after synthesis, without wires. It must be checked after placement. |
+| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | The L1 checker uses the full-configuration answer bound in every build, and the L2 checker's bound is 50,000 cycles | The first is looser than needed in small builds. The second is below the worst case of the specification's formula. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
