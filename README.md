@@ -259,7 +259,7 @@ earlier RTL, recorded in commit 3dac017, and are not repeated here.
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. Hold is repaired only in layout. |
-| Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
+| Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT pages under steady traffic can be walked again and never installed | The NAPOT scrub now takes a lookup slot after 16 cycles of waiting, but a waiting NAPOT install is still dropped when another walk of its slice ends. `NapotLookupRate` in `dv/top/test_top_perf.py` runs as an expected failure (in the last CI run, 0.838 lookups per cycle per slice on NAPOT pages against 0.903 on 4 KiB pages, with 20 NAPOT pages walked again). |
 | Some L2 installs are dropped, and some fences abandon more walks than they cover | A 4 KiB fill inside a scrub range and a fill meeting a full fill queue are not installed. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
