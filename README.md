@@ -179,15 +179,15 @@ the joined netlist flat (about 8 GB for two million cells), and reports the
 worst path through each boundary between units. Run it once as it is for
 setup and once with `STA_CORNER=FF` for hold.
 
-| Netlist (`SYN_PARAMS`) | Instances | Cells each | Worst setup slack alone (ps) | Levels |
-|---|---|---|---|---|
-| `bsw_l1` (`ENTRIES 32`) | 8 | 46,839 | +292 | 19 |
-| `bsw_l1` (`ENTRIES 48`) | 8 | 59,863 | +270 | 20 |
-| `bsw_slice` (defaults) | 4 | 273,888 | +169 | 19 |
-| `bsw_net` | 1 | 55,323 | +322 | 17 |
-| `bsw_shoot` | 1 | 19,838 | +721 | 7 |
-| `bsw_regs` | 1 | 5,342 | +602 | 10 |
-| `bsw_top`, flat | 1 | 2,029,671 | +317 | 27 |
+| Netlist (`SYN_PARAMS`) | Instances | Cells each | Worst setup slack alone (ps) | Levels | Worst hold slack alone, fast corner (ps) |
+|---|---|---|---|---|---|
+| `bsw_l1` (`ENTRIES 32`) | 8 | 46,839 | +292 | 19 | -13 |
+| `bsw_l1` (`ENTRIES 48`) | 8 | 59,863 | +270 | 20 | -14 |
+| `bsw_slice` (defaults) | 4 | 273,888 | +169 | 19 | -49 |
+| `bsw_net` | 1 | 55,323 | +322 | 17 | -13 |
+| `bsw_shoot` | 1 | 19,838 | +721 | 7 | -13 |
+| `bsw_regs` | 1 | 5,342 | +602 | 10 | -12 |
+| `bsw_top`, flat | 1 | 2,029,671 | +317 | 27 | -49 |
 
 The worst path of the whole top runs between units, from the read pointer of
 the fence queue in a slice's L2, through the slice's `miss_ready` and the
