@@ -194,24 +194,28 @@ the fence queue in a slice's L2, through the slice's `miss_ready` and the
 network's arbitration, into the network's request buffer. It is the path
 that limits the slice alone (+169 ps against the port budget), and it keeps
 +317 ps when the network's side is real logic rather than the budget. The
-worst path through each boundary at the slow corner follows.
+worst hold path is the flop into the write data of an L2 macro, as in the
+slice alone. The worst path through each boundary follows.
 
-| Boundary | Worst setup slack (ps) | Levels |
-|---|---|---|
-| Fence broadcast register, shootdown unit to all 20 targets | +673 | 7 |
-| Starvation flags, shootdown unit and L1s | +983 | 11 |
-| Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 |
-| A/D hold, shootdown unit and slices | +1,041 | 10 |
-| Fence sequence, shootdown unit and network | +809 | 14 |
-| Stamp age flags, L1s and slices to shootdown unit | +1,259 | 5 |
-| Misses, L1s to network | +703 | 20 |
-| Misses, network to slices | +317 | 27 |
-| Fills, slices to network | +778 | 15 |
-| Fills, network to L1s | +667 | 20 |
-| Counters, slices and shootdown unit to registers | +1,041 | 9 |
-| Broadcast enables and spaces, registers to shootdown unit and L1s | +1,400 | 3 |
+| Boundary | Worst setup slack (ps) | Levels | Worst hold slack, fast corner (ps) |
+|---|---|---|---|
+| Fence broadcast register, shootdown unit to all 20 targets | +673 | 7 | +88 |
+| Starvation flags, shootdown unit and L1s | +983 | 11 | +46 |
+| Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 | -19 |
+| A/D hold, shootdown unit and slices | +1,041 | 10 | +4 |
+| Fence sequence, shootdown unit and network | +809 | 14 | +38 |
+| Stamp age flags, L1s and slices to shootdown unit | +1,259 | 5 | +3 |
+| Misses, L1s to network | +703 | 20 | -0.1 |
+| Misses, network to slices | +317 | 27 | +2 |
+| Fills, slices to network | +778 | 15 | -0.4 |
+| Fills, network to L1s | +667 | 20 | +3 |
+| Counters, slices and shootdown unit to registers | +1,041 | 9 | -3 |
+| Broadcast enables and spaces, registers to shootdown unit and L1s | +1,400 | 3 | +4 |
 
-These figures come from the RTL of commit 4311892. On the RTL of commit
+These figures come from the RTL of commit 4311892. The fast-corner run of
+the flat netlist printed every figure above and was then stopped by the
+machine's memory limit in its last step, the search for a path from `rst_n`
+to an output, which the slow-corner run of the same netlist completed. On the RTL of commit
 0749cf0, before the stamp age bound and the L2 NAPOT install path, the same
 build had 2,029,330 cells and +333 ps of worst setup slack, on the same path.
 
