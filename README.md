@@ -247,13 +247,16 @@ match the reduced size, or an unknown output.
 
 | Result | Measured | Make target |
 |---|---|---|
-| Reduced top, cells | 329,411 | `make gate` (synthesis step) |
-| Reduced top, worst setup slack, slow corner | +445 ps, 12 levels (APB address to a slice counter) | `make sta BUILD_DIR=build/reduced` |
+| Reduced top, cells | 330,531 | `make gate` (synthesis step) |
+| Reduced top, worst setup slack, slow corner | +373 ps, 13 levels (an L1's fill buffer to `treq_ready`) | `make sta BUILD_DIR=build/reduced` |
 | Reduced top, worst hold slack, fast corner | -49 ps (flop into the L2 macro's write data) | `make sta BUILD_DIR=build/reduced STA_CORNER=FF` |
 | Reset from X | every control output known in reset and 16 cycles after | `make gate` |
 | `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
 
-The figures of this section were measured on the RTL of commit 0749cf0.
+These figures come from the RTL of commit 4311892. On the RTL of commit
+0749cf0 the reduced top had 329,411 cells, +445 ps of setup slack and -49 ps
+of hold slack, and passed both gate-level checks.
+
 The earlier per-unit figures of `bsw_walk` (27,769 cells, +78 ps, 11 levels)
 and `bsw_mem` (8,381 cells, +359 ps, 7 levels) were measured unit by unit on
 earlier RTL, recorded in commit 3dac017, and are not repeated here.
@@ -262,7 +265,7 @@ earlier RTL, recorded in commit 3dac017, and are not repeated here.
 
 | Issue | Reason |
 |---|---|
-| `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. Hold is repaired only in layout. |
+| `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT pages under steady traffic can be walked again and never installed | The NAPOT scrub now takes a lookup slot after 16 cycles of waiting, but a waiting NAPOT install is still dropped when another walk of its slice ends. `NapotLookupRate` in `dv/top/test_top_perf.py` runs as an expected failure (in the last CI run, 0.838 lookups per cycle per slice on NAPOT pages against 0.903 on 4 KiB pages, with 20 NAPOT pages walked again). |
 | Some L2 installs are dropped, and some fences abandon more walks than they cover | A 4 KiB fill inside a scrub range and a fill meeting a full fill queue are not installed. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
