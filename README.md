@@ -28,11 +28,11 @@ The ports, registers and translation rules are specified in
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL by unit, shared include files, bound checkers in `rtl/sva/`, formal checkers in `rtl/formal/`, and the file lists `rtl/bsw_full.f` and `rtl/bsw_formal.f` |
-| `dv/` | cocotb and pyuvm testbench, reference model, unit and top-level tests, coverage report, mutant table and runner |
+| `dv/` | cocotb and pyuvm testbench, reference model, unit and top-level tests, gate-level checks, coverage report, mutant table and runner |
 | `formal/` | SymbiYosys tasks of `make formal` |
 | `doc/` | Interface specification, design description and design review |
 | `model/` | Murphi models of the fence and fill race |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7, the OpenSTA script and the script that joins the full-size top from unit netlists |
 | `sw/` | C register header |
 
 ## Features
