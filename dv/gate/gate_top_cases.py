@@ -70,7 +70,7 @@ class GateTest(TopTest):
                 self.expect(False, f"unknown outputs at edge {self.edge}: {', '.join(found[:8])}")
 
     async def run_watched(self):
-        # Answer every memory read after a fixed 4 cycles, because the netlist simulates about one cycle a second
+        # Answer every memory read after a fixed 4 cycles, because the netlist simulates a few cycles a second
         for slice_agent in self.env.slices:
             slice_agent.memory.min_latency = slice_agent.memory.max_latency = 4
         cocotb.start_soon(self.watch_unknown())

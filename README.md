@@ -237,7 +237,7 @@ missing.
   the cocotb testbench of the top-level tests, with the reference model and
   scoreboard: a single-stage Sv39 walk, an L1 hit, an Sv39 over Sv39x4 walk,
   and a remap fenced by address and translated again. Memory answers after
-  four cycles, because the netlist simulates at about one cycle a second. The
+  four cycles, because the netlist simulates at a few cycles a second. The
   testbench resolves X to zero when it reads a whole vector, because idle
   ports can hold X, and the case fails on any unknown control output and on
   unknown data under a valid.
