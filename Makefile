@@ -178,9 +178,23 @@ synth-top: syn-check
 	done < $(HIER_WORK)/units.txt
 	$(HIER_ENV) HIER_STEP=stitch $(YOSYS) -q -c syn/hier.tcl
 
-# Time the joined top with the unit boundaries reported
-sta-top:
-	$(MAKE) --no-print-directory sta SYN_TOP=bsw_top STA_NETLIST=$(HIER_NETLIST) STA_UNITS=1
+# Time the full-size top at STA_CORNER: each unit netlist alone against the
+# port budgets, then the joined netlist flat, with the worst path through each
+# boundary between units. The flat run takes about 8 GB.
+STA_CHECK = $(if $(filter FF,$(STA_CORNER)),min,max)
+PLATFORM_ENV = PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 STA_CORNER=$(STA_CORNER) STA_SDC=syn/constraint.sdc \
+	SYN_MACROS="$(STA_MACROS)"
+
+sta-top: syn-check
+	@test -f $(HIER_NETLIST) || { echo "sta-top: no netlist, run make synth-top first" >&2; exit 1; }
+	while read -r name module params; do \
+		echo "sta-top: $$name ($$module $$params), corner $(STA_CORNER)"; \
+		$(PLATFORM_ENV) STA_TOP=$$module \
+			STA_NETLIST=$(HIER_WORK)/$$name/syn/$$module/results/asap7/bandsaw_$$module/base/1_2_yosys.v \
+			sta -exit syn/sta.tcl < /dev/null > $(HIER_WORK)/$$name/sta_$(STA_CORNER).log; \
+		grep -m 1 "^sta: $(STA_CHECK) " $(HIER_WORK)/$$name/sta_$(STA_CORNER).log; \
+	done < $(HIER_WORK)/units.txt
+	$(PLATFORM_ENV) STA_NETLIST=$(HIER_NETLIST) STA_TOP=bsw_top STA_UNITS=1 sta -exit syn/sta.tcl
 
 # Gate-level checks of the reduced top of the tests (outside CI): reset from X
 # and one top-level case against the reference model, both in Icarus

@@ -28,11 +28,11 @@ The ports, registers and translation rules are specified in
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL by unit, shared include files, bound checkers in `rtl/sva/`, formal checkers in `rtl/formal/`, and the file lists `rtl/bsw_full.f` and `rtl/bsw_formal.f` |
-| `dv/` | cocotb and pyuvm testbench, reference model, unit and top-level tests, coverage report, mutant table and runner |
+| `dv/` | cocotb and pyuvm testbench, reference model, unit and top-level tests, gate-level checks, coverage report, mutant table and runner |
 | `formal/` | SymbiYosys tasks of `make formal` |
 | `doc/` | Interface specification, design description and design review |
 | `model/` | Murphi models of the fence and fill race |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7, the OpenSTA script and the script that joins the full-size top from unit netlists |
 | `sw/` | C register header |
 
 ## Features
@@ -117,6 +117,8 @@ make lint test elab coverage formal mutants
 | `make mutants` | Every row of the mutant table, `BSW_JOBS` rows at a time, with the results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models, with rumur (outside CI) |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 at 600 MHz and OpenSTA on the synthesized netlist (outside CI, needs `FLOW_HOME`) |
+| `make synth-top`, `make sta-top` | The full-size top built from unit netlists, and its timing (outside CI, needs `FLOW_HOME`) |
+| `make gate` | The gate-level checks of the synthesized reduced top in Icarus (outside CI, needs `FLOW_HOME`) |
 
 Builds go to `build/` unless you set `BUILD_DIR`. `BSW_JOBS` (2 by default,
 the core count in CI) sets the pytest workers, the Verilator and C++ build
@@ -157,37 +159,126 @@ of up to 16 cycles.
 | Worst setup and hold slack at 600 MHz | 0 or more | not measured after layout (post-synthesis figures below) | `make pnr` (not run) |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
-measured unit by unit with `make synth SYN_TOP=<unit> SYN_PARAMS="..."` and
-`make sta SYN_TOP=<unit>` (slow corner for setup, `STA_CORNER=FF` for hold),
-at full size with the L2 bank words in `fakeram7_64x256` macros. These are
-post-synthesis figures until layout runs. Every unit meets setup at 1,667 ps,
-and `make sta` finds no path from `rst_n` to an output through logic. Hold is
-negative by up to 49 ps before placement, within the 50 ps clock uncertainty
-that the constraints also charge to hold, and is left to the hold repair of
-layout. The whole top was synthesized only at the reduced size of the
-top-level tests, and before the A/D update logic landed.
+measured with OpenSTA on the synthesized netlists, setup at the slow corner
+and hold at the fast corner (`STA_CORNER=FF`), with the separate minimum and
+maximum port delays of `syn/constraint.sdc` and the L2 bank words in
+`fakeram7_64x256` macros. These are post-synthesis figures until layout runs.
+Every unit and the full-size top meet setup at 1,667 ps, and `make sta` finds
+no path from `rst_n` to an output through logic. Hold is negative by up to
+49 ps before placement, within the 50 ps clock uncertainty that the
+constraints also charge to hold (the worst is a flop straight into a macro
+input with its 50 ps hold time), and is left to the hold repair of layout.
 
-| Unit (`SYN_PARAMS`) | Cells | Worst setup slack (ps) | Levels | Worst hold slack, fast corner (ps) |
-|---|---|---|---|---|
-| `bsw_l1` (`ENTRIES 48`) | 59,065 | +325 | 17 | -12 |
-| `bsw_l1` (`ENTRIES 32`) | 47,284 | +274 | 18 | -13 |
-| `bsw_slice` (defaults) | 274,278 | +180 | 19 | -49 |
-| `bsw_walk` (`NUM_WALK 4`) | 27,769 | +78 | 11 | -19 |
-| `bsw_mem` (`NUM_WALK 4`) | 8,381 | +359 | 7 | -16 |
-| `bsw_net` | 55,323 | +322 | 17 | -13 |
-| `bsw_shoot` | 19,730 | +582 | 14 | -17 |
-| `bsw_regs` | 5,342 | +602 | 10 | -12 |
-| `bsw_top`, reduced size, before A/D update | 313,154 | +441 | 14 | -49 |
+### Full-size top
 
-`bsw_shoot` was timed before its slice latency capture was gated by the fence's
-live bit, which adds one gate to a path with over 500 ps of slack.
+`make synth-top` builds `bsw_top` at its default parameters (8 harts, 16
+L1s, 4 slices, 4 walk engines each) from unit netlists. The script
+`syn/hier.tcl` reads the top with every unit as a black box and lists one
+unit run for each distinct parameter set of an instance. Each unit run is an
+ordinary `make synth` in its own folder under `build/hier/`, and the script
+then writes `build/hier/bsw_top.v`, which holds the top with the units as
+instances and one module for each unit netlist. The four slices share one
+netlist, because the slice logic does not read `SLICE_INDEX`. The L1 index
+and hart number are parameters of `bsw_l1` (they set the miss IDs and the
+hart compare of the fence filter), so an exact netlist has sixteen L1
+modules. With `HIER_SHARED="L1_INDEX HART_INDEX"` the L1s of hart 0 stand
+for all eight harts, which leaves the timing unchanged but not the function
+of the other harts. The figures below come from that build.
+
+`make sta-top` times each unit netlist alone against the port budgets, then
+the joined netlist flat (about 8 GB for two million cells), and reports the
+worst path through each boundary between units. Run it once as it is for
+setup and once with `STA_CORNER=FF` for hold.
+
+| Netlist (`SYN_PARAMS`) | Instances | Cells each | Worst setup slack alone (ps) | Levels | Worst hold slack alone, fast corner (ps) |
+|---|---|---|---|---|---|
+| `bsw_l1` (`ENTRIES 32`) | 8 | 46,839 | +292 | 19 | -13 |
+| `bsw_l1` (`ENTRIES 48`) | 8 | 59,863 | +270 | 20 | -14 |
+| `bsw_slice` (defaults) | 4 | 273,888 | +169 | 19 | -49 |
+| `bsw_net` | 1 | 55,323 | +322 | 17 | -13 |
+| `bsw_shoot` | 1 | 19,838 | +721 | 7 | -13 |
+| `bsw_regs` | 1 | 5,342 | +602 | 10 | -12 |
+| `bsw_top`, flat | 1 | 2,029,671 | +317 | 27 | -49 |
+
+The worst path of the whole top runs between units, from the read pointer of
+the fence queue in a slice's L2, through the slice's `miss_ready` and the
+network's arbitration, into the network's request buffer. It is the path
+that limits the slice alone (+169 ps against the port budget), and it keeps
++317 ps when the network's side is real logic rather than the budget. The
+worst hold path is the flop into the write data of an L2 macro, as in the
+slice alone. The worst path through each boundary follows.
+
+| Boundary | Worst setup slack (ps) | Levels | Worst hold slack, fast corner (ps) |
+|---|---|---|---|
+| Fence broadcast register, shootdown unit to all 20 targets | +673 | 7 | +88 |
+| Starvation flags, shootdown unit and L1s | +983 | 11 | +46 |
+| Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 | -19 |
+| A/D hold, shootdown unit and slices | +1,041 | 10 | +4 |
+| Fence sequence, shootdown unit and network | +809 | 14 | +38 |
+| Stamp age flags, L1s and slices to shootdown unit | +1,259 | 5 | +3 |
+| Misses, L1s to network | +703 | 20 | -0.1 |
+| Misses, network to slices | +317 | 27 | +2 |
+| Fills, slices to network | +778 | 15 | -0.4 |
+| Fills, network to L1s | +667 | 20 | +3 |
+| Counters, slices and shootdown unit to registers | +1,041 | 9 | -3 |
+| Broadcast enables and spaces, registers to shootdown unit and L1s | +1,400 | 3 | +4 |
+
+These figures come from the RTL of commit 4311892. The fast-corner run of
+the flat netlist printed every figure above and was then stopped by the
+machine's memory limit in its last step, the search for a path from `rst_n`
+to an output, which the slow-corner run of the same netlist completed. On the RTL of commit
+0749cf0, before the stamp age bound and the L2 NAPOT install path, the same
+build had 2,029,330 cells and +333 ps of worst setup slack, on the same path.
+
+### Reduced top and gate-level checks
+
+The reduced top of the top-level tests (2 harts, 2 slices, 2 walk engines,
+with the sizes of `SMALL_SIZE` in `dv/env/bsw_config.py`) is synthesized
+whole by `make gate`, which then runs two checks on the netlist in Icarus
+with the ASAP7 RVT cell models of the flow and the project's own model of the
+macro (`dv/gate/fakeram7_64x256.v`). Icarus is installed from Debian if it is
+missing.
+
+- Reset from X (`dv/gate/bsw_gate_reset_tb.v`): every flop starts at X,
+  reset is asserted before the first clock edge and released after four
+  edges, with every input at zero. Every valid, ready and done, the AXI valids
+  and readies and the APB ready must be known in reset and for 16 cycles after
+  it.
+- One top-level case (`WalksHitAndFence` in `dv/gate/gate_top_cases.py`) in
+  the cocotb testbench of the top-level tests, with the reference model and
+  scoreboard: a single-stage Sv39 walk, an L1 hit, an Sv39 over Sv39x4 walk,
+  and a remap fenced by address and translated again. Memory answers after
+  four cycles, because the netlist simulates at a few cycles a second. The
+  testbench resolves X to zero when it reads a whole vector, because idle
+  ports can hold X, and the case fails on any unknown control output and on
+  unknown data under a valid.
+
+Either check fails on a crash, a missing file, a port width that does not
+match the reduced size, or an unknown output.
+
+| Result | Measured | Make target |
+|---|---|---|
+| Reduced top, cells | 330,531 | `make gate` (synthesis step) |
+| Reduced top, worst setup slack, slow corner | +373 ps, 13 levels (an L1's fill buffer to `treq_ready`) | `make sta BUILD_DIR=build/reduced` |
+| Reduced top, worst hold slack, fast corner | -49 ps (flop into the L2 macro's write data) | `make sta BUILD_DIR=build/reduced STA_CORNER=FF` |
+| Reset from X | every control output known in reset and 16 cycles after | `make gate` |
+| `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
+
+These figures come from the RTL of commit 4311892. On the RTL of commit
+0749cf0 the reduced top had 329,411 cells, +445 ps of setup slack and -49 ps
+of hold slack, and passed both gate-level checks.
+
+The earlier per-unit figures of `bsw_walk` (27,769 cells, +78 ps, 11 levels)
+and `bsw_mem` (8,381 cells, +359 ps, 7 levels) were measured unit by unit on
+earlier RTL, recorded in commit 3dac017, and are not repeated here.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| `make pnr` has not been run, and the full top has not been synthesized | The full block is well over a million cells. Units were synthesized at full size and the top only at reduced size, before the A/D update logic landed. Hold is repaired only in layout. |
-| Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +180 ps) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
+| `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
+| The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
+| Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if one of the older ones has its V and the same VMID or ASID hash, because fences older than the last 8 are kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | The closest meeting of a 4 KiB fill and a NAPOT install of its range is not produced by any test | A 4 KiB fill that reaches P3 one cycle before the NAPOT install of its range is not reached (the slice case sweeps to three cycles), and no test makes the range-clear hash collide. The L2 checker's overlap check at every bank write and the single-match check run in every test. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
@@ -197,7 +288,7 @@ live bit, which adds one gate to a path with over 500 ps of slack.
 | A request can wait long after an aged hold ends | In the L1 case of `dv/top/test_top_age.py` the request in the replay register was answered about 3,500 cycles after the held slice was released, and some fences that never met the hold waited up to 2,951 cycles from presentation to done, probably behind the starvation guard. No checker fired and every answer matched the model. The cause was not investigated. The network case raises the hold from misses waiting in the L1s, so a miss held 64 fences in the network itself is not shown by a test. |
 | The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, and single match in the L2 banks is not proved | `make formal` checks the formal top (one hart, two slices, one walk engine) for 12 cycles after reset, and the deepest run outside CI reached 16 cycles (see the test plan). A fence with a nested walk, its A/D update and a fill takes at least 30 cycles, so the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches, but the L2 banks are checked only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
-| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only. It must be checked after placement. |
+| One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
 | CI takes about 31 minutes on 8 cores (1,855 s in the last clean run of `.ci/run`) | The half-hour aim is just missed. `make test` takes 13.5 minutes, most of it the full-size build and the serial full-size performance run, and `make mutants` 13 minutes. From the CPU time of each target, a 2-core machine should take about 80 minutes, inside the 120-minute limit, but that was not measured. |
