@@ -72,6 +72,7 @@ set channels {
   "fence acknowledgments, L1s and slices to shoot" u_shoot {l1_ack slice_ack}
   "A/D hold, shoot and slices" u_shoot {ac_hold ac_issued ac_waiting}
   "fence sequence, shoot and network" u_shoot {fence_next_seq miss_aged}
+  "stamp age, L1s and slices to shoot" u_shoot {l1_aged slice_aged}
   "misses, L1s to network" u_net {l1_miss_valid l1_miss_msg l1_miss_ready}
   "misses, network to slices" u_net {sl_miss_valid sl_miss_msg sl_miss_ready}
   "fills, slices to network" u_net {sl_fill_valid sl_fill_msg sl_fill_ready}
@@ -81,7 +82,11 @@ set channels {
   "broadcast enables and spaces, registers to shoot and L1s" u_regs {bcast_en space}
 }
 
+# Setup is signed off at the slow corner and hold at the fast one
+set channel_kinds [dict get {SS max FF min TT {max min}} $corner]
+
 proc report_channel {name instance ports} {
+  global channel_kinds
   set pins {}
   foreach port $ports {
     set found [get_pins -quiet $instance/$port*]
@@ -91,7 +96,7 @@ proc report_channel {name instance ports} {
     }
     lappend pins {*}$found
   }
-  foreach kind {max min} {
+  foreach kind $channel_kinds {
     set ends [find_timing_paths -through $pins -path_delay $kind -group_path_count 1]
     if {[llength $ends] == 0} {
       puts "sta: unit $kind no constrained path through $name"
