@@ -157,7 +157,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.4% of branches, 7 of 7 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 11 proofs pass on the L1, L2 CAM and walk caches (see known issues) | `make formal` |
-| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`: setup +278.9 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured with OpenSTA on the synthesized netlists, setup at the slow corner
@@ -322,24 +322,26 @@ tree synthesis come from the flow's `4_cts_final.rpt`.
 | Unit (`SYN_PARAMS`) | Cells | Area (µm²) | Routed nets | DRC | Setup, slow (ps) | Hold, slow (ps) | Setup, fast (ps) | Hold, fast (ps) | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `bsw_regs` | 6,919 | 911 | 6,956 of 6,956 | 0 | +278.9 | +74.7 | +749.7 | +5.8 | met |
-| `bsw_mem` | | | | | | | | | not finished (in detailed route) |
+| `bsw_mem` | 10,900 | 1,427 | 11,329 of 11,329 | 0 | +51.8 | +74.8 | +360.6 | +7.2 | met |
 | `bsw_mshr` | | | | | +0.9 after CTS | | | +10.0 after CTS | not finished (in global route) |
 | `bsw_l1` (`ENTRIES 16`) | | | | | +12.9 after CTS | | | +10.0 after CTS | not finished (in global route) |
 | `bsw_net` (`NUM_L1 8`), `bsw_walk`, `bsw_pwc` (`PWC_ENTRIES 16`) | | | | | | | | | not finished (in global placement) |
 | `bsw_shoot` | | | | | | | | | not run |
 | `bsw_l2` | | | | | | | | | not run (see known issues) |
 
-The `bsw_regs` figures are printed by `make pnr-report`. Its 6,919 cells
-contain 1,079 hold and repair buffers and 854 tie cells. The flow took 2 hours
-7 minutes of wall time with 2 threads and peaked at 3.8 GB.
+The `bsw_regs` and `bsw_mem` figures are printed by `make pnr-report`. The
+6,919 cells of `bsw_regs` contain 1,079 hold and repair buffers, and the
+10,900 of `bsw_mem` contain 2,779. The flow took 2 hours 7 minutes for
+`bsw_regs` with 2 threads (3.8 GB peak) and 1 hour 6 minutes for `bsw_mem`
+with 4 threads (4.3 GB peak).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs` only | The flow ran on a shared machine, where `bsw_regs` alone took over two hours, so the other runs were stopped unfinished and none of them is a pass. `bsw_mem` was in detailed route, `bsw_mshr` and `bsw_l1` (`ENTRIES 16`) in global route, and `bsw_net`, `bsw_walk` and `bsw_pwc` in global placement. `bsw_shoot` was not started. Run them again with `make pnr`. |
-| Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. After global route, the memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready` has +28.2 ps, with 30% of the period outside at each end. |
+| Layout has finished for `bsw_regs` and `bsw_mem` only | The flow ran on a shared machine, where `bsw_regs` alone took over two hours, so the other runs were stopped unfinished and none of them is a pass. `bsw_mshr` and `bsw_l1` (`ENTRIES 16`) in global route, and `bsw_net`, `bsw_walk` and `bsw_pwc` in global placement. `bsw_shoot` was not started. Run them again with `make pnr`. |
+| Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route and sets its +51.8 ps after layout. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
 | The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
