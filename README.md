@@ -341,7 +341,7 @@ with 4 threads (4.3 GB peak).
 |---|---|
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs` and `bsw_mem` only | The flow ran on a shared machine, where `bsw_regs` alone took over two hours, so the other runs were stopped unfinished and none of them is a pass. `bsw_mshr` and `bsw_l1` (`ENTRIES 16`) in global route, and `bsw_net`, `bsw_walk` and `bsw_pwc` in global placement. `bsw_shoot` was not started. Run them again with `make pnr`. |
-| Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route and sets its +51.8 ps after layout. |
+| Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
 | The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
