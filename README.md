@@ -154,9 +154,9 @@ of up to 16 cycles.
 | Broadcast by-address fence, done after acceptance | 96 cycles | 20 cycles (mean 14.4) | `make test` |
 | Full flush, done after acceptance | 128 cycles | 15 cycles (mean 10.1) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,085 reads for 1,500 misses) | `make test` |
-| Line and branch coverage | 90% | 98.6% of lines, 98.4% of branches, 7 of 7 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Line and branch coverage | 90% | 98.2% of lines, 98.6% of branches, 14 of 14 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
-| Formal proofs | the three invariants | 11 proofs pass on the L1, L2 CAM and walk caches (see known issues) | `make formal` |
+| Formal proofs | the three invariants | 14 tasks pass: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 12 cycles (see known issues) | `make formal` |
 | Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
@@ -358,4 +358,4 @@ with 4 threads (4.3 GB peak).
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI takes about 31 minutes on 8 cores (1,855 s in the last clean run of `.ci/run`) | The half-hour aim is just missed. `make test` takes 13.5 minutes, most of it the full-size build and the serial full-size performance run, and `make mutants` 13 minutes. From the CPU time of each target, a 2-core machine should take about 80 minutes, inside the 120-minute limit, but that was not measured. |
+| CI takes about 40 minutes on 8 cores (2,410 s in the last run of `.ci/run`, with layout runs sharing the machine for its first half) | The half-hour aim is missed. Per target: lint 107 s, test 1,228 s, elab 146 s, coverage 3 s, formal 138 s, mutants 785 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`, the other six cores busy) `.ci/run` took 4,338 s (72 minutes): lint 96 s, test 1,489 s, elab 117 s, coverage 3 s, formal 108 s, mutants 2,469 s. That run was on the tree before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top were added. From their CPU time they add about six minutes on two cores, so a two-core run should take about 80 minutes, inside the 120-minute limit, but this was not measured. |
