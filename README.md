@@ -48,7 +48,8 @@ reduced build (two harts, two slices) unless a unit test is named.
   therefore never dropped and never waits for a scrub. It waits only for the
   row interlock while the NAPOT install is in the pipeline, and the later of
   the two stays. Every walk result is in the L2 within 24 cycles of its
-  answer unless a fence covers it (`dv/unit/slice/test_slice_napot.py`).
+  answer unless a fence covers it or an older fence matches its hashed
+  context (see known issues, `dv/unit/slice/test_slice_napot.py`).
   Under steady traffic to NAPOT pages a slice looks up 0.904 misses per cycle
   against 0.889 on 4 KiB pages, and no NAPOT page is walked again after
   warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
