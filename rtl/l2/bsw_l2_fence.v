@@ -240,7 +240,8 @@ module bsw_l2_fence (
     end
   endgenerate
 
-  // Judge a fill older than the history by the short forms of the fences since its stamp
+  // Judge a fill older than the history by the short forms of the fences before the last eight
+  localparam [OLD_IDX_W-1:0] HIST_AGE = BSW_L2_HIST;
   wire [BSW_SEQ_W-1:0] fill_gap = fence_started - fill_seq_p1;
   wire [H-1:0] fill_asid_hash = fold_asid(fill_asid_p1);
   wire [H-1:0] fill_vmid_hash = fold_vmid(fill_vmid_p1);
@@ -251,7 +252,8 @@ module bsw_l2_fence (
     reg [OLD_IDX_W-1:0] age;
     for (o = 0; o < OLD; o = o + 1) begin
       age = fence_started[OLD_IDX_W-1:0] - o[OLD_IDX_W-1:0];
-      fill_old_hit[o] = ({1'b0, age} < fill_gap) && old_live[o] && (old_virt[o] == fill_virt_p1) &&
+      fill_old_hit[o] = ({1'b0, age} < fill_gap) && (age >= HIST_AGE) && old_live[o] &&
+          (old_virt[o] == fill_virt_p1) &&
           (!fill_virt_p1 || old_all_vmid[o] || (old_vhash[o*H+:H] == fill_vmid_hash)) &&
           (!old_by_asid[o] || (!fill_g_p1 && (old_ahash[o*H+:H] == fill_asid_hash)));
     end
