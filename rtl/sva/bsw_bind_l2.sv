@@ -46,7 +46,8 @@ bind bsw_l2 bsw_l2_sva #(
     .fill_queue_pop  (fq_pop),
     .fill_issue      (issue_fill),
     .fill_napot      (fq_is_napot),
-    .look_due        (look_due)
+    .look_due        (look_due),
+    .sa_flash        (fence_flash)
 );
 
 bind bsw_mshr bsw_mshr_sva #(

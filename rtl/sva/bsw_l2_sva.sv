@@ -54,7 +54,8 @@ module bsw_l2_sva #(
     input logic                                                       fill_queue_pop,
     input logic                                                       fill_issue,
     input logic                                                       fill_napot,
-    input logic                                                       look_due
+    input logic                                                       look_due,
+    input logic                                                       sa_flash
 );
 
   `include "bsw_defs.vh"
@@ -381,6 +382,132 @@ module bsw_l2_sva #(
       end
     end
   end
+
+  // NAPOT installs next to 4 KiB fills of their range
+  localparam ENTRIES = 2 * L2_ROWS * L2_WAYS;
+
+  // Rebuild the entry of this cycle's bank write
+  logic [WAY_W-1:0] write_entry;
+  always_comb begin
+    write_entry = '0;
+    for (int w = 0; w < L2_WAYS; w++) begin
+      if (sa_write_way[w]) write_entry = sa_write_data[w*WAY_W+:WAY_W];
+    end
+  end
+  wire [BSW_L2E_W-1:0] write_key = write_entry[BSW_L2E_W-1:0];
+  wire [BSW_VPN_W-1:0] write_vpn = sa_vpn(int'(sa_write_bank), int'(sa_write_row), write_entry);
+  wire write_napot = sa_write && (write_key[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_64K);
+  wire write_small = sa_write && (write_key[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K);
+
+  // Keep the last write of each size and its age in cycles
+  logic last_small_valid;
+  logic [BSW_VPN_W-1:0] last_small_vpn;
+  logic [BSW_L2E_W-1:0] last_small_key;
+  logic [7:0] last_small_age;
+  logic last_napot_valid;
+  logic [BSW_VPN_W-1:0] last_napot_vpn;
+  logic [BSW_L2E_W-1:0] last_napot_key;
+  logic [7:0] last_napot_age;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_small_valid <= 1'b0;
+      last_small_age   <= '1;
+      last_napot_valid <= 1'b0;
+      last_napot_age   <= '1;
+    end else begin
+      if (write_small) begin
+        last_small_valid <= 1'b1;
+        last_small_age   <= 8'd1;
+      end else if (last_small_age != '1) begin
+        last_small_age <= last_small_age + 8'd1;
+      end
+      if (write_napot) begin
+        last_napot_valid <= 1'b1;
+        last_napot_age   <= 8'd1;
+      end else if (last_napot_age != '1) begin
+        last_napot_age <= last_napot_age + 8'd1;
+      end
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (write_small) begin
+      last_small_vpn <= write_vpn;
+      last_small_key <= write_key;
+    end
+    if (write_napot) begin
+      last_napot_vpn <= write_vpn;
+      last_napot_key <= write_key;
+    end
+  end
+
+  // Report a meeting with the cycles from the install's P3 to the fill's, negative when the fill is first
+  wire  fill_before = overlaps(write_vpn, write_key, last_small_vpn, last_small_key);
+  wire  fill_after = overlaps(last_napot_vpn, last_napot_key, write_vpn, write_key);
+  logic napot_meet;
+  int   napot_meet_gap;
+  always_comb begin
+    napot_meet = 1'b0;
+    napot_meet_gap = 0;
+    if (write_napot && last_small_valid && (last_small_age != '1) && fill_before) begin
+      napot_meet = 1'b1;
+      napot_meet_gap = -int'(last_small_age);
+    end
+    if (write_small && last_napot_valid && (last_napot_age != '1) && fill_after) begin
+      napot_meet = 1'b1;
+      napot_meet_gap = int'(last_napot_age);
+    end
+  end
+
+  c_napot_after_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) napot_meet && napot_meet_gap == -1);
+
+  // Find the 4 KiB entries that an install's range clear removed without overlapping it
+  logic install_last;
+  logic [BSW_VPN_W-1:0] install_last_vpn;
+  logic [BSW_L2E_W-1:0] install_last_key;
+  logic [ENTRIES-1:0] valid_last;
+  logic flash_last;
+  always_ff @(posedge clk) begin
+    install_last <= rst_n && write_napot;
+    install_last_vpn <= write_vpn;
+    install_last_key <= write_key;
+    valid_last <= sa_valid;
+    flash_last <= sa_flash;
+  end
+
+  logic range_collision;
+  always_comb begin
+    int e;
+    logic [WAY_W-1:0] way;
+    logic [BSW_VPN_W-1:0] vpn;
+    logic small_gone;
+    e = 0;
+    way = '0;
+    vpn = '0;
+    small_gone = 1'b0;
+    range_collision = 1'b0;
+    for (int r = 0; r < L2_ROWS; r++) begin
+      for (int w = 0; w < L2_WAYS; w++) begin
+        e = (int'(install_last_vpn[4]) * L2_ROWS + r) * L2_WAYS + w;
+        way = shadow[install_last_vpn[4]][r][w*WAY_W+:WAY_W];
+        vpn = sa_vpn(int'(install_last_vpn[4]), r, way);
+        small_gone = install_last && !flash_last && valid_last[e] && !sa_valid[e] &&
+            (way[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K);
+        if (small_gone && !overlaps(install_last_vpn, install_last_key, vpn, way[BSW_L2E_W-1:0]))
+          range_collision = 1'b1;
+      end
+    end
+  end
+
+  // Count them for the tests
+  int range_collisions;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) range_collisions <= 0;
+    else if (range_collision) range_collisions <= range_collisions + 1;
+  end
+
+  c_napot_range_collision :
+  cover property (@(posedge clk) disable iff (!rst_n) range_collision);
 
   /* verilator lint_on SYNCASYNCNET */
 
