@@ -249,12 +249,14 @@ NAPOT install review
      - The slice keeps a short form of the last 128 fences (V, ASID filter,
        all VMIDs, 4-bit ASID and VMID hashes, no address), and a fill more
        than 8 fences behind is dropped only if one of the fences since its
-       stamp may cover its context by these fields. The interface lists the
-       remaining case, a fence of the same hashed context older than the
-       last 8, as an exception.
+       stamp and older than the last 8 may cover its context by these
+       fields. The interface lists that case as an exception.
      - ``dv/unit/slice/test_slice_range.py`` test_old_result_installed,
        where a NAPOT result waits behind twelve fences of another ASID (it
-       fails on the 8-entry check alone)
+       fails on the 8-entry check alone), and
+       test_old_result_hashed_context, where fences of the same ASID or VMID
+       hash drop the result when they are older than the last 8 and not when
+       they are among them
    * - 2
      - Two harts with different SPACE values, or one process in Sv39 and one
        in Sv48, use ASID 1. A NAPOT install of one clears the other's 4 KiB
@@ -266,8 +268,10 @@ NAPOT install review
        interface states which translations a NAPOT install can remove and
        that a model must accept the walks and miss counts that follow.
      - ``dv/unit/slice/test_slice_napot.py`` test_napot_over_l2_4k (a
-       global entry of another ASID in the range) with ``a_sa_overlap``. A
-       hash collision is not tested.
+       global entry of another ASID in the range) with ``a_sa_overlap``, and
+       ``dv/unit/slice/test_slice_range.py`` test_range_hash_collision, where
+       entries whose range hash collides in tag, SPACE, mode or VMID are
+       cleared, walked again and refilled (``c_napot_range_collision``)
    * - 3
      - The install bound was stated from the slice's answer and for a miss
        that reaches the slice, and excepted results marked not cacheable.
@@ -292,7 +296,9 @@ NAPOT install review
        stated 24 cycles, and ``dv/unit/slice/test_slice_range.py``
        test_range_fill_next_to_install, where a global 4 KiB fill of the
        range and the install reach P3 three to five cycles apart in either
-       order. The one-cycle distance is not reached by a directed case.
+       order, and test_range_fill_meets_install, where the fill reaches P3
+       one cycle before the install (``c_napot_after_fill``) and, behind
+       the install, four cycles after it at the earliest
    * - 5
      - A flash clear of a fence and an install write fall on one way in the
        same cycle, and the documents did not say which wins. If the clear

@@ -255,10 +255,12 @@ without a page-table read. The exceptions are these:
 
 A NAPOT install removes every 4 KiB translation of its range that a lookup
 could match together with it. It can also remove 4 KiB translations that do
-not overlap it: those held in the same 16 rows whose 6-bit hash of tag,
-SPACE, mode and VMID equals its own and whose 4-bit ASID hash matches, or
-either of them is global. A reference model must accept the page-table reads
-and the L2 miss counts that follow such a removal.
+not overlap it: those of its own V, and for V=1 of its 4-bit VMID hash,
+held in the same 16 rows, whose 6-bit hash of tag, SPACE, mode and VMID
+equals its own and whose 4-bit ASID hash matches, or either of them is
+global. The hashes are given under Arrays in "L2 TLB, MSHR and slice fence
+sequencing". A reference model must accept the page-table reads and the L2
+miss counts that follow such a removal.
 
 Context port
 ------------

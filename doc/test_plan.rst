@@ -95,8 +95,17 @@ Test files
    * - ``dv/unit/slice/test_slice_range.py``
      - A global 4 KiB fill of another ASID inside a NAPOT range swept around
        the NAPOT install, then lookups of the page from both contexts. A
-       NAPOT result held behind twelve fences of another ASID while the
-       answers wait for ``fill_ready``, after which the range must hit.
+       4 KiB fill of the range and the NAPOT install with their walk ends set
+       to the cycle, where the checker's ``napot_meet_gap`` must show the
+       fill one cycle before the install and never less than four cycles
+       after it, and the later of the two must answer from the L2. 4 KiB
+       entries whose range hash collides with an install's in tag, SPACE,
+       mode or VMID, or whose ASID hash does inside the range, which must be
+       cleared once (``range_collisions``), walk again and refill with the
+       current translation. A NAPOT result held behind twelve fences while
+       the answers wait for ``fill_ready``, installed when no fence older
+       than the last eight matches its hashed context and dropped, with the
+       waiting miss still answered and the next miss walking, when one does.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
@@ -340,11 +349,20 @@ at the top level.
    * - ``c_aged_hold``
      - ``bsw_shoot_sva``
      - A fence is presented while the aged hold is raised
+   * - ``c_napot_after_fill``
+     - ``bsw_l2_sva``
+     - A 4 KiB fill of a NAPOT range reaches P3 one cycle before the install
+       of the range
+   * - ``c_napot_range_collision``
+     - ``bsw_l2_sva``
+     - A NAPOT install's range clear removes a 4 KiB entry that does not
+       overlap it, by a collision of the range hash and the context hashes
 
 In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
 ``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
-also hit ``c_orphan_read``.
+also hit ``c_orphan_read``. ``dv/unit/slice/test_slice_range.py`` hits
+``c_napot_after_fill`` and ``c_napot_range_collision``.
 
 Answer bound of the checkers
 ----------------------------

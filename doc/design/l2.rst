@@ -110,6 +110,30 @@ for V=1, the VMID, which are the fields that overlap compares exactly apart
 from the ASID. An entry is split when V=1 and its size is smaller
 than its VS-stage leaf.
 
+.. list-table:: Entry hashes
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Hash
+     - Bits
+     - Function
+   * - ASID hash
+     - 4
+     - ASID[3:0] ^ ASID[7:4] ^ ASID[11:8] ^ ASID[15:12]
+   * - VMID hash
+     - 4
+     - VMID[3:0] ^ VMID[7:4] ^ VMID[11:8] ^ {2'b00, VMID[13:12]}
+   * - Range hash
+     - 6
+     - Bit *j* is the XOR of every bit *i* of {VMID, mode tag, SPACE, tag}
+       with *i* mod 6 = *j*, counted from the LSB of the tag. The VMID is
+       taken as zero for V=0.
+
+The tag is VPN[37:ROW_W+1] as above, SPACE has 3 bits and the mode tag is
+{G-stage mode, stage-1 mode} with 2-bit codes (Bare 0, Sv39 and Sv39x4 1,
+Sv48 and Sv48x4 2). The G-stage mode of a V=0 entry is Bare. The fence
+message's ASID and VMID are hashed by the same functions.
+
 .. list-table:: Entry contents
    :header-rows: 1
    :widths: 25 75
@@ -310,6 +334,16 @@ reads the NAPOT row, which the row interlock holds until the install has
 written it, and clears the NAPOT entry as its own overlap. Neither is dropped,
 and the later of the two stays.
 
+The closest the two come is a fill one cycle ahead of the install. The MSHR
+passes on at most one walk result every two cycles and nothing issues while a
+fill is in P2, so the fill must wait at the head of the fill queue, for
+example behind the row interlock of an earlier fill of its row, until the
+NAPOT result is queued behind it. The two then issue in consecutive cycles,
+and the install's range clear sees the fill's flops, which were set at the
+end of the cycle before. A fill behind the install waits until the install
+has left P3 and reaches P3 four cycles after it at the earliest. P3 holds
+one operation, so the two never share a cycle there.
+
 A fence that covers a NAPOT result cancels its install by rule 2, as for any
 fill, whether the result is in the fill queue or in P1 to P3. Reset clears
 every valid flop, and an install changes the arrays only in its P3 cycle, so
@@ -347,10 +381,12 @@ bounded by the slice, because the MSHR answers one waiter per cycle and its
 answers wait for ``fill_ready``. For such a fill P1 also checks a short form
 of the last 128 fences, kept in flops by the low seven bits of their
 sequence numbers: live, V, ASID-filtered, all VMIDs and 4-bit hashes of the
-ASID and VMID, without the address. The fill is dropped if any fence since
-its stamp may cover its context by these fields, which is a superset of
-coverage. A gap of 128 or more cannot arise, because the aged hold stops new
-fences first. The short forms cost 1,536 flops per slice.
+ASID and VMID, without the address. The fill is dropped if a fence since its
+stamp and older than the last 8 may cover its context by these fields, which
+is a superset of coverage. The last 8 are compared in full from the history
+as before, so a fence among them drops the fill only if it covers it. A gap
+of 128 or more cannot arise, because the aged hold stops new fences first.
+The short forms cost 1,536 flops per slice.
 
 MSHR
 ----
@@ -488,6 +524,17 @@ Checkers
 The L2 checker also covers a NAPOT install that takes the P0 slot while a new
 miss waits (``c_napot_over_lookup``) and a fill held back for a lookup by
 ``look_due`` (``c_look_due``).
+
+For NAPOT installs the L2 checker rebuilds the entry of every bank write from
+the written row. ``napot_meet`` is high in the cycle of a bank write whose
+entry overlaps the last written entry of the other size, that is, a NAPOT
+install and a 4 KiB fill of its range. ``napot_meet_gap`` then gives the
+cycles from the install's P3 to the fill's, negative when the fill came
+first. ``range_collisions`` counts the cycles after an install in which
+a 4 KiB entry of its bank that does not overlap it went invalid with no fence
+flash clear, that is, a range clear by a hash collision. The slice tests read
+these signals. ``c_napot_after_fill`` covers a fill one cycle before the
+install and ``c_napot_range_collision`` such a clear.
 
 Timing
 ------
@@ -637,10 +684,44 @@ that must be answered from the L2 with the NAPOT translation.
      - Reset at eight points from the answer on, then every page walks again
        and a new install of the range lands
 
-``dv/unit/slice/test_slice_range.py`` sweeps a global 4 KiB fill of another
-ASID inside a NAPOT range from six cycles before to six cycles after the
-NAPOT walk's end, so the two reach P3 three to five cycles apart in either
-order, and then looks the page up from both contexts. It also holds a NAPOT
-result as shown while twelve fences of another ASID start, by keeping
-``fill_ready`` low so that the MSHR cannot answer, and then requires every
-page of the range to hit.
+``dv/unit/slice/test_slice_range.py`` holds the cases below, which run in
+one simulation of about 6,400 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - fill next to install
+     - A global 4 KiB fill of another ASID inside a NAPOT range, its walk
+       ending from six cycles before to six cycles after the NAPOT walk's
+       end, so the two reach P3 three to five cycles apart in either order,
+       then lookups of the page from both contexts
+   * - fill meets install
+     - The ends of a 4 KiB walk inside a NAPOT range and of the NAPOT walk
+       set to the cycle, from three cycles before to three after, with and
+       without a blocker fill of the same 4 KiB row, for a global 4 KiB page
+       of another ASID and a private one of the NAPOT's ASID. The distance
+       of each meeting is read from ``napot_meet_gap``, the fill one cycle
+       before the install must occur and no fill may reach P3 less than four
+       cycles after it. The later of the two must then answer its own
+       context from the L2 with its own translation.
+   * - hash collision
+     - A 4 KiB entry outside a NAPOT range whose range hash, computed in the
+       test from the table above, equals the install's with a different
+       tag, SPACE, mode or VMID, and one inside the range of an ASID with the
+       same ASID hash. Each must hit before the install, must be counted
+       once in ``range_collisions``, must walk after a remap without a fence
+       and answer the new translation, and must then hit again. A neighbour
+       with another range hash and the NAPOT range must keep hitting.
+   * - old result installed
+     - A NAPOT result held as shown while twelve fences of another ASID
+       start, by keeping ``fill_ready`` low so that the MSHR cannot answer.
+       Every page of the range must then hit.
+   * - old result with a hashed context
+     - As above, with four fences of an ASID (or VMID) with the result's
+       ASID hash (or VMID hash) before eight of another ASID, after which the
+       waiting miss gets the walk's translation and the next miss to the
+       range must walk, and with the eight last fences of the matching hash,
+       after which the range must hit.
