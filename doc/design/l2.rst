@@ -655,7 +655,11 @@ rule 3 removed, ahead parking removed, coalescing key without the context,
 and hit without the permission check. The NAPOT range clear removed fails
 only the case with 4 KiB entries of the range in the L2 below, through the
 overlap check, because the NAPOT cases above fence the 4 KiB entries away
-before the install.
+before the install. In ``test_slice_range.py`` it fails the fill next to
+install and fill meets install cases through the overlap check, and the hash
+collision case by its count of range clears. With the short-form check
+reaching the last 8 fences as well, the case of an old result with a hashed
+context fails on its round with the matching fences among the last 8.
 
 ``dv/unit/slice/test_slice_napot.py`` runs the NAPOT install cases on the
 same testbench, with three 4 KiB pages looked up in every cycle. Each NAPOT
