@@ -47,9 +47,14 @@ reduced build (two harts, two slices) unless a unit test is named.
   there are no scrubs. A 4 KiB fill of a page inside a NAPOT range is
   therefore never dropped and never waits for a scrub. It waits only for the
   row interlock while the NAPOT install is in the pipeline, and the later of
-  the two stays. Every walk result is in the L2 within 24 cycles of its
-  answer unless a fence covers it or an older fence matches its hashed
-  context (see known issues, `dv/unit/slice/test_slice_napot.py`).
+  the two stays. A 4 KiB fill of the range reaches P3 one cycle before the
+  install at the closest, and four cycles after it when it follows, because
+  P3 holds one operation and the row interlock holds the later fill
+  (`test_range_fill_meets_install` in `dv/unit/slice/test_slice_range.py`,
+  which reads each distance from the L2 checker). Every walk result is in
+  the L2 within 24 cycles of its answer unless a fence covers it or a fence
+  older than the last 8 since its stamp matches its hashed context (see
+  known issues, `dv/unit/slice/test_slice_napot.py`).
   Under steady traffic to NAPOT pages a slice looks up 0.904 misses per cycle
   against 0.889 on 4 KiB pages, and no NAPOT page is walked again after
   warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
@@ -155,7 +160,7 @@ of up to 16 cycles.
 | Broadcast by-address fence, done after acceptance | 96 cycles | 20 cycles (mean 14.4) | `make test` |
 | Full flush, done after acceptance | 128 cycles | 15 cycles (mean 10.1) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,085 reads for 1,500 misses) | `make test` |
-| Line and branch coverage | 90% | 98.2% of lines, 98.6% of branches, 14 of 14 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Line and branch coverage | 90% | 98.2% of lines, 98.6% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 14 tasks pass: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 12 cycles (see known issues) | `make formal` |
 | Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
@@ -345,10 +350,9 @@ with 4 threads (4.3 GB peak).
 | Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
-| The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
+| The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and their limit to fences older than the last 8, and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
-| NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if one of the older ones has its V and the same VMID or ASID hash, because fences older than the last 8 are kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
-| The closest meeting of a 4 KiB fill and a NAPOT install of its range is not produced by any test | A 4 KiB fill that reaches P3 one cycle before the NAPOT install of its range is not reached (the slice case sweeps to three cycles), and no test makes the range-clear hash collide. The L2 checker's overlap check at every bank write and the single-match check run in every test. |
+| NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
