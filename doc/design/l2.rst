@@ -208,9 +208,10 @@ When both arrays hit, the set-associative entry is used.
      - FILL_FAULT with the page-fault cause of the access
    * - Hit, ``chk_qualify``
      - FILL_ENTRY with the entry, and the PPN of the requested 4 KiB page
-   * - Rule 3, or parked across 15 fence starts
+   * - Rule 3
      - FILL_RETRY stamped with the started count
-   * - Otherwise, MSHR entry free
+   * - Otherwise, MSHR entry free, and the miss came from the park buffer
+       or no miss is parked or on its way back from the park buffer
      - To the MSHR (a hit that needs a G-stage check or an A/D update walks)
    * - Otherwise
      - Parked until an MSHR entry is free
@@ -219,6 +220,15 @@ The check uses the ADUE bits carried by the miss. A hit whose A bit, or whose
 D bit for a store, would need an update at either stage is therefore never
 answered from the array. It walks, and a joined miss that the walk result does
 not qualify leads a walk of its own.
+
+Parked misses take free MSHR entries in arrival order. A new miss that needs
+a walk parks behind any miss in the park buffer or in P1 and P2 on its way
+back from it, even when an entry is free. Without this rule a new miss
+already in P1 or P2 takes the entry whose release woke the parked head,
+which then goes back to the tail, and under steady traffic a parked miss can
+lose every time. The cost is that a new miss parks behind a miss that waits
+for its fence, which leaves the MSHR only while fences already broadcast
+finish.
 
 FILL_SEQ of an L2 answer is the finished count sampled in P1. Each accepted
 miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
@@ -346,11 +356,13 @@ fences arises only while the result waits to be taken. That wait is not
 bounded by the slice, because the MSHR answers one waiter per cycle and its
 answers wait for ``fill_ready``. For such a fill P1 also checks a short form
 of the last 128 fences, kept in flops by the low seven bits of their
-sequence numbers: live, V, ASID-filtered, all VMIDs and 4-bit hashes of the
-ASID and VMID, without the address. The fill is dropped if any fence since
+sequence numbers: live, rs1=x0, V, ASID-filtered, all VMIDs and 4-bit hashes
+of the ASID and VMID, without the address. The fill is dropped if any fence since
 its stamp may cover its context by these fields, which is a superset of
 coverage. A gap of 128 or more cannot arise, because the aged hold stops new
-fences first. The short forms cost 1,536 flops per slice.
+fences first. The rule 3 check of a lookup in P2 reads the same short forms
+(see `Fence sequencing`_). The short forms cost 1,664 flops per slice, and
+the two checks each compare all 128 of them.
 
 MSHR
 ----
@@ -442,9 +454,14 @@ WALK is marked so that no later miss joins it, and its waiters are answered
 by the RETRY result of the walk.
 
 A miss that arrives after a covering rs1=x0 fence has started, counted from
-its BSW_MISS_SEQ, is retried instead of walked (rule 3). A gap of more than 8
-fences also retries. A parked miss ages by one at each fence start and is
-retried once it has seen 15, so its count never wraps.
+its BSW_MISS_SEQ, is retried instead of walked (rule 3). The fences in the
+filter history are compared in full. When more than 8 fences separate the
+miss from the started count, the older ones are judged by their short forms
+(see `Fills`_), and the miss is retried if any rs1=x0 fence among them may
+cover its V, VMID and ASID by those fields. A miss therefore waits in the park
+buffer, the network or its L1 for any number of fences of other contexts
+without being retried. Its count cannot wrap, because the aged hold stops
+new fences when it is 64 behind.
 
 Checkers
 --------

@@ -61,7 +61,8 @@ condition that a checker asserts.
    that a covering fence finds with its leaf read issued is marked NOCACHE
    from the edge after that fence's start.
 3. A slice answers RETRY to a miss when a covering rs1 = x0 fence has started
-   there since the miss's stamp.
+   there since the miss's stamp. Fences older than the last eight are judged
+   by their short forms, which may cover more than the fence does.
 4. An L1 acknowledges a fence only after every response computed before the
    fence's compare cycle has been taken by the core.
 

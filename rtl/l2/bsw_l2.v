@@ -124,7 +124,7 @@ module bsw_l2 #(
   reg  [BSW_MISS_W-1:0] p1_miss;
   reg  [ BSW_SEQ_W-1:0] p1_seq;
   reg                   p1_counted;
-  reg                   p1_stale;
+  reg                   p1_parked;
 
   reg                   p2_valid;
   reg  [           2:0] p2_op;
@@ -133,7 +133,7 @@ module bsw_l2 #(
   reg  [BSW_MISS_W-1:0] p2_miss;
   reg  [ BSW_SEQ_W-1:0] p2_stamp;
   reg                   p2_counted;
-  reg                   p2_stale;
+  reg                   p2_parked;
   reg                   p2_covered;
 
   reg                   p3_valid;
@@ -142,6 +142,7 @@ module bsw_l2 #(
   reg  [BSW_MISS_W-1:0] p3_miss;
   reg  [ BSW_SEQ_W-1:0] p3_stamp;
   reg                   p3_counted;
+  reg                   p3_parked;
   reg                   p3_covered;
   reg                   p3_retry;
   reg  [ BSW_SEQ_W-1:0] p3_started;
@@ -262,7 +263,6 @@ module bsw_l2 #(
   wire [BSW_MISS_W-1:0] park_head_msg;
   wire                  park_head_counted;
   wire                  park_head_ahead;
-  wire                  park_head_stale;
   wire                  park_head_early;
   wire                  park_aged;
 
@@ -274,13 +274,11 @@ module bsw_l2 #(
       .park_push_counted(p3_counted || !p3_early),
       .park_push_ahead  (p3_early),
       .park_pop         (park_pop),
-      .park_fence_start (sf_start_valid),
       .park_finished_seq(sf_seq),
       .park_count       (park_count),
       .park_head_msg    (park_head_msg),
       .park_head_counted(park_head_counted),
       .park_head_ahead  (park_head_ahead),
-      .park_head_stale  (park_head_stale),
       .park_head_early  (park_head_early),
       .park_aged        (park_aged)
   );
@@ -347,7 +345,7 @@ module bsw_l2 #(
   wire issue_cam_fill = !issue_probe && !look_due && !fq_empty && fq_is_cam && !cam_fill_busy;
   wire slot_taken = issue_probe || issue_fill || issue_cam_fill;
   // A parked miss waits for a free MSHR entry, or for the finished count to reach its own
-  wire park_wake = park_head_stale || (!park_head_early && (mshr_alloc_ready || park_head_ahead));
+  wire park_wake = !park_head_early && (mshr_alloc_ready || park_head_ahead);
   wire park_ready = (park_count != 0) && park_wake;
   wire issue_park = !slot_taken && park_ready && !ram_bubble && rsp_room;
   wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room;
@@ -405,13 +403,13 @@ module bsw_l2 #(
       p1_valid <= 1'b0;
       p1_op    <= BSW_L2_OP_LOOK;
       p1_counted <= 1'b0;
-      p1_stale <= 1'b0;
+      p1_parked <= 1'b0;
     end else begin
       l2_live  <= 1'b1;
       p1_valid <= issue_any;
       p1_op    <= p0_op;
       p1_counted <= issue_park && park_head_counted;
-      p1_stale <= issue_park && park_head_stale;
+      p1_parked <= issue_park;
     end
   end
 
@@ -454,13 +452,13 @@ module bsw_l2 #(
       p2_valid   <= 1'b0;
       p2_op      <= BSW_L2_OP_LOOK;
       p2_counted <= 1'b0;
-      p2_stale   <= 1'b0;
+      p2_parked  <= 1'b0;
       p2_covered <= 1'b0;
     end else begin
       p2_valid   <= p1_valid;
       p2_op      <= p1_op;
       p2_counted <= p1_counted;
-      p2_stale   <= p1_stale;
+      p2_parked  <= p1_parked;
       p2_covered <= p1_fill_op && (fill_covered_p1 || (sf_start_valid && start_cover_p1));
     end
   end
@@ -508,6 +506,7 @@ module bsw_l2 #(
       p3_valid   <= 1'b0;
       p3_op      <= BSW_L2_OP_LOOK;
       p3_counted <= 1'b0;
+      p3_parked  <= 1'b0;
       p3_covered <= 1'b0;
       p3_retry   <= 1'b0;
       p3_sa_hit  <= 1'b0;
@@ -516,8 +515,9 @@ module bsw_l2 #(
       p3_valid   <= p2_valid;
       p3_op      <= p2_op;
       p3_counted <= p2_counted;
+      p3_parked  <= p2_parked;
       p3_covered <= p2_covered || (sf_start_valid && start_cover_p2);
-      p3_retry   <= p2_look && (p2_stale || look_retry_p2);
+      p3_retry   <= p2_look && look_retry_p2;
       p3_sa_hit  <= sa_hit_p2;
       p3_cam_hit <= p2_look && cam_hit_p2;
     end
@@ -589,6 +589,13 @@ module bsw_l2 #(
   wire [BSW_SEQ_W-1:0] p3_lead = p3_miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] - p3_stamp;
   assign p3_early = p3_look && (p3_lead != 0) && !p3_lead[BSW_SEQ_W-1];
   wire to_walk = p3_look && !p3_early && !hit_fault && !hit_serve && !p3_retry;
+
+  // Give free MSHR entries to parked misses first
+  // A new miss that needs a walk parks behind any miss that is parked or on its way back from the
+  // park buffer. Otherwise a new miss already in P1 or P2 takes the entry that woke the parked
+  // one, which goes back to the tail, and under steady traffic it can lose every time.
+  wire park_older = (park_count != 3'd0) || (p1_valid && p1_parked) || (p2_valid && p2_parked);
+  wire alloc_turn = mshr_alloc_ready && (p3_parked || !park_older);
   reg [1:0] rsp_kind;
   always @(*) begin
     rsp_kind = RSP_NONE;
@@ -599,8 +606,8 @@ module bsw_l2 #(
     end
   end
 
-  assign mshr_alloc_valid = to_walk && mshr_alloc_ready;
-  assign park_push = p3_early || (to_walk && !mshr_alloc_ready);
+  assign mshr_alloc_valid = to_walk && alloc_turn;
+  assign park_push = p3_early || (to_walk && !alloc_turn);
   assign cnt_l2_hit = p3_look && !p3_early && !p3_counted && (hit_fault || hit_serve);
   assign cnt_l2_miss = p3_look && !p3_early && !p3_counted && !hit_fault && !hit_serve;
 

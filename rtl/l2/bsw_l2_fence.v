@@ -159,6 +159,7 @@ module bsw_l2_fence (
 
   // Keep the context of the last 128 fences in short form, without addresses
   reg  [      OLD-1:0] old_live;
+  reg  [      OLD-1:0] old_whole;
   reg  [      OLD-1:0] old_virt;
   reg  [      OLD-1:0] old_by_asid;
   reg  [      OLD-1:0] old_all_vmid;
@@ -170,6 +171,7 @@ module bsw_l2_fence (
     integer o;
     if (!rst_n) begin
       old_live <= {OLD{1'b0}};
+      old_whole <= {OLD{1'b0}};
       old_virt <= {OLD{1'b0}};
       old_by_asid <= {OLD{1'b0}};
       old_all_vmid <= {OLD{1'b0}};
@@ -179,6 +181,7 @@ module bsw_l2_fence (
       for (o = 0; o < OLD; o = o + 1) begin
         if (head_slot == o[OLD_IDX_W-1:0]) begin
           old_live[o] <= !queue_head[BSW_FMSG_NOP_BIT];
+          old_whole[o] <= !queue_head[BSW_FMSG_USE_ADDR_BIT];
           old_virt[o] <= queue_head[BSW_FMSG_VIRT_BIT];
           old_by_asid[o] <= queue_head[BSW_FMSG_USE_ASID_BIT] && !queue_head[BSW_FMSG_GSTAGE_BIT];
           old_all_vmid[o] <= queue_head[BSW_FMSG_ALL_VMID_BIT];
@@ -260,8 +263,29 @@ module bsw_l2_fence (
   assign fill_covered_p1 = (fill_range[BSW_L2_HIST] && |fill_old_hit) ||
                            |(fill_range[BSW_L2_HIST-1:0] & fill_hit);
 
+  // Judge a lookup older than the history by the short forms of the rs1=x0 fences since its stamp
+  // Retrying it for the gap alone would let fences of other contexts retry a miss that waits
+  // behind other walks again and again, and close the starvation guard for nothing.
+  wire [BSW_SEQ_W-1:0] look_gap = fence_started - look_seq_p2;
+  wire [H-1:0] look_asid_hash = fold_asid(look_asid_p2);
+  wire [H-1:0] look_vmid_hash = fold_vmid(look_vmid_p2);
+  reg [OLD-1:0] look_old_hit;
+
+  always @(*) begin : judge_old_look
+    integer o;
+    reg [OLD_IDX_W-1:0] age;
+    for (o = 0; o < OLD; o = o + 1) begin
+      age = fence_started[OLD_IDX_W-1:0] - o[OLD_IDX_W-1:0];
+      look_old_hit[o] = ({1'b0, age} < look_gap) && old_live[o] && old_whole[o] &&
+          (old_virt[o] == look_virt_p2) &&
+          (!look_virt_p2 || old_all_vmid[o] || (old_vhash[o*H+:H] == look_vmid_hash)) &&
+          (!old_by_asid[o] || (old_ahash[o*H+:H] == look_asid_hash));
+    end
+  end
+
   // Rule 3 check of a lookup
-  assign look_retry_p2 = look_range[BSW_L2_HIST] || |(look_range[BSW_L2_HIST-1:0] & look_hit);
+  assign look_retry_p2 = (look_range[BSW_L2_HIST] && |look_old_hit) ||
+                         |(look_range[BSW_L2_HIST-1:0] & look_hit);
 
   /* verilator lint_off UNUSEDSIGNAL */  // overflow is flagged by the bound checker
   wire unused_queue = &{1'b0, queue_full, queue_count};

@@ -9,13 +9,11 @@ module bsw_l2_park (
     input  wire                  park_push_counted,
     input  wire                  park_push_ahead,
     input  wire                  park_pop,
-    input  wire                  park_fence_start,
     input  wire [ BSW_SEQ_W-1:0] park_finished_seq,
     output wire [           2:0] park_count,
     output wire [BSW_MISS_W-1:0] park_head_msg,
     output wire                  park_head_counted,
     output wire                  park_head_ahead,
-    output wire                  park_head_stale,
     output wire                  park_head_early,
     output wire                  park_aged
 );
@@ -24,11 +22,9 @@ module bsw_l2_park (
   `include "bsw_l2.vh"
 
   localparam PARK_IDX_W = 2;
-  localparam AGE_W = 4;
 
-  // Parked misses, each aged by the fences started since it was parked
+  // Parked misses
   reg [BSW_MISS_W-1:0] park_msg[0:BSW_L2_PARK_DEPTH-1];
-  reg [AGE_W-1:0] park_age[0:BSW_L2_PARK_DEPTH-1];
   reg [BSW_L2_PARK_DEPTH-1:0] park_counted;
   reg [BSW_L2_PARK_DEPTH-1:0] park_ahead;
   reg [PARK_IDX_W-1:0] park_head;
@@ -39,7 +35,6 @@ module bsw_l2_park (
   assign park_head_msg = park_msg[park_head];
   assign park_head_counted = park_counted[park_head];
   assign park_head_ahead = park_ahead[park_head];
-  assign park_head_stale = &park_age[park_head];
 
   wire [BSW_SEQ_W-1:0] park_head_lead = park_head_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] -
                                         park_finished_seq;
@@ -63,20 +58,14 @@ module bsw_l2_park (
 
   // Park buffer
   always @(posedge clk or negedge rst_n) begin : park_state
-    integer i;
     if (!rst_n) begin
       park_head <= {PARK_IDX_W{1'b0}};
       park_tail <= {PARK_IDX_W{1'b0}};
       park_fill <= {(PARK_IDX_W + 1) {1'b0}};
       park_counted <= {BSW_L2_PARK_DEPTH{1'b0}};
       park_ahead <= {BSW_L2_PARK_DEPTH{1'b0}};
-      for (i = 0; i < BSW_L2_PARK_DEPTH; i = i + 1) park_age[i] <= {AGE_W{1'b0}};
     end else begin
-      for (i = 0; i < BSW_L2_PARK_DEPTH; i = i + 1) begin
-        if (park_fence_start && !(&park_age[i])) park_age[i] <= park_age[i] + 1'b1;
-      end
       if (park_push) begin
-        park_age[park_tail] <= {AGE_W{1'b0}};
         park_counted[park_tail] <= park_push_counted;
         park_ahead[park_tail] <= park_push_ahead;
         park_tail <= park_tail + 1'b1;
