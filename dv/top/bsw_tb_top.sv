@@ -433,9 +433,10 @@ module bsw_tb_top #(
     end
   endgenerate
 
-  // Aged hold of the shootdown unit, read by the age tests. Its value is only observed and never
-  // decides an expected result.
+  // Aged hold of the shootdown unit and the network's own aged flag, read by the age tests. Their
+  // values are only observed and never decide an expected result.
   wire obs_aged_hold = u_top.top_aged_hold;
+  wire obs_net_aged = u_top.top_miss_aged;
 
   bsw_top #(
       .NUM_HARTS(NUM_HARTS),

@@ -20,12 +20,36 @@ FLAG_HOLD_CYCLES = 400
 STALL_LIMIT_CYCLES = 6000
 QUIET_LIMIT_CYCLES = 1500
 
+# Terms of the answer bound for these tests: Sv39 single stage with A and D set, reads of 60 to 120
+# cycles, PMA/PMP answers within 6 cycles, core stalls of up to 16 cycles and fence latency D of 128
+LAT_READ = 120
+LAT_PMP = 6
+CORE_STALL = 16
+FENCE_LATENCY = 128
+WALK_READS = 3
+
+
+def recovery_figures(cfg):
+    """Return the fence figure and the request figure of the interface specification's recovery rules.
+
+    A presented fence is done within 2 * D + 2 cycles, not counting cycles with the aged hold raised.
+    A request is answered within 2 * Ttry + 16 * S of the cycle in which its slice's reads are answered
+    within Lr again.
+    """
+    walk = WALK_READS * (LAT_PMP + 2 * LAT_READ + 8)
+    misses = 4 * cfg.num_l1
+    attempt = (-(-(misses - 1) // cfg.num_walk) + 1) * walk + 64
+    return 2 * FENCE_LATENCY + 2, 2 * attempt + 16 * CORE_STALL
+
 
 class AgeTest(TopTest):
     """Stalls the R channel of one slice under a stream of local fences and watches the aged hold."""
 
     def setup_watch(self):
         self.aged_edges = []
+        self.fall_edges = []
+        self.net_aged_edges = 0
+        self.release_edge = None
         self.aged_run = 0
         self.aged_rises = 0
         self.held_edges = 0
@@ -39,6 +63,7 @@ class AgeTest(TopTest):
         if pins.in_reset:
             return
         aged = read_int(self.dut.obs_aged_hold)
+        self.net_aged_edges += read_int(self.dut.obs_net_aged)
         taken = pins.fence_valid_driven & pins.fence_ready.sample()
 
         # Check that no fence is accepted once the hold has been high for two cycles
@@ -53,6 +78,7 @@ class AgeTest(TopTest):
             self.aged_edges.append(edge)
         elif self.aged_run:
             self.logger.info(f"edge {edge}: aged hold falls after {self.aged_run} cycles")
+            self.fall_edges.append(edge)
             self.aged_run = 0
         if pins.fence_valid_driven & ~pins.fence_ready.sample():
             self.held_edges += 1
@@ -76,7 +102,7 @@ class AgeTest(TopTest):
             item = await self.fence(hart, FENCE_SFENCE_VMA, rs2=IDLE_ASID, rs2_x0=False, wait=False)
             self.stream.append(item)
 
-    async def stall_until_held(self, memory):
+    async def stall_until_held(self, *memory):
         """Release the stalled slice once the hold has been high for a while, the fence stream has
         ended or stopped without it, or the stall limit has passed."""
         start = self.edge
@@ -96,9 +122,11 @@ class AgeTest(TopTest):
             if self.edge - last_edge >= QUIET_LIMIT_CYCLES:
                 reason = f"no fence accepted for {QUIET_LIMIT_CYCLES} cycles"
                 break
-        self.logger.info(f"edge {self.edge}: releasing slice {memory.index} ({reason}), "
-                         f"{self.accepted()} of {STREAM_FENCES} stream fences accepted")
-        memory.release_every()
+        self.logger.info(f"edge {self.edge}: releasing {' and '.join(f'slice {item.index}' for item in memory)} "
+                         f"({reason}), {self.accepted()} of {STREAM_FENCES} stream fences accepted")
+        self.release_edge = self.edge
+        for item in memory:
+            item.release_every()
 
     async def finish_stream(self, task):
         await task
@@ -110,7 +138,24 @@ class AgeTest(TopTest):
                 missing.append(item)
         self.expect(not missing, f"{len(missing)} of {len(self.stream)} stream fences never reached done")
 
+    def held_between(self, start, end):
+        """Count the cycles from start to end in which the aged hold was raised."""
+        return bisect.bisect_right(self.aged_edges, end) - bisect.bisect_left(self.aged_edges, start)
+
+    def check_answer(self, label, item):
+        """Check a request against the request figure, counted from the release of the stalled slice."""
+        _, request_figure = recovery_figures(self.cfg)
+        answer_edge = item.valid_edge
+        after = answer_edge - self.release_edge
+        self.logger.info(f"{label}: {item} answered {after} cycles after the release of the stalled slice "
+                         f"(figure {request_figure})")
+        self.expect(after <= request_figure, f"{label}: {item} answered {after} cycles after the release, "
+                                             f"beyond the figure of {request_figure}")
+
     def report(self, label):
+        fence_figure, _ = recovery_figures(self.cfg)
+        late = []
+        worst = 0
         under, other = [], []
         for item in self.stream:
             if item.done_edge is None:
@@ -120,6 +165,12 @@ class AgeTest(TopTest):
             raised = first < len(self.aged_edges) and self.aged_edges[first] <= item.done_edge
             presented = item.done_edge - item.present_edge if item.present_edge is not None else item.latency
             (under if raised else other).append((item.latency, presented))
+
+            # Check the wait against the fence figure, without the cycles of the aged hold
+            waited = item.done_edge - start - self.held_between(start, item.done_edge)
+            worst = max(worst, waited)
+            if waited > fence_figure:
+                late.append((start, item.done_edge, waited))
         for name, values in (("while the aged hold was raised", under), ("otherwise", other)):
             if not values:
                 self.logger.info(f"{label}: no fence {name}")
@@ -135,6 +186,10 @@ class AgeTest(TopTest):
                                          f"the sequence-number limit")
         self.expect(not self.taken_under_hold, f"{label}: fences accepted while the aged hold was high, at edges "
                                                f"{self.taken_under_hold[:8]}")
+        self.logger.info(f"{label}: longest fence wait without the aged hold {worst} cycles (figure {fence_figure})")
+        self.expect(not late, f"{label}: {len(late)} fences waited longer than {fence_figure} cycles from "
+                              f"presentation to done without the aged hold, (presented, done, cycles) "
+                              f"{late[:4]}")
 
 
 @pyuvm.test()
@@ -212,10 +267,48 @@ class AgedMissInL1(AgeTest):
         else:
             self.logger.info(f"fifth miss answered after {fifth.latency} cycles, with {self.accepted()} "
                              f"stream fences accepted")
+            self.check_answer("miss in the L1 replay register", fifth)
             for item in stuck:
                 await self.wait_answer(item, timeout=8000)
             await self.drain()
         self.report("miss in the L1 replay register")
+
+
+@pyuvm.test()
+class AgedMissInNetworkBuffer(AgeTest):
+    """Every port misses into one slice while the reads of every slice are stalled and hart 0 streams
+    local fences, so the slice's MSHR and park buffer fill, its miss_ready stays low and misses age in
+    the network itself."""
+
+    async def scenario(self):
+        self.setup_watch()
+        table = self.single_table(MODE_SV39)
+        perms = dict(r=1, w=1, x=1, u=1)
+        pages = self.pages_of(table, STALLED_SLICE, 32, 0x4000_0000, perms)
+        for hart in range(self.cfg.num_harts):
+            await self.set_context(hart, satp=table.atp(ASID))
+
+        # Stall every slice's reads and fill the one slice beyond its MSHR and park buffer
+        memory = [item.memory for item in self.env.slices]
+        for item in memory:
+            item.hold_every()
+        traffic = [self.random_traffic(port, 10 ** 6, pages, privs=(PRIV_S, PRIV_U), max_gap=2)
+                   for port in range(self.cfg.num_l1)]
+        await self.edges(100)
+        self.logger.info(f"edge {self.edge}: {len(memory[STALLED_SLICE].held_reads)} reads held on slice "
+                         f"{STALLED_SLICE}, streaming {STREAM_FENCES} local fences from hart 0")
+        task = cocotb.start_soon(self.fence_stream(0, STREAM_FENCES))
+        await self.stall_until_held(*memory)
+        self.logger.info(f"edge {self.edge}: the network reported an aged miss in {self.net_aged_edges} cycles")
+        self.expect(self.net_aged_edges > 0, "no miss waited 64 fences in the network, so the case did not "
+                                             "reach its subject")
+        await self.finish_stream(task)
+
+        # Keep the traffic running after the stream, so translations after the hold are checked too
+        await self.edges(1000)
+        await self.stop_traffic(traffic)
+        await self.drain()
+        self.report("misses in the network buffers")
 
 
 def test_top_age_network():
@@ -224,3 +317,7 @@ def test_top_age_network():
 
 def test_top_age_l1():
     run_top(__file__, testcase="AgedMissInL1", run_name="age_l1")
+
+
+def test_top_age_network_buffer():
+    run_top(__file__, testcase="AgedMissInNetworkBuffer", run_name="age_network_buffer")
