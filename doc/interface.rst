@@ -513,7 +513,8 @@ its place. The hold is raised only when an entry waits for the time of 64
 fences, for example a request whose walk waits for memory, or that waits in
 the replay register behind four long walks, while another hart issues a
 stream of fences. The fence-latency check of the top-level checker does not
-count the cycles in which the hold is raised.
+count the cycles in which the hold is raised. The wait of a fence and of a
+request after the hold are given in `Fence wait and recovery`_.
 
 AXI5 manager
 ------------
@@ -1380,8 +1381,9 @@ at most::
    Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8)
 
 One attempt waits for at most ``ceil((M - 1) / E)`` walks of other misses in
-its slice, because parked misses are looked up in arrival order and the MSHR
-issues walk requests round-robin over its entries, and adds at most 64 cycles for the L1, network, slice pipeline, arbitration and
+its slice, because parked misses take MSHR entries in arrival order, ahead of
+newer misses, and the MSHR issues walk requests round-robin over its entries,
+and adds at most 64 cycles for the L1, network, slice pipeline, arbitration and
 wake-up::
 
    Ttry = (ceil((M - 1) / E) + 1) * Twalk + 64
@@ -1397,6 +1399,36 @@ cycle::
    t + N * Ttry + C * Twalk + 16 * S
 
 A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
+
+A miss is retried for a fence that abandons its walk, or for an rs1 = x0
+fence that may cover its V, VMID and ASID and that started at its slice after
+the miss's count. Fences of other contexts can retry a request in two cases
+only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
+and VMID, so a miss that waited across more than eight fences is retried for
+an older fence whose hashes equal its own. An L1 keeps the filters of its last
+eight fences, so a fill that reaches it more than eight fences after the
+fill's count is dropped and its miss sent again. A miss that waits for walks,
+MSHR entries or the network is otherwise never retried, however many fences
+pass.
+
+Fence wait and recovery
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A fence is done within ``2 * D + 2`` cycles of its presentation, not counting
+cycles with the aged hold raised. The four older fences in its hart's queue
+are each done within ``D`` of their acceptance, and the port accepts again
+two cycles after the queue has room. The figure does not count cycles in
+which the starvation guard is closed or an A/D turn is running or due, which
+keep the port closed as well.
+
+``Ttry`` assumes that every read is answered within ``Lr``. When the reads of
+a slice have been held longer, as by a stalled R channel, count from the
+cycle *r* from which they are answered within ``Lr`` again. A request that is
+outstanding at *r* is answered by cycle ``r + 2 * Ttry + 16 * S`` if no fence
+retries it after *r*: one try for the misses that hold the slots of its L1,
+and one for its own. Each retry after *r* adds one ``Ttry``. An aged hold that
+the request raised drops when the request leaves its place, so by the same
+cycle.
 
 Targets
 ~~~~~~~

@@ -175,11 +175,20 @@ Test files
        In the first case every port misses into both slices. In the second,
        hart 0's DTLB has four misses out to the held slice and a fifth in its
        replay register while the other ports miss into slice 0 and hart 1
-       streams the fences. The slice is released once the aged hold has been
-       high for 400 cycles, the stream has been accepted, or no fence has been
-       accepted for 1,500 cycles. Every translation is checked against the
-       model, every fence must reach done, the hold must have risen, and no
-       fence may be accepted once it has been high for two cycles. The fence
+       streams the fences. In the third, the R channels of both slices are
+       held and every port misses into slice 1 only, so its MSHR and park
+       buffer fill, ``miss_ready`` stays low and misses age in the network
+       itself, which must raise the network's aged flag. The slices are
+       released once the aged hold has been high for 400 cycles, the stream
+       has been accepted, or no fence has been accepted for 1,500 cycles.
+       Every translation is checked against the model, every fence must reach
+       done, the hold must have risen, and no fence may be accepted once it
+       has been high for two cycles. Every fence must be done within
+       ``2 * D + 2`` (258) cycles of its presentation without the cycles of
+       the hold, and the fifth miss of the second case must be answered
+       within ``2 * Ttry + 16 * S`` of the release, both from Fence wait and
+       recovery in the interface document with ``D`` 128, ``Lr`` 120,
+       ``Lp`` 6, ``S`` 16 and an Sv39 walk of three reads. The fence
        latencies from acceptance and from presentation to done are printed
        for fences that saw the hold and for the others.
    * - ``dv/top/test_top_targets.py``
