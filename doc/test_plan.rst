@@ -591,7 +591,9 @@ only when its mutated design does not build or its line is gone. Rows 7 and
 12 left when the scrub operation was removed from the L2, which took the
 line of row 12 and joined the line of row 7 with the next. Rows 31 and 32
 were drawn in their place from the L2 lines (``scripts/mutants.py --count 1
---units l2`` with seeds 12 and 7). The faults are applied to copies of the
+--units l2`` with seeds 12 and 7). Row 4 left when the age counters of the
+park buffer were removed, which took its line, and row 33 was drawn in its
+place the same way with seed 4. The faults are applied to copies of the
 committed tree, never to the product.
 
 ``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
