@@ -243,7 +243,8 @@ module bsw_l2_fence (
     end
   endgenerate
 
-  // Judge a fill older than the history by the short forms of the fences since its stamp
+  // Judge a fill older than the history by the short forms of the fences before the last eight
+  localparam [OLD_IDX_W-1:0] HIST_AGE = BSW_L2_HIST;
   wire [BSW_SEQ_W-1:0] fill_gap = fence_started - fill_seq_p1;
   wire [H-1:0] fill_asid_hash = fold_asid(fill_asid_p1);
   wire [H-1:0] fill_vmid_hash = fold_vmid(fill_vmid_p1);
@@ -263,7 +264,7 @@ module bsw_l2_fence (
   assign fill_covered_p1 = (fill_range[BSW_L2_HIST] && |fill_old_hit) ||
                            |(fill_range[BSW_L2_HIST-1:0] & fill_hit);
 
-  // Judge a lookup older than the history by the short forms of the rs1=x0 fences since its stamp
+  // Judge an old lookup by the short forms of the rs1=x0 fences before the last eight
   // Retrying it for the gap alone would let fences of other contexts retry a miss that waits
   // behind other walks again and again, and close the starvation guard for nothing.
   wire [BSW_SEQ_W-1:0] look_gap = fence_started - look_seq_p2;
@@ -276,8 +277,8 @@ module bsw_l2_fence (
     reg [OLD_IDX_W-1:0] age;
     for (o = 0; o < OLD; o = o + 1) begin
       age = fence_started[OLD_IDX_W-1:0] - o[OLD_IDX_W-1:0];
-      look_old_hit[o] = ({1'b0, age} < look_gap) && old_live[o] && old_whole[o] &&
-          (old_virt[o] == look_virt_p2) &&
+      look_old_hit[o] = ({1'b0, age} < look_gap) && (age >= HIST_AGE) && old_live[o] &&
+          old_whole[o] && (old_virt[o] == look_virt_p2) &&
           (!look_virt_p2 || old_all_vmid[o] || (old_vhash[o*H+:H] == look_vmid_hash)) &&
           (!old_by_asid[o] || (old_ahash[o*H+:H] == look_asid_hash));
     end
