@@ -350,14 +350,14 @@ with 4 threads (4.3 GB peak).
 | Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
-| The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and their limit to fences older than the last 8, and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
+| The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and their limit to fences older than the last 8, the lookup check of the same short forms in P2, and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
-| Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, one slice's R channel held under a stream of 160 local fences) the fences that met the hold reached done up to 1,306 cycles after acceptance, and the other fences within 24. |
-| A request can wait long after an aged hold ends | In the L1 case of `dv/top/test_top_age.py` the request in the replay register was answered about 3,500 cycles after the held slice was released, and some fences that never met the hold waited up to 2,951 cycles from presentation to done, probably behind the starvation guard. No checker fired and every answer matched the model. The cause was not investigated. The network case raises the hold from misses waiting in the L1s, so a miss held 64 fences in the network itself is not shown by a test. |
+| Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. A busy L1 slot reports its count from acceptance until the answer, so while a slice is saturated with walks the hold stays raised for most of a fence stream. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, 160 local fences of an unused ASID) the hold was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and the fences that met it reached done up to 2,412, 2,253 and 4,056 cycles after acceptance. Without the cycles of the hold, every fence was done within 33 cycles of its presentation, against 258 from the interface specification (Fence wait and recovery). |
+| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (14,100 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,665 cycles after the release. A third case holds misses 64 fences in the network itself. |
 | The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, and single match in the L2 banks is not proved | `make formal` checks the formal top (one hart, two slices, one walk engine) for 12 cycles after reset, and the deepest run outside CI reached 16 cycles (see the test plan). A fence with a nested walk, its A/D update and a fill takes at least 30 cycles, so the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches, but the L2 banks are checked only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
