@@ -1,15 +1,32 @@
 // Cluster formal environment and checks
 `default_nettype none
 
+// Pick the environment latencies of a task
+`ifndef BSW_ENV_READY_WAIT
+`define BSW_ENV_READY_WAIT 1
+`endif
+`ifndef BSW_ENV_LAT_READ
+`define BSW_ENV_LAT_READ 2
+`endif
+`ifndef BSW_ENV_LAT_ATOMIC
+`define BSW_ENV_LAT_ATOMIC 3
+`endif
+`ifndef BSW_ENV_LAT_PMP
+`define BSW_ENV_LAT_PMP 2
+`endif
+`ifndef BSW_ENV_CORE_STALL
+`define BSW_ENV_CORE_STALL 1
+`endif
+
 module bsw_formal_top_env #(
     parameter NUM_HARTS = 1,
     parameter NUM_SLICES = 2,
     parameter NUM_WALK = 1,
-    parameter READY_WAIT = 1,
-    parameter LAT_READ = 2,
-    parameter LAT_ATOMIC = 3,
-    parameter LAT_PMP = 2,
-    parameter CORE_STALL = 1,
+    parameter READY_WAIT = `BSW_ENV_READY_WAIT,
+    parameter LAT_READ = `BSW_ENV_LAT_READ,
+    parameter LAT_ATOMIC = `BSW_ENV_LAT_ATOMIC,
+    parameter LAT_PMP = `BSW_ENV_LAT_PMP,
+    parameter CORE_STALL = `BSW_ENV_CORE_STALL,
     parameter FENCE_LATENCY = 128,
     localparam NUM_L1 = 2 * NUM_HARTS
 ) (
@@ -96,6 +113,9 @@ module bsw_formal_top_env #(
 
   always @(*) begin
     if (!started) assume (!rst_n);
+`ifdef BSW_ENV_ONE_RESET
+    if (started) assume (rst_n);
+`endif
     assume (!s_apb_psel && !s_apb_penable);
   end
 
@@ -355,12 +375,15 @@ module bsw_formal_top_env #(
           assume (atomic_b_q[s] && (wbeat_q[s*2+:2] == 2'd2) &&
                   (m_axi_bid[s*BSW_AXI_ID_W+:BSW_AXI_ID_W] == atomic_id_q[s*BSW_AXI_ID_W+:BSW_AXI_ID_W]));
         end
-        if (read_idle_q[s*4+:4] >= LAT_READ) assume (m_axi_rvalid[s]);
-        if ((atomic_idle_q[s*4+:4] >= LAT_ATOMIC) && (wbeat_q[s*2+:2] == 2'd2)) begin
+        if ((|read_open_q[s*NUM_AXI_IDS+:NUM_AXI_IDS]) && (read_idle_q[s*4+:4] >= LAT_READ)) begin
+          assume (m_axi_rvalid[s]);
+        end
+        if ((atomic_r_q[s] || atomic_b_q[s]) && (atomic_idle_q[s*4+:4] >= LAT_ATOMIC) &&
+            (wbeat_q[s*2+:2] == 2'd2)) begin
           assume (m_axi_rvalid[s] || m_axi_bvalid[s]);
         end
         if (pmp_rsp_valid[s]) assume (pmp_open_q[s*4+:4] != 4'd0);
-        if (pmp_idle_q[s*4+:4] >= LAT_PMP) assume (pmp_rsp_valid[s]);
+        if ((pmp_open_q[s*4+:4] != 4'd0) && (pmp_idle_q[s*4+:4] >= LAT_PMP)) assume (pmp_rsp_valid[s]);
       end
     end
   end
@@ -536,6 +559,88 @@ module bsw_formal_top_env #(
       !trsp_fault[pick_port];
 
   // Find the shortest run that holds a fence, a nested walk with an A/D update and a fill
+`ifdef BSW_ENV_SINGLE
+  // Allow the watched request and the chosen fence only. A task that sets this misses every
+  // fault that needs a second request or fence, and says so.
+  reg guide_req_q;
+  reg guide_fence_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guide_req_q   <= 1'b0;
+      guide_fence_q <= 1'b0;
+    end else begin
+      if (pick_accept) guide_req_q <= 1'b1;
+      if (fence_fire) guide_fence_q <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!treq_valid[!pick_port]);
+      assume (!treq_valid[pick_port] || ((treq_id[pick_port*BSW_REQ_ID_W+:BSW_REQ_ID_W] == pick_id) &&
+                                         !guide_req_q));
+      assume (!fence_valid[0] || (store_seen_q && !guide_fence_q));
+    end
+  end
+`endif
+
+`ifdef BSW_ENV_NESTED_ONLY
+  // Narrow the contexts to Sv39 over Sv39x4 at table 0 with A/D update on, and the watched
+  // request to a V=1 read in the first 1 GiB. Every value is legal, so a run found here is also
+  // a run of the free environment.
+  always @(*) begin
+    if (rst_n) begin
+      if (ctx_valid[0]) begin
+        assume ((ctx_sel[2:0] == BSW_CTX_VSATP) || (ctx_sel[2:0] == BSW_CTX_HGATP) ||
+                (ctx_sel[2:0] == BSW_CTX_MENVCFG) || (ctx_sel[2:0] == BSW_CTX_HENVCFG));
+        if (ctx_sel[2:0] <= BSW_CTX_HGATP) assume (ctx_data == {BSW_ATP_SV39, 60'd0});
+        else assume (ctx_data == (64'd1 << BSW_ENVCFG_ADUE_BIT));
+      end
+      if (treq_valid[pick_port]) begin
+        assume (treq_virt[pick_port] && (treq_priv[pick_port*BSW_PRIV_W+:BSW_PRIV_W] != BSW_PRIV_M));
+        assume ((treq_acc[pick_port*BSW_ACC_W+:BSW_ACC_W] == BSW_ACC_READ) && !treq_hlv[pick_port]);
+        assume (!treq_sum[pick_port] && !treq_mxr[pick_port] && !treq_vsum[pick_port] && !treq_vmxr[pick_port]);
+        assume (treq_va[pick_port*BSW_VA_W+30+:34] == 34'd0);
+      end
+`ifdef BSW_PROBE_NESTED
+      if (fence_valid[0]) assume (fence_rs1_x0[0] && fence_rs2_x0[0]);
+`endif
+    end
+  end
+`endif
+
+`ifdef BSW_PROBE_TIMED
+  // Drive the stimulus at its earliest: the store and the fence at once, then hgatp, vsatp and
+  // menvcfg, then the watched request. Only PTE data, AXI IDs and responses stay free.
+  reg [1:0] timed_ctx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) timed_ctx_q <= 2'd0;
+    else if (ctx_fire) timed_ctx_q <= timed_ctx_q + 2'd1;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (store_now);
+      assume (fence_valid[0] == (store_seen_q && !guide_fence_q));
+      if (fence_valid[0]) begin
+        assume ((fence_type[2:0] == BSW_FENCE_HFENCE_GVMA) && fence_rs1_x0[0] && fence_rs2_x0[0]);
+      end
+      assume (ctx_valid[0] == (timed_ctx_q != 2'd3));
+      if (ctx_valid[0]) begin
+        assume (ctx_sel[2:0] == ((timed_ctx_q == 2'd0) ? BSW_CTX_HGATP :
+                                 (timed_ctx_q == 2'd1) ? BSW_CTX_VSATP : BSW_CTX_MENVCFG));
+      end
+      assume (treq_valid[pick_port] == ((timed_ctx_q == 2'd3) && !guide_req_q));
+      if (treq_valid[pick_port]) begin
+        assume (treq_priv[pick_port*BSW_PRIV_W+:BSW_PRIV_W] == BSW_PRIV_U);
+        assume (treq_va[pick_port*BSW_VA_W+:BSW_VA_W] == {BSW_VA_W{1'b0}});
+      end
+    end
+  end
+`endif
+
 `ifdef BSW_PROBE_NESTED
   always @(*) begin
     if (rst_n) begin
