@@ -10,7 +10,7 @@ jobs=${BSW_JOBS:-2}
 # Proofs as sby file, task and an optional limit in seconds that replaces the default. The
 # cluster tasks take longest, so they start first.
 proofs=(
-  "top.sby ci 480"
+  "top.sby ci 600"
   "top_match.sby match 600"
   "l2_sa.sby match 400"
   "l1_array.sby match"

@@ -10,7 +10,7 @@ reach
 
 [options]
 ci: mode bmc
-ci: depth 12
+ci: depth 14
 full: mode bmc
 full: depth 60
 deep: mode bmc
