@@ -832,9 +832,9 @@ and free afterwards, so every proof also covers a reset at any time.
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
 which runs the SymbiYosys tasks of ``formal/*.sby`` two at a time
 (``BSW_JOBS``) with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). The cluster task ``top ci`` has its own limit of 480 seconds in
-the script, because its model alone takes up to two minutes to build on a
-loaded machine. The target fails if any task fails, is undecided or runs out of
+default). The cluster task ``top ci`` has its own limit of 600 seconds in
+the script, because its model alone takes up to three minutes to build on a
+loaded machine and its last steps take about a minute each. The target fails if any task fails, is undecided or runs out of
 time. Each task runs in ``formal/<file>_<task>`` under the build folder, and
 its log is next to that folder.
 
@@ -1055,42 +1055,112 @@ cycles, far beyond any depth that a bounded check reaches, so within the
 depth it is never at stake.
 
 The fence check and the exactly-once checks run in one task, because the
-model takes longer to build than the first steps take to check. Task
-``top nested`` asserts that no run holds the done of a chosen fence, an
+model takes longer to build than the first steps take to check.
+
+The latencies in the environment table are those of ``top ci``, ``top
+full`` and ``top reach``. The tasks that run deeper set the environment at
+the fastest that the AXI and PMA/PMP rules allow, through the
+``BSW_ENV_*`` macros of the checker: every ready is high, and while a read,
+an AtomicCompare or a PMA/PMP check is open, an R beat, an R or B, or a check
+response comes in every cycle (``READY_WAIT``, ``LAT_READ``, ``LAT_ATOMIC``
+and ``LAT_PMP`` 0). Such a task is a bounded check under that environment
+only, so a fault that needs a slow memory or a late ready is outside it. These
+tasks also hold ``rst_n`` high after the first cycle (``BSW_ENV_ONE_RESET``).
+No run within the depth is lost, because every register without a reset is
+free in the first cycle, so a run from a later reset is also a shorter run
+from the first one.
+
+Two restrictions narrow the stimulus further. The task table says which task
+uses them.
+
+.. list-table:: Stimulus restrictions
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Macro
+     - Restriction
+   * - ``BSW_ENV_SINGLE``
+     - Only the watched request is presented, on its port, and only one
+       fence, which is accepted after the store and so is the chosen fence.
+       The other L1 port stays idle. A fault that needs a second request or
+       a second fence is missed.
+   * - ``BSW_ENV_NESTED_ONLY``
+     - Context writes go only to ``vsatp`` and ``hgatp`` (Sv39 and Sv39x4,
+       root table at 0, ASID and VMID 0) and to ``menvcfg`` and ``henvcfg``
+       (ADUE set, every other bit clear). The watched request is a V=1 read
+       at privilege U or S, without HLV, SUM or MXR, with VA bits 63:30
+       zero. Fence types and operands and PTE data stay free.
+
+Task ``top nested`` asserts that no run holds the done of a chosen fence, an
 AtomicCompare and a page-table read after the watched request was accepted,
 and then a response that is not a fault to that request, with V 1 and both
 ``vsatp`` and ``hgatp`` not Bare. Its first counterexample would be the
 shortest run with a fence, a complete nested walk with its A/D update and a
-fill, so its depth is the depth that the other tasks must reach. The
-environment already lets AXI and PMA/PMP answer in the next cycle and lets
-both stages end at 1 GiB leaves, so no restriction is needed to find it.
-Task ``top reach`` holds covers of walks, A/D updates, fence done and covered
-answers of every fence form.
+fill. Task ``top timed`` is the same probe with the stimulus fixed at its
+earliest, which keeps the search small. The store and an HFENCE.GVMA with
+rs1 and rs2 x0 come at once, ``hgatp``, ``vsatp`` and ``menvcfg`` are written
+in the first cycles that take them, and the watched request (a V=1 read at
+privilege U of VA 0) follows. Only PTE data, AXI IDs and responses and the
+PMA/PMP answers are free. A counterexample of ``top timed`` is also a run of
+the environment of every other task, so its length is the depth that the
+checks must reach. Task ``top reach`` holds covers of walks, A/D updates,
+fence done and covered answers of every fence form.
 
 .. list-table:: Cluster tasks
    :header-rows: 1
-   :widths: 16 28 22 34
+   :widths: 12 22 26 16 24
 
    * - Task
      - Checks
+     - Environment
      - Engine and kind
      - Run
    * - ``top ci``
      - fence, exactly once, both bounds
-     - smtbmc yices, bounded, depth 12
+     - as in the cluster environment table
+     - smtbmc yices, bounded, depth 14
      - ``make formal`` (CI)
    * - ``top full``
      - fence, exactly once, both bounds
+     - as in the cluster environment table
      - abc bmc3, bounded
-     - Outside CI, ``sby -f formal/top.sby full``
+     - Outside CI
+   * - ``top deep``
+     - fence, exactly once, both bounds
+     - fastest latencies, one reset
+     - smtbmc yices, bounded
+     - Outside CI
+   * - ``top single``
+     - fence, exactly once, both bounds
+     - fastest latencies, one reset, ``BSW_ENV_SINGLE``
+     - smtbmc yices, bounded
+     - Outside CI
+   * - ``top nest``
+     - fence, exactly once, both bounds
+     - fastest latencies, one reset, ``BSW_ENV_SINGLE``,
+       ``BSW_ENV_NESTED_ONLY``
+     - smtbmc yices, bounded
+     - Outside CI
    * - ``top nested``
      - shortest nested run
+     - fastest latencies, one reset, core never stalls
      - abc bmc3, bounded
-     - Outside CI, ``sby -f formal/top.sby nested``
+     - Outside CI
+   * - ``top timed``
+     - shortest nested run
+     - as ``top nest``, stimulus fixed at its earliest, core never stalls
+     - abc bmc3, bounded
+     - Outside CI
    * - ``top reach``
      - covers
+     - as in the cluster environment table
      - smtbmc yices, cover
-     - Outside CI, ``sby -f formal/top.sby reach``
+     - Outside CI
+
+You run a task outside CI from the ``formal`` folder with ``sby -f top.sby
+<task> -d <folder>``. Each of them has a depth far beyond what it reaches, so
+it runs until you stop it, and ``<folder>/logfile.txt`` shows the last step
+that passed.
 
 Environment
 ~~~~~~~~~~~
@@ -1233,18 +1303,27 @@ added.
    * - ``l1 bound``
      - 40 s
 
-With ``top ci`` added, ``make formal`` took 5 minutes 47 seconds for the
-twelve tasks under a load of about 21, and ``top ci`` itself took 255 s, of
-which about two thirds is the model build. Run alone it took 152 s at a
-lower load and 438 s under a load of 25, so its own limit is 480 s.
+With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
+seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
+took 255 s, of which about two thirds is the model build. Run alone it took
+152 s at a lower load and 438 s under a load of 25.
 
-The deeper runs below were made once, outside CI, with ``sby -f
-formal/top.sby <task>``, and the smtbmc and btormc rows with the engine
-line of ``top full`` changed. Each ran until it was stopped, and the table
-gives the last step that finished without a counterexample. They ran on the
-design before the scrub-free NAPOT install of the L2 banks. Only ``top ci``
-(257 s, pass) and the marked-leaf test were run again after it. None of them reaches
-the depth of a nested walk with its A/D update and a fill.
+``top ci`` now checks 14 cycles. Run alone with ``taskset -c 2-7 timeout 600
+sby -f top.sby ci`` under a load of about 23, it passed in 341 s, of which
+160 s was the model build and 180 s the solving. A run of the same task to
+depth 15 under a load of about 21 took 83 s of solving for steps 0 to 11,
+30 s for step 12 and 54 s for step 13, and step 14 had not finished a minute
+later, so depth 15 would not fit. The task's own limit is therefore 600 s.
+``make formal`` as a whole was not run again at depth 14.
+
+The deeper runs below were made once, outside CI, each with ``taskset -c
+2-7 sby -f top.sby <task> -d <folder>`` in the ``formal`` folder, on a
+machine with a load average of 20 to 30 on 8 cores. Each ran until it was
+stopped, and the table gives the last step that finished without a
+counterexample. The ``top full`` rows ran on the design before the
+scrub-free NAPOT install of the L2 banks, with the engine line of ``top
+full`` changed for the smtbmc and btormc rows. The others ran on the current
+design, the bitwuzla row with the engine line of ``top deep`` changed.
 
 .. list-table:: Cluster runs outside CI
    :header-rows: 1
@@ -1252,6 +1331,38 @@ the depth of a nested walk with its A/D update and a fill.
 
    * - Task and engine
      - Result
+   * - ``top timed``, abc bmc3
+     - No run with a fence, a nested walk with its A/D update and a fill in
+       the first 63 cycles (frames 0 to 62), after 60 minutes 29 seconds of
+       solving and 6 minutes 30 seconds of model and AIG build. The run was
+       stopped during frame 63, with each frame taking about two minutes.
+       A second run, in which every R beat also carried a leaf at PPN 0
+       with only its A and D bits free, was no faster (frames 0 to 48 in
+       409 s) and was stopped.
+   * - ``top nested``, abc bmc3
+     - No such run in frames 0 to 28 after 50 s of solving, with the
+       latencies of ``top deep``. Frame 29 did not finish in 8 minutes. With
+       the latencies of ``top ci`` the result was the same (frames 0 to 28
+       in 106 s, frame 29 not finished in 41 minutes).
+   * - ``top deep``, smtbmc yices
+     - No counterexample in the first 16 cycles (steps 0 to 15) after 3
+       minutes 16 seconds of solving and 1 minute 23 seconds of model build.
+       A second run under a load of about 22 passed steps 0 to 15 in 3
+       minutes 47 seconds of solving and step 16 after 13 minutes 7 seconds,
+       so it found no counterexample in the first 17 cycles. Step 17 had not
+       finished 8 minutes later, when it was stopped.
+   * - ``top deep``, smtbmc bitwuzla
+     - Steps 0 to 10 took 2 minutes 5 seconds, against 38 s with yices,
+       so the run was stopped.
+   * - ``top single``, smtbmc yices
+     - No counterexample in the first 21 cycles (steps 0 to 20) after 6
+       minutes 30 seconds of solving and 2 minutes 20 seconds of model build.
+   * - ``top nest``, smtbmc yices
+     - No counterexample in the first 24 cycles (steps 0 to 23) after 19
+       minutes of solving and 2 minutes 43 seconds of model build. Step 24
+       did not finish in a further 5 minutes, when the run was stopped.
+       This run was made with one restriction more than the task now has,
+       the watched request at privilege S only.
    * - ``top full``, smtbmc yices
      - No counterexample in the first 16 cycles (steps 0 to 15) after 4
        minutes 35 seconds of solving and 3 minutes of model build. Step 16
@@ -1265,16 +1376,20 @@ the depth of a nested walk with its A/D update and a fill.
      - No counterexample in the first 11 cycles (frames 0 to 10) after 61 s
        of solving and 11 minutes of model and AIG build under a load of 25.
        Frame 11 did not finish in 10 minutes.
-   * - ``top nested``, abc bmc3
-     - No run with a fence, a nested walk with its A/D update and a fill in
-       the first 29 cycles (frames 0 to 28), after 106 s of solving. Frame
-       29 did not finish in a further 41 minutes. Such a run therefore needs
-       at least 30 cycles, or frame 29 itself, and no other task comes near
-       that depth.
    * - ``top reach``, smtbmc yices
      - Not run on the current design. On an earlier version, whose L2 had
        16 rows, the cover of a fence's done was reached at step 11 and no
        other cover by step 14 (about 8 minutes).
+
+The step times of every smtbmc run grow with depth. In ``top nest`` the
+steps took about 7 s each up to step 14, then 11, 20, 31, 45 and 99 s for
+steps 15 to 19, and 2 to 4.5 minutes each for steps 20 to 23. The
+restrictions of ``top single`` and ``top nest`` barely change the time per
+step, so they are not what limits the depth. With every input free, ``top
+deep`` reaches 17 cycles, and the smallest environment, ``top nest``, 24
+cycles. The shortest run with a fence, a nested walk with its A/D update and
+a fill needs more than 63 cycles, so no check on the formal top reaches the
+depth that the requirements ask for.
 
 To check that the proofs can fail, each was run once against a deliberate
 fault applied to a copy of its unit. The faults are test faults only and are
@@ -1433,10 +1548,13 @@ Limitations
 ~~~~~~~~~~~
 
 * The cluster checks on ``bsw_top_formal`` are bounded, and the depths
-  they reach are small. ``top ci`` checks 12 cycles after reset and the
-  deepest run 16 (see `Results`_). A run with a fence, a nested walk with its
-  A/D update and a fill needs at least 30 cycles, so none of them reaches it,
-  and the slice side of the fence invariant
+  they reach are small. ``top ci`` checks 14 cycles after reset. Outside
+  CI, ``top deep`` reached 17 cycles with every input free and the fastest
+  latencies, and ``top nest`` 24 cycles with one request, one fence and
+  nested Sv39 contexts only (see `Results`_). A run with a fence, a nested
+  walk with its A/D update and a fill needs more than 63 cycles even
+  with the stimulus at its earliest, so none of them reaches it, and the
+  slice side of the fence invariant
   (L2 entries, walk caches and the kill of walks that began before the
   fence) and exactly-once answers through the network and the MSHR are still
   covered mainly by simulation.
