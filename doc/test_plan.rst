@@ -1336,6 +1336,8 @@ design, the bitwuzla row with the engine line of ``top deep`` changed.
        the first 63 cycles (frames 0 to 62), after 60 minutes 29 seconds of
        solving and 6 minutes 30 seconds of model and AIG build. The run was
        stopped during frame 63, with each frame taking about two minutes.
+       No such run has been found at any depth, so it is not shown either
+       that the probe can be reached at all in this environment.
        A second run, in which every R beat also carried a leaf at PPN 0
        with only its A and D bits free, was no faster (frames 0 to 48 in
        409 s) and was stopped.
