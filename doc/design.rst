@@ -48,6 +48,9 @@ Source layout
      - Walk engines, walk caches and memory port
    * - ``rtl/sva``
      - Bound SystemVerilog checkers and their bind files
+   * - ``rtl/formal``
+     - The formal-size top ``bsw_top_formal`` and the checkers and bind
+       files that only SymbiYosys reads
    * - ``rtl/bsw_full.f``, ``rtl/bsw_formal.f``, ``rtl/bsw_sva.f``
      - File lists of the full build, the formal build and the checkers
 
