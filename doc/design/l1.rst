@@ -28,7 +28,7 @@ Modules
        victim choice, invalidation
    * - ``bsw_l1_slots``
      - Four miss slots, their fill buffers and fence judgement, two replay
-       entries, the miss register, the starvation guard
+       entries, the miss register, the starvation guard and the aged flag
    * - ``bsw_l1_fence``
      - Fence queue, applied count, filter history, acknowledgment queue
    * - ``bsw_l1_cover``
@@ -58,6 +58,9 @@ the layouts of the held request, context and response) are in
    * - ``HART_INDEX``
      - 0 to 7
      - Hart whose fences this L1 applies when the broadcast bit is clear
+   * - ``NUM_HARTS``, ``NUM_WALK``
+     - 8, 4
+     - Cluster size, read only by the bound checker for its answer bound
 
 Lookup pipeline
 ---------------
@@ -313,6 +316,16 @@ Each slot counts its resends since it was allocated. ``starve`` is high
 while any busy slot has been resent ``BSW_RETRY_LIMIT`` (4) times, and falls
 when that slot is answered.
 
+Stamp age
+~~~~~~~~~
+
+``aged`` is a flop that is set in the cycle after a busy slot, a replay
+entry, the miss register or a fill buffer holds a sequence number 64
+(``BSW_AGE_LIMIT``) or more fences behind the applied count. A busy slot
+reports until its answer, so no request stays outstanding long enough for
+its number to wrap. The shootdown unit holds new fences while the flag is
+high (see the cluster units).
+
 Reset
 -----
 
@@ -511,12 +524,14 @@ Known limitations
 
 * The test has no implicit-access guest-page faults from the model slice. The
   L1 passes their GPA and flags through unchanged.
-* Only synthesis timing has been run. These are post-synthesis figures from
-  OpenSTA (``syn/sta.tcl``) with an ideal clock and no wire delay, at the
+* Only synthesis timing has been run to the end. Layout was started at
+  ``ENTRIES 16`` and stopped unfinished in global route. These are
+  post-synthesis figures from OpenSTA (``syn/sta.tcl``) with an ideal clock and no wire delay, at the
   slow corner and 600 MHz. ``make synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"``
   gives 59,065 cells and a worst setup slack of 325 ps, on the 17-level path
   from ``fill_msg`` (after the 30 % input delay) through the fill judgement
   into ``fb_r1_cover``. At 32 entries (``SYN_PARAMS="ENTRIES 32"``) it gives
   47,284 cells and 274 ps on the 18-level path into ``fb_r2_cover``. The
   flop that drives ``req_ready`` and ``ctx_ready`` after reset adds no level
-  to either path. Placement and routing have not been run.
+  to either path. The figures were taken before the aged flag and the aging
+  of busy slots were added, and the L1 has not been synthesized alone since.
