@@ -526,12 +526,13 @@ Known limitations
   L1 passes their GPA and flags through unchanged.
 * Only synthesis timing has been run to the end. Layout was started at
   ``ENTRIES 16`` and stopped unfinished in global route. These are
-  post-synthesis figures from OpenSTA (``syn/sta.tcl``) with an ideal clock and no wire delay, at the
-  slow corner and 600 MHz. ``make synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"``
+  post-synthesis figures from OpenSTA (``syn/sta.tcl``) with an ideal clock
+  and no wire delay, at the slow corner and 600 MHz. ``make synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"``
   gives 59,065 cells and a worst setup slack of 325 ps, on the 17-level path
   from ``fill_msg`` (after the 30 % input delay) through the fill judgement
   into ``fb_r1_cover``. At 32 entries (``SYN_PARAMS="ENTRIES 32"``) it gives
   47,284 cells and 274 ps on the 18-level path into ``fb_r2_cover``. The
   flop that drives ``req_ready`` and ``ctx_ready`` after reset adds no level
   to either path. The figures were taken before the aged flag and the aging
-  of busy slots were added, and the L1 has not been synthesized alone since.
+  of busy slots were added. The README gives the later figures of the L1
+  netlists in the full-size top.
