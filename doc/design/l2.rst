@@ -32,8 +32,9 @@ Modules
    * - ``bsw_l2_cam``
      - The fully associative array for 2 MiB and larger pages, in flops
    * - ``bsw_l2_fence``
-     - Fence queue, started and finished counts, filter history, the
-       ``sf_*`` events, the rule-2 and rule-3 checks
+     - Fence queue, started and finished counts, filter history, the short
+       forms of the last 128 fences, the ``sf_*`` events, the rule-2 and
+       rule-3 checks
    * - ``bsw_l2_rsp``
      - Response queue and the arbitration of L2 and MSHR answers onto
        ``fill_*``, and the age check of the queue head and the output
@@ -42,8 +43,8 @@ Modules
      - Whether one fence covers one entry, or one miss by an rs1=x0 form
        (combinational)
    * - ``bsw_mshr``
-     - Miss entries, coalescing compare, walk issue, result capture and
-       waiter answers
+     - Miss entries, coalescing compare, walk issue, result capture, waiter
+       answers and the aged flag
 
 The entry layout, operation codes and queue depths are in
 ``rtl/include/bsw_l2.vh``.
@@ -67,6 +68,10 @@ The entry layout, operation codes and queue depths are in
    * - ``MSHR_ENTRIES``
      - 16
      - Miss entries, at most 16 (the walk request carries a 4-bit index)
+   * - ``NUM_HARTS``, ``NUM_WALK``
+     - 8, 4
+     - Cluster size of ``bsw_l2``, read only by the bound checker for its
+       answer bound
 
 Arrays
 ------
@@ -256,9 +261,9 @@ both entries.
      - Reads its row and the NAPOT row of its VA, clears the overlapping
        entries of both and writes its row in P3
    * - 64 KiB
-     - Reads its NAPOT row and the 4 KiB row of its VA, clears the
-       overlapping entries of both, writes its NAPOT row in P3 and, in the
-       same cycle, applies the range clear described below
+     - Reads its NAPOT row, clears the overlapping entries of that row,
+       writes it in P3 and, in the same cycle, applies the range clear
+       described below, which removes the overlapping 4 KiB entries
    * - 2 MiB and larger
      - Compares the CAM in P1 under the larger of each pair of sizes, picks
        the victim in P2, clears every overlapping entry and writes one entry
@@ -324,7 +329,7 @@ of pending installs with interleaved scrubs would have kept all of those
 rules and made the installs slower still. The range clear needs none of them.
 An install costs one P0 slot and one RAM bubble like any fill, and no state
 outlives it. The price is 7 flops and one comparator per entry, 7,168 flops
-at full size, beside the 11 flops per entry that fences already clear.
+at full size, beside the 12 flops per entry that fences already use.
 
 The replaced way is the first overlapping way, else the first invalid way,
 else the way named by a round-robin counter of the bank. The CAM uses the
@@ -363,8 +368,11 @@ and against the miss allocated in the cycle before, and P3 takes the free
 entry named by a one-hot pointer in flops.
 
 ``bsw_mshr`` accepts one walk result at a time, only while the fill queue has
-room, and answers its waiters one per cycle, freeing each entry. The leader receives the result as it is. A
-joined miss is checked against its own access with ``bsw_chk``.
+room, and answers its waiters one per cycle, freeing each entry. The leader
+receives the result as it is. A joined miss is checked against its own access
+with ``bsw_chk``. ``mshr_aged`` is a flop that is set in the cycle after the
+result being answered or the answer register carries a number 64 or more
+fences behind ``sf_seq``.
 
 .. list-table::
    :header-rows: 1
@@ -503,11 +511,14 @@ figures below with these commands:
    make sta SYN_TOP=bsw_slice STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay.
-Placement and routing have not been run. They were taken before the NAPOT
-range clear (7 flops and one comparator per bank entry), ``look_due`` and
-``l2_aged`` were added, and the slice has not been synthesized since. The port budgets are those of
-``syn/constraint.sdc``, so a path that ends at an output has only 70 % of the
-period.
+Placement and routing have not been run. They were taken before the aged
+flags of the L2, MSHR and walk engines, the NAPOT range clear (7 flops and
+one comparator per bank entry), ``look_due``, the short forms of old fences
+(1,536 flops) and the split of the walk engine were added. The slice netlist
+of the full-size top in the README had the aged flags of the MSHR and walk
+engines and none of the others, and the slice has not been synthesized since
+then. The port budgets are those of ``syn/constraint.sdc``, so a path that
+ends at an output has only 70 % of the period.
 
 .. list-table:: Slice timing after synthesis
    :header-rows: 1
@@ -589,8 +600,13 @@ fixed seed, and every case passes.
    * - NAPOT install bound
      - A NAPOT walk under a hit in every cycle; a miss to another page of the
        range 300 cycles after the answer must not walk
+   * - fence inside 512 GiB
+     - A by-address fence outside the first 1 GiB of a 512 GiB page swept
+       over the page's walk end, fill and installed entry
    * - CAM superpages
      - Several 2 MiB entries, then a 1 GiB page over them
+   * - CAM full overlap
+     - A global fill over one entry of a full CAM replaces only that entry
    * - ASID reuse
      - New root under misses in flight; no walk may start from the freed root
    * - fence storm
