@@ -723,6 +723,11 @@ Ports
      - out
      - 1
      - ``bsw_slice``. Pulses once for each lost compare
+   * - ``walk_aged``
+     - out
+     - 1
+     - ``bsw_slice``. A flop, set in the cycle after a busy engine's stamp
+       is 64 or more fences behind ``sf_seq``
 
 ``bsw_walk`` also has the G-stage cache ports ``pwc_glookup_valid`` and
 ``pwc_glookup_key`` (out), ``pwc_gleaf_hit``, ``pwc_gleaf_size``,
@@ -732,8 +737,9 @@ key, size, ppn) and ``pwc_gnode_install_*`` (valid, key, level, ppn).
 ``bsw_pwc`` has all ``pwc_*`` ports in the other direction, and
 ``sf_start_valid`` and ``sf_msg``. ``bsw_mem`` has the ``mem_*`` ports above in
 the other direction, the slice's PMA/PMP port and AXI5 manager with the names
-and widths of the interface document, and ``cnt_walk_read``. The walk-cache
-key layout and the PTE field positions are in ``rtl/include/bsw_walk.vh``.
+and widths of the interface document, the fence hold signals of `Fence
+hold`_, ``cnt_walk_read`` and ``cnt_ac_issue``. The walk-cache key layout and
+the PTE field positions are in ``rtl/include/bsw_walk.vh``.
 
 Checkers
 --------
@@ -748,8 +754,8 @@ until it is taken, that engine reads hold until taken or abandoned and are
 carries one aligned 8-byte beat, that no AXI ID is reused while outstanding
 and no R beat arrives for an ID not outstanding, that the tracker never frees
 an ID still outstanding, that the ring never holds more than eight entries,
-that the write channels stay idle, that ``cnt_walk_read`` follows the AR
-handshake, and that each engine gets at most one answer per read.
+that ``cnt_walk_read`` follows the AR handshake, and that each engine gets at
+most one answer per read.
 ``bsw_pwc_sva``, bound to every walk-cache array, checks that a lookup never
 uses two entries and that an install writes one entry.
 
@@ -782,10 +788,13 @@ You get the figures below with these commands (the same with ``bsw_mem``):
    make sta SYN_TOP=bsw_walk
    make sta SYN_TOP=bsw_walk STA_CORNER=FF
 
-These are post-synthesis figures with an ideal clock and no wire delay, and
-neither unit has been placed. The port budgets of ``syn/constraint.sdc`` leave
-a path from an input to an output 40 % of the period, less the clock
-uncertainty.
+These are post-synthesis figures with an ideal clock and no wire delay. The
+``bsw_walk`` figures were taken before the aged flag was added and before the
+A/D sequencer, the request register and the state machine were split out of
+the engine, and the walk unit has not been synthesized alone since. The
+``bsw_mem`` RTL has not changed since its figures were taken. The port
+budgets of ``syn/constraint.sdc`` leave a path from an input to an output
+40 % of the period, less the clock uncertainty.
 
 .. list-table:: Walk unit and memory port timing after synthesis
    :header-rows: 1
@@ -824,6 +833,7 @@ Limitations
   faulted walk they need not.
 * HFENCE.GVMA by address abandons every walk of its VMID that started from
   the walk cache, whatever the address.
-* The walk unit, walk cache and memory port have been synthesized and timed
-  at 600 MHz only before placement (see `Timing`_), and the walk cache only as
-  part of the slice.
+* The walk unit and the walk cache have been timed at 600 MHz only after
+  synthesis (see `Timing`_), the walk cache only as part of the slice. Their
+  layouts were started and did not finish. The memory port has been laid out
+  and meets setup and hold at both corners (see the README).
