@@ -49,7 +49,7 @@ bits of its ID.
      - Rows per bank and ways of the set-associative L2
    * - ``L2_CAM``
      - 64
-     - 4
+     - 2
      - Entries of the superpage array
    * - ``MSHR_ENTRIES``
      - 16
@@ -57,8 +57,8 @@ bits of its ID.
      - Miss registers per slice
    * - ``PWC_ENTRIES``
      - 32
-     - 4
-     - Entries of the non-leaf walk cache
+     - 2
+     - Entries of each of the three walk caches
 
 .. list-table:: Instances of bsw_top
    :header-rows: 1
