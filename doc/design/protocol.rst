@@ -41,7 +41,8 @@ count when it is dispatched, and at every finish of a fence that does not
 cover it the walk is restamped with that fence's number. Counts are compared
 modulo 2\ :sup:`8` over half the range, and a target keeps the filters of its
 last eight fences to decide whether a fence between two counts covers a
-result.
+result. A slice also keeps a short form of the last 128 fences, without
+addresses and with hashed ASID and VMID, for results older than eight fences.
 
 Rules
 -----
@@ -233,7 +234,8 @@ as every finished fence, that the RAM is never read and written in one cycle,
 and that every fence finishes and every walk result is delivered from any
 state.
 
-What it leaves out: the CAM, NAPOT probes and scrubs, the second bank, more
+What it leaves out: the CAM, NAPOT installs and their range clear, the second
+bank, more
 than one MSHR entry and walk, parked requests, rule 3 (lookups arrive with
 the current count), the response queue and its backpressure, and the L1. The
 L1 has no separate pipeline model, because it applies a fence and a fill each
@@ -259,25 +261,25 @@ stood or with one of the decisions above removed. Each becomes a test.
        is answered, rule 4 does not hold the acknowledgment, and the core
        takes the old translation after done.
      - Rule 1 uses the applied count
-     - planned: top test fill_older_than_applied_fence
+     - ``dv/top/test_top_protocol.py`` FillOlderThanAppliedFence
    * - M2
      - An L1 that stamps misses with its acknowledged count has every fill
        dropped while a fence waits for rule 4, and resends without bound.
      - Misses carry the applied count
-     - planned: top test fill_older_than_applied_fence
+     - ``dv/top/test_top_protocol.py`` FillOlderThanAppliedFence
    * - M3
      - A rule-3 RETRY is resent at once while the L1 lags the slice, and the
        slice retries it again without bound.
      - RETRY carries the fence number and the L1 waits for it
-     - ``dv/unit/l1/test_l1.py`` retry_waits_for_fence. Planned: top test
-       retry_waits_for_applied_fence
+     - ``dv/unit/l1/test_l1.py`` retry_waits_for_fence and
+       ``dv/top/test_top_protocol.py`` RetryWaitsForAppliedFence
    * - M4
      - A miss stamped ahead of its slice hits an L2 entry older than a fence
        the L1 has applied, is dropped by rule 1 and resent, repeatedly.
      - A slice takes a miss only when its finished count has reached the
        stamp
-     - ``dv/unit/slice/test_slice.py`` test_miss_ahead. Planned: top test
-       miss_ahead_of_slice
+     - ``dv/unit/slice/test_slice.py`` test_miss_ahead and
+       ``dv/top/test_top_protocol.py`` MissAheadOfSlice
    * - M5
      - A by-address fence does not cover a walk whose leaf read is in flight,
        and the old PTE is answered after done.
@@ -287,12 +289,12 @@ stood or with one of the decisions above removed. Each becomes a test.
      - A walk covered by an rs1 = x0 fence returns its data after the probe
        and installs it in the L2. Another L1 then hits it after done.
      - NOCACHE is marked at the fence's start
-     - planned: top test walk_returns_after_probe
+     - ``dv/top/test_top_protocol.py`` WalkReturnsAfterProbe
    * - M7
      - An L1 acknowledges a fence while a response computed before it is
        still presented, and the core takes it after done.
      - Rule 4
-     - planned: top test fence_waits_for_presented_response
+     - ``dv/top/test_top_protocol.py`` FenceWaitsForPresentedResponse
    * - M8
      - A store lands while an earlier fence is in flight. A check against the
        version at that fence's done rejects a correct response.
