@@ -235,9 +235,9 @@ and that every fence finishes and every walk result is delivered from any
 state.
 
 What it leaves out: the CAM, NAPOT installs and their range clear, the second
-bank, more
-than one MSHR entry and walk, parked requests, rule 3 (lookups arrive with
-the current count), the response queue and its backpressure, and the L1. The
+bank, more than one MSHR entry and walk, parked requests, rule 3 (lookups
+arrive with the current count), the response queue and its backpressure, and
+the L1. The
 L1 has no separate pipeline model, because it applies a fence and a fill each
 in one compare cycle and its second stage ANDs the match vector with the valid
 flops, so the message model covers its state.
