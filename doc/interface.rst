@@ -457,7 +457,7 @@ broadcasts nor accepts fences.
    * - Slice park buffer
      - The miss's number
      - The slice's finished count
-   * - L2 response queue
+   * - L2 response queue and its output register
      - The result's number
      - The slice's finished count
    * - MSHR result being answered and its answer register
