@@ -495,19 +495,19 @@ is malformed, and when an SVA cover property or a test-plan bin is unhit.
 Bins that cannot occur by the specification (a page fault in Bare mode, for
 example) are left out of the cover model, with the reason beside each.
 
-The figures below were measured by ``make coverage`` after every test file
-except ``dv/top/test_top_targets.py`` had run once, one file at a time, on the
-coverage builds. The full-size target test was not part of that run. No
-exclusion was needed.
+The figures below come from ``make coverage`` in the last ``.ci/run`` (see
+`Continuous integration`_), after ``make test`` had run every test file, the
+full-size target tests included. No exclusion was needed. The last column
+counts the unhit line and branch points of each file.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 21 21 42
+   :widths: 16 19 19 46
 
    * - Unit
      - Lines
      - Branches
-     - Unhit lines
+     - Unhit points
    * - ``chk``
      - 19 of 19
      - 19 of 19
@@ -516,53 +516,56 @@ exclusion was needed.
      - 29 of 29
      - 24 of 24
      -
+   * - ``include``
+     - 0 of 13
+     - none
+     - ``bsw_bound.vh`` (13, the answer-bound functions, which only the
+       checkers call)
    * - ``l1``
-     - 475 of 489
-     - 215 of 222
+     - 498 of 512
+     - 223 of 230
      - ``bsw_l1_slots.v`` (9), ``bsw_l1.v`` (8), ``bsw_l1_array.v`` (1)
    * - ``l2``
-     - 460 of 467
+     - 502 of 509
      - 185 of 185
-     - ``bsw_l2_sa.v`` (7)
+     - ``bsw_l2_sa.v`` (7, the body of the function ``lowest``, which is
+       never called)
    * - ``mem``
-     - 92 of 92
-     - 40 of 40
+     - 200 of 200
+     - 79 of 79
      -
    * - ``mshr``
-     - 120 of 121
-     - 66 of 67
+     - 125 of 126
+     - 68 of 69
      - ``bsw_mshr.v`` (1)
    * - ``net``
-     - 77 of 77
-     - 13 of 14
+     - 128 of 128
+     - 31 of 32
      - ``bsw_net.v`` (1)
    * - ``pwc``
-     - 158 of 159
-     - 60 of 61
-     - ``bsw_pwc_leaf.v`` (1, the 2 MiB mask of the G-stage leaf cache)
+     - 159 of 159
+     - 61 of 61
+     -
    * - ``regs``
-     - 97 of 104
-     - 47 of 51
-     - ``bsw_regs.v`` (8)
+     - 122 of 124
+     - 57 of 59
+     - ``bsw_regs.v`` (3)
    * - ``shoot``
-     - 99 of 99
-     - 37 of 37
+     - 129 of 129
+     - 45 of 45
      -
    * - ``walk``
-     - 453 of 463
-     - 147 of 149
-     - ``bsw_walk_engine.v`` (12)
+     - 584 of 594
+     - 191 of 194
+     - ``bsw_walk_step.v`` (13, most of them the result of a walk with both
+       stages Bare, which no miss asks for)
    * - Total
-     - 2,079 of 2,119 (98.1%)
-     - 853 of 869 (98.2%)
+     - 2,495 of 2,542 (98.2%)
+     - 983 of 997 (98.6%)
      -
 
-In the same run, 119 of the 168 test-plan bins were hit. Outside the two
-crosses, only the idle bin of ``top.reset.with_traffic`` was missed. Most
-unhit cross bins cannot occur (a page fault in Bare mode, a guest-page fault
-without V, operands of SFENCE.W.INVAL and SFENCE.INVAL.IR), and the report
-lists every one. The checkers in ``rtl/sva`` hold no
-``cover property`` yet, so there are no SVA cover points to report.
+In the same run all 169 test-plan bins and all 14 SVA cover properties were
+hit.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as the
 RTL file, the exact text of the excluded line and the reason, split by tabs.
@@ -684,7 +687,9 @@ line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a full run.
 
 ``dv/mutants/results.tsv`` holds the outcome of every row from the last full
-``make mutants`` (the last clean ``.ci/run``, 8 rows at a time, 769 s). 24 rows were killed by their tests, rows 17, 18, 23 and 30 were proved equivalent by eqy, and rows 1 and 26 survived with a waiver. Row 1 (``park_counted``) and
+``make mutants`` (the last ``.ci/run``, 8 rows at a time, 785 s). 24 rows
+were killed by their tests, rows 17, 18, 23 and 30 were proved equivalent by
+eqy, and rows 1 and 26 survived with a waiver. Row 1 (``park_counted``) and
 row 26 (the G-stage R bit of a walk engine) are waived as equivalent, each with
 its reason in the table. Row 26 was shown equivalent at the top level by
 reading the RTL: the bit is written by every walk that ends in an entry, and
@@ -741,9 +746,9 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last clean ``.ci/run``, on an 8-core machine with an empty ``HOME``,
-passed every target in 1,855 s, with 153 tests passed and 4 expected
-failures (the known QEMU deviations).
+The last ``.ci/run``, on an 8-core machine that layout runs shared for the
+first half of the run, passed every target in 2,410 s, with 162 tests passed
+and 4 expected failures (the known QEMU deviations).
 
 .. list-table::
    :header-rows: 1
@@ -753,27 +758,29 @@ failures (the known QEMU deviations).
      - Time (8 cores)
      - Note
    * - ``lint``
-     - 72 s
+     - 107 s
      -
    * - ``test``
-     - 810 s
+     - 1,228 s
      - The full-size build and the serial full-size run of
        ``dv/top/test_top_perf.py`` set the length
    * - ``elab``
-     - 137 s
+     - 146 s
      -
    * - ``coverage``
-     - 2 s
+     - 3 s
      -
    * - ``formal``
-     - 62 s
+     - 138 s
      -
    * - ``mutants``
-     - 770 s
+     - 785 s
      - 30 rows, 8 at a time
 
-A 2-core machine was not measured. From the CPU time of each target, it
-should take about 80 minutes, inside the 120-minute limit of CI.
+The run misses the half-hour aim. On two cores (``taskset -c 0,1`` with
+``BSW_JOBS=2``, the other six cores busy) ``.ci/run`` took 4,338 s, on the
+tree before the stamp age tests, the NAPOT slice cases and the formal tasks
+on the formal top were added. The current tree has not been run on two cores.
 
 Measured targets
 ----------------
