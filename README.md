@@ -27,10 +27,10 @@ The ports, registers and translation rules are specified in
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL by unit, shared include files, bound checkers in `rtl/sva/`, formal checkers in `rtl/formal/`, and the file lists `rtl/bsw_full.f` and `rtl/bsw_formal.f` |
+| `rtl/` | RTL by unit, shared include files, bound checkers in `rtl/sva/`, the formal-size top and formal checkers in `rtl/formal/`, and the file lists `rtl/bsw_full.f`, `rtl/bsw_formal.f` and `rtl/bsw_sva.f` |
 | `dv/` | cocotb and pyuvm testbench, reference model, unit and top-level tests, gate-level checks, coverage report, mutant table and runner |
 | `formal/` | SymbiYosys tasks of `make formal` |
-| `doc/` | Interface specification, design description and design review |
+| `doc/` | Interface specification, design description, test plan and design review |
 | `model/` | Murphi models of the fence and fill race |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7, the OpenSTA script and the script that joins the full-size top from unit netlists |
 | `sw/` | C register header |
@@ -38,8 +38,20 @@ The ports, registers and translation rules are specified in
 ## Features
 
 Each feature below passes its tests in `make test`, at the top level on the
-reduced build (two harts, two slices) unless a unit test is named.
+reduced build (two harts, two slices) unless a unit test or the full
+configuration is named.
 
+- The full configuration (`make test` runs it in the target tests): sixteen
+  fully associative L1s (eight ITLBs of 32 entries, eight DTLBs of 48) with
+  two-cycle hits and four misses outstanding each, a network that homes
+  misses by a fold of VA bits 49:21 and returns fills out of order by miss
+  ID, and four slices. Each slice has a 1,024-entry 8-way L2 for 4 KiB and
+  NAPOT entries with two index functions, a 64-entry array for 2 MiB and
+  larger pages, one lookup per cycle, 16 miss registers that coalesce misses
+  to one page, four walk engines, three 32-entry walk caches (VS-stage or
+  single-stage non-leaf, G-stage leaf for guest table pages, G-stage
+  non-leaf), and an AXI5 manager with eight transactions outstanding and a
+  PMA/PMP check port.
 - Bare and M-mode translation, and Sv39 and Sv48 with every page size, 64 KiB
   NAPOT pages, PBMT and global pages.
 - NAPOT installs in one L2 pipeline slot, like any other fill. The install
@@ -65,10 +77,14 @@ reduced build (two harts, two slices) unless a unit test is named.
 - Every fault cause: PTE rule violations, misaligned superpages, PBMT with
   PBMTE clear, A and D with ADUE off, guest-page faults with their GPA and the
   implicit and implicit-write flags, PMA/PMP denials, AXI SLVERR and DECERR on
-  reads and AtomicCompares, and non-canonical addresses.
-- Every fence form, local and broadcast, with traffic in flight, including
-  ASID and VMID reuse and mode changes with misses outstanding. No fence
-  sequence number is compared after it has wrapped: every place where a miss,
+  reads and AtomicCompares, non-canonical addresses, and Bare addresses above
+  56 bits.
+- Every fence form, local and broadcast (the BCAST_EN bit of the issuing
+  hart), with traffic in flight: SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA with
+  every address, ASID and VMID operand, SINVAL.VMA, HINVAL.VVMA and
+  HINVAL.GVMA, SFENCE.W.INVAL and SFENCE.INVAL.IR. This includes ASID and
+  VMID reuse and mode changes with misses outstanding. No fence sequence
+  number is compared after it has wrapped: every place where a miss,
   fill or walk result can wait reports a stamp 64 fences old, and the
   shootdown unit then holds new fences until it has left. The fence latency
   targets do not hold while that hold is raised, because accepted fences wait
@@ -83,10 +99,11 @@ reduced build (two harts, two slices) unless a unit test is named.
 - The fence and fill cases found by the Murphi message model.
 - Coalesced misses, hits under four misses, and random traffic with
   backpressure, faults, denials, context switches and A/D updates.
-- The APB register map with the per-slice AtomicCompare counters, reset in
-  mid-traffic and with an AtomicCompare outstanding, and a request in the
-  first cycle after reset. Every ready and valid output comes from a flop,
-  so the readies rise at the first clock edge after reset.
+- The APB4 registers: ID, CONFIG, BCAST_EN and SPACE, and for each slice
+  L2_HITS, L2_MISSES, WALK_READS, SHOOT_LAST, SHOOT_MAX, AC_ISSUED and
+  AC_LOST. Reset in mid-traffic and with an AtomicCompare outstanding, and a
+  request in the first cycle after reset. Every ready and valid output comes
+  from a flop, so the readies rise at the first clock edge after reset.
 - Unit testbenches of the L1 (`dv/unit/l1`), of the slice pipeline with the L2
   and MSHR (`dv/unit/slice`), of the memory port (`dv/unit/mem`) and of the
   permission check.
