@@ -137,7 +137,7 @@ exactly while its fill skid register is full, in reset and in the first cycle
 after it.
 
 Both readies of the network are flop outputs. Its timing is given in
-`Timing`_.
+`Timing <cluster-timing_>`_.
 
 Stamp age
 ~~~~~~~~~
@@ -174,7 +174,7 @@ aged, and each OR tree starts and ends at a flop, so no unit boundary adds
 to a combinational path. The hold drops two cycles after the last aged
 entry has left its place. While it is high, the fences already broadcast
 still complete, and A/D turns may start with fences in the queues (see `A/D
-updates`_), so the walks that hold MSHR entries can finish.
+updates <shoot-ad-updates_>`_), so the walks that hold MSHR entries can finish.
 
 Shootdown
 ---------
@@ -188,7 +188,7 @@ Fence ports
 Each hart has a four-entry queue. ``fence_ready`` is a flop, loaded in each
 cycle with whether the queue will have room in the next cycle and whether the
 port may accept then. The port may accept when no L1 raises ``starve``,
-the aged hold is low, no A/D turn is running or due (see `A/D updates`_), and
+the aged hold is low, no A/D turn is running or due (see `A/D updates <shoot-ad-updates_>`_), and
 no slice raises ``ac_issued``. The starve flags therefore close the ports one
 cycle after they rise. A fence is decoded into its broadcast message when it
 is accepted, and the message is stored together with the hart's ``bcast_en``
@@ -266,6 +266,8 @@ From the cycle after any L1 raises ``starve``, ``fence_ready`` is low on every
 hart. Fences already in a queue or in flight are still broadcast and
 completed, so the guard never holds a done back.
 
+.. _shoot-ad-updates:
+
 A/D updates
 ~~~~~~~~~~~
 
@@ -329,6 +331,8 @@ cycle *t* + 2 or later. The shootdown latency arrives registered from
 
 The broadcast enables and SPACE fields go from their flops straight to
 ``bsw_shoot`` and the L1s.
+
+.. _cluster-timing:
 
 Timing
 ------

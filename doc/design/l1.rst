@@ -164,7 +164,7 @@ A context write accepted in cycle *t* is held in a staging register in cycle
 accepted in cycle *t* finishes its second stage in *t* + 1 under the old
 shadow and the old context-match flops. No request is accepted in *t* + 1,
 and a request accepted from *t* + 2 on sees the new shadow and the new
-context-match flops. ``ctx_ready`` is the reset flop described in `Reset`_.
+context-match flops. ``ctx_ready`` is the reset flop described in `Reset <l1-reset_>`_.
 
 .. list-table:: Shadow registers (reset value zero, every mode Bare)
    :header-rows: 1
@@ -325,6 +325,8 @@ entry, the miss register or a fill buffer holds a sequence number 64
 reports until its answer, so no request stays outstanding long enough for
 its number to wrap. The shootdown unit holds new fences while the flag is
 high (see the cluster units).
+
+.. _l1-reset:
 
 Reset
 -----

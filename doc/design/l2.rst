@@ -235,7 +235,9 @@ of the response queue or the answer in the output register carries a
 sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
 number ahead of ``sf_seq``, such as the started count of a retry, is never
 aged. The fill queue is not checked, because a walk result leaves it within
-17 cycles (see `Fills`_).
+17 cycles (see `Fills <l2-fills_>`_).
+
+.. _l2-fills:
 
 Fills
 -----

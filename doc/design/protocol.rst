@@ -126,6 +126,8 @@ NOCACHE is redundant at the L2 once the P1 check compares the stamp with the
 started count, because a walk's stamp is never newer than a fence that found
 its read outstanding. It is kept because the walk caches rely on it.
 
+.. _protocol-stamp-age:
+
 Stamp age
 ---------
 
@@ -196,7 +198,7 @@ A/D updates, and more than two fences or one store per run. Counts and
 stamps are unbounded in the model. In the RTL they are 8 bits wide, and no
 stamp is compared after it has wrapped, because every place where a stamp can
 wait reports it to the aged hold of ``bsw_shoot`` once it is 64 fences old,
-and no further fence is broadcast until it has left (see `Stamp age`_).
+and no further fence is broadcast until it has left (see `Stamp age <protocol-stamp-age_>`_).
 
 Slice pipeline model
 --------------------

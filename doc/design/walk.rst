@@ -775,6 +775,8 @@ until it is taken or the walk is abandoned, and that the outcome is shown for
 one cycle, after a response. The stamp age checks of the engines are
 described in the test plan.
 
+.. _walk-timing:
+
 Timing
 ------
 
@@ -834,6 +836,6 @@ Limitations
 * HFENCE.GVMA by address abandons every walk of its VMID that started from
   the walk cache, whatever the address.
 * The walk unit and the walk cache have been timed at 600 MHz only after
-  synthesis (see `Timing`_), the walk cache only as part of the slice. Their
+  synthesis (see `Timing <walk-timing_>`_), the walk cache only as part of the slice. Their
   layouts were started and did not finish. The memory port has been laid out
   and meets setup and hold at both corners (see the README).
