@@ -223,7 +223,7 @@ bit of that cycle and the 16-bit cycle stamp of its acceptance.
    * - SFENCE.W.INVAL, SFENCE.INVAL.IR
      - 0
      - 0
-     - NOP set, every other field 0
+     - NOP set, address, ASID and VMID fields 0
 
 USE_ADDR is set when rs1 is not x0 and USE_ASID when rs2 is not x0, for the
 forms that have those operands. Fields that a form does not use are zero, so
