@@ -138,8 +138,10 @@ First review
      - Scrubs use idle P0 slots only, and the NAPOT install waits for its
        scrub under the install rule.
      - ``dv/unit/slice/test_slice.py`` test_napot_scrub and
-       test_napot_scrub_race. Planned: top-level NAPOT image measuring
-       lookups per cycle.
+       test_napot_scrub_race, and ``dv/top/test_top_perf.py``
+       NapotLookupRate, which measures lookups per cycle on NAPOT-mapped
+       traffic. The scrubs were later replaced by the range clear (third
+       table).
 
 Second review
 -------------
