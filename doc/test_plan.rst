@@ -340,6 +340,10 @@ at the top level.
    * - ``c_aged_hold``
      - ``bsw_shoot_sva``
      - A fence is presented while the aged hold is raised
+   * - ``c_twin_top_fence``
+     - ``bsw_formal_twin_top``
+     - A covered request of the fence twin's round is answered, without a
+       fault, after the chosen fence's done (see `Simulation twins`_)
 
 In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
