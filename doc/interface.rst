@@ -243,10 +243,10 @@ without a page-table read. The exceptions are these:
 * A fence that covers the translation is accepted between R's acceptance and
   cycle *a* + 24, or was accepted before R and was not yet done.
 * More than 8 fences are accepted between R's acceptance and cycle *a* + 24,
-  counting those accepted earlier and not yet done, and one of them that is
-  not among the last 8 has the translation's V, for V=1 its VMID or all
-  VMIDs, and no ASID or, unless the translation is global, an ASID, where
-  the VMID and the ASID are compared by their 4-bit hashes.
+  counting those accepted earlier and not yet done, and any one of them, the
+  last 8 included and whatever its address, has the translation's V, for V=1
+  its VMID or all VMIDs, and no ASID or, unless the translation is global,
+  an ASID, where the VMID and the ASID are compared by their 4-bit hashes.
 * A later walk result of the slice replaced the entry, as the victim of its
   row or as an overlapping translation, or a NAPOT install removed it (see
   below).
@@ -747,11 +747,12 @@ The registers sit on one APB4 completer port with a 12-bit byte address and
      - Read data, ready and error
 
 Every access completes without wait states. The one exception is an access
-phase that starts in the first cycle after reset without a setup phase seen
-by the block, which gets one wait state. A write updates only the bytes whose
-strobe is set. An address that is not in the map, or is not a multiple of 4,
-reads as 0 and completes with ``pslverr`` high, and a write to it has no
-effect. A write to a read-only register is ignored without an error.
+phase that starts in the first cycle after reset without a setup phase seen by
+the block, which gets one wait state. A write updates only the bytes whose
+strobe is set, except a write to an event counter or SHOOT_MAX (see below). An
+address that is not in the map, or is not a multiple of 4, reads as 0 and
+completes with ``pslverr`` high, and a write to it has no effect. A write to a
+read-only register is ignored without an error.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -828,11 +829,12 @@ have, are not in the map. The C register header is
 ``sw/bsw_regs.h``.
 
 The five event counters are 32 bits and wrap. A write of any value clears a
-counter, and an event in the cycle of the clearing write is counted, so the
-counter then reads 1. Each miss message that a slice accepts from an L1 counts
-once, in L2_HITS or in L2_MISSES, including a resent miss. A write to
-SHOOT_MAX clears it, and a latency sampled in the same cycle becomes its new
-value. The latency fields hold the low 16 bits of the cycle count.
+counter whatever its strobes, ``pstrb`` 0 included, and an event in the cycle
+of the clearing write is counted, so the counter then reads 1. Each miss
+message that a slice accepts from an L1 counts once, in L2_HITS or in
+L2_MISSES, including a resent miss. A write to SHOOT_MAX clears it in the same
+way, and a latency sampled in the same cycle becomes its new value. The
+latency fields hold the low 16 bits of the cycle count.
 
 A write to BCAST_EN or SPACE takes effect in the cycle after its access phase.
 A fence accepted in the cycle of the access phase uses the old broadcast
