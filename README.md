@@ -365,7 +365,7 @@ with 4 threads (4.3 GB peak).
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
 | The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
 | Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
-| NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if any fence since its stamp, the last 8 included and whatever its address, has its V, for V=1 the same VMID hash or all VMIDs, and no ASID or the same ASID hash, because such a result is then judged by short forms of the fences, kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
+| NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows whose 6-bit hash of tag, SPACE, mode and VMID and whose ASID hash match its own without overlapping it (about one such entry in 64). A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if any fence since its stamp, the last 8 included and whatever its address, has its V, for V=1 the same VMID hash or all VMIDs, and no ASID or, for a result that is not global, the same ASID hash, because such a result is then judged by short forms of the fences, kept without addresses and with hashed contexts. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | The closest meeting of a 4 KiB fill and a NAPOT install of its range is not produced by any test | A 4 KiB fill that reaches P3 one cycle before the NAPOT install of its range is not reached (the slice case sweeps to three cycles), and no test makes the range-clear hash collide. The L2 checker's overlap check at every bank write and the single-match check run in every test. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
