@@ -243,10 +243,10 @@ without a page-table read. The exceptions are these:
 * A fence that covers the translation is accepted between R's acceptance and
   cycle *a* + 24, or was accepted before R and was not yet done.
 * More than 8 fences are accepted between R's acceptance and cycle *a* + 24,
-  counting those accepted earlier and not yet done, and any one of them, the
-  last 8 included and whatever its address, has the translation's V, for V=1
-  its VMID or all VMIDs, and no ASID or, unless the translation is global,
-  an ASID, where the VMID and the ASID are compared by their 4-bit hashes.
+  counting those accepted earlier and not yet done, and one of them that is
+  not among the last 8 has the translation's V, for V=1 its VMID or all
+  VMIDs, and no ASID or, unless the translation is global, an ASID, where
+  the VMID and the ASID are compared by their 4-bit hashes.
 * A later walk result of the slice replaced the entry, as the victim of its
   row or as an overlapping translation, or a NAPOT install removed it (see
   below).
@@ -255,10 +255,12 @@ without a page-table read. The exceptions are these:
 
 A NAPOT install removes every 4 KiB translation of its range that a lookup
 could match together with it. It can also remove 4 KiB translations that do
-not overlap it: those held in the same 16 rows whose 6-bit hash of tag,
-SPACE, mode and VMID equals its own and whose 4-bit ASID hash matches, or
-either of them is global. A reference model must accept the page-table reads
-and the L2 miss counts that follow such a removal.
+not overlap it: those of its own V, and for V=1 of its 4-bit VMID hash,
+held in the same 16 rows, whose 6-bit hash of tag, SPACE, mode and VMID
+equals its own and whose 4-bit ASID hash matches, or either of them is
+global. The hashes are given under Arrays in "L2 TLB, MSHR and slice fence
+sequencing". A reference model must accept the page-table reads and the L2
+miss counts that follow such a removal.
 
 Context port
 ------------
