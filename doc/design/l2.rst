@@ -503,8 +503,8 @@ A miss that arrives after a covering rs1=x0 fence has started, counted from
 its BSW_MISS_SEQ, is retried instead of walked (rule 3). The fences in the
 filter history are compared in full. When more than 8 fences separate the
 miss from the started count, the older ones are judged by their short forms
-(see `Fills <l2-fills_>`_), and the miss is retried if any rs1=x0 fence among them may
-cover its V, VMID and ASID by those fields. A miss therefore waits in the park
+(see `Fills <l2-fills_>`_), and the miss is retried if any rs1=x0 fence among
+them may cover its V, VMID and ASID by those fields. A miss therefore waits in the park
 buffer, the network or its L1 for any number of fences of other contexts
 without being retried. Its count cannot wrap, because the aged hold stops
 new fences when it is 64 behind.
