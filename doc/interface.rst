@@ -1409,7 +1409,7 @@ fence that may cover its V, VMID and ASID and that started at its slice after
 the miss's count. Fences of other contexts can retry a request in two cases
 only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
 and VMID, so a miss that waited across more than eight fences is retried for
-an older fence whose hashes equal its own. An L1 keeps the filters of its last
+an older rs1 = x0 fence of its V whose hashes equal its own. An L1 keeps the filters of its last
 eight fences, so a fill that reaches it more than eight fences after the
 fill's count is dropped and its miss sent again. A miss that waits for walks,
 MSHR entries or the network is otherwise never retried, however many fences
