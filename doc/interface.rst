@@ -459,7 +459,7 @@ broadcasts nor accepts fences.
    * - Slice park buffer
      - The miss's number
      - The slice's finished count
-   * - L2 response queue
+   * - L2 response queue and its output register
      - The result's number
      - The slice's finished count
    * - MSHR result being answered and its answer register
@@ -750,11 +750,12 @@ The registers sit on one APB4 completer port with a 12-bit byte address and
      - Read data, ready and error
 
 Every access completes without wait states. The one exception is an access
-phase that starts in the first cycle after reset without a setup phase seen
-by the block, which gets one wait state. A write updates only the bytes whose
-strobe is set. An address that is not in the map, or is not a multiple of 4,
-reads as 0 and completes with ``pslverr`` high, and a write to it has no
-effect. A write to a read-only register is ignored without an error.
+phase that starts in the first cycle after reset without a setup phase seen by
+the block, which gets one wait state. A write updates only the bytes whose
+strobe is set, except a write to an event counter or SHOOT_MAX (see below). An
+address that is not in the map, or is not a multiple of 4, reads as 0 and
+completes with ``pslverr`` high, and a write to it has no effect. A write to a
+read-only register is ignored without an error.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -831,11 +832,12 @@ have, are not in the map. The C register header is
 ``sw/bsw_regs.h``.
 
 The five event counters are 32 bits and wrap. A write of any value clears a
-counter, and an event in the cycle of the clearing write is counted, so the
-counter then reads 1. Each miss message that a slice accepts from an L1 counts
-once, in L2_HITS or in L2_MISSES, including a resent miss. A write to
-SHOOT_MAX clears it, and a latency sampled in the same cycle becomes its new
-value. The latency fields hold the low 16 bits of the cycle count.
+counter whatever its strobes, ``pstrb`` 0 included, and an event in the cycle
+of the clearing write is counted, so the counter then reads 1. Each miss
+message that a slice accepts from an L1 counts once, in L2_HITS or in
+L2_MISSES, including a resent miss. A write to SHOOT_MAX clears it in the same
+way, and a latency sampled in the same cycle becomes its new value. The
+latency fields hold the low 16 bits of the cycle count.
 
 A write to BCAST_EN or SPACE takes effect in the cycle after its access phase.
 A fence accepted in the cycle of the access phase uses the old broadcast
@@ -1407,7 +1409,7 @@ fence that may cover its V, VMID and ASID and that started at its slice after
 the miss's count. Fences of other contexts can retry a request in two cases
 only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
 and VMID, so a miss that waited across more than eight fences is retried for
-an older fence whose hashes equal its own. An L1 keeps the filters of its last
+an older rs1 = x0 fence of its V whose hashes equal its own. An L1 keeps the filters of its last
 eight fences, so a fill that reaches it more than eight fences after the
 fill's count is dropped and its miss sent again. A miss that waits for walks,
 MSHR entries or the network is otherwise never retried, however many fences
