@@ -139,18 +139,6 @@ module bsw_l2_sa #(
     end
   endfunction
 
-  // Keep the lowest set bit, through a prefix OR of log depth
-  function automatic [L2_WAYS-1:0] lowest;
-    input [L2_WAYS-1:0] vec;
-    reg [L2_WAYS-1:0] below;
-    integer step;
-    begin
-      below = vec;
-      for (step = 1; step < L2_WAYS; step = step * 2) below = below | (below << step);
-      lowest = vec & ~(below << 1);
-    end
-  endfunction
-
   // Per-entry flops
   reg  [  ENTRIES-1:0] ent_valid;
   reg  [  ENTRIES-1:0] ent_virt;
