@@ -72,6 +72,16 @@ test:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) -m pytest -n $(BSW_JOBS) --dist load --maxschedchunk 2 dv
 
+# Run the random top-level tests over many seeds (outside CI). Each file runs
+# once per seed on the reduced build, BSW_JOBS at a time, and the outcome of
+# every run is appended to $(BUILD)/sweep/results.tsv. Runs already in that
+# table are skipped, so a stopped sweep can be started again.
+SWEEP_SEEDS ?= 2-21
+SWEEP_FILES ?= traffic fences spaces modes ad corners
+.PHONY: sweep
+sweep:
+	$(PYTHON) dv/sweep.py --seeds "$(SWEEP_SEEDS)" --files "$(SWEEP_FILES)" --jobs $(BSW_JOBS)
+
 # Merge the coverage of the last make test and check it against the goal
 coverage:
 	$(PYTHON) dv/coverage/report.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt

@@ -85,7 +85,8 @@ def build_sizes():
 class BswBaseTest(uvm_test):
     """Clock, reset, convenience calls and the final checks shared by every top-level test."""
 
-    seed = 1
+    # BSW_SEED chooses the seed of a sweep outside CI
+    seed = int(os.environ.get("BSW_SEED", "1"))
     timeout_edges = 200000
     scoreboard_class = None
 

@@ -1,5 +1,6 @@
 """Build and run helper of the top-level tests"""
 
+import os
 import sys
 from pathlib import Path
 
@@ -35,11 +36,21 @@ def top_sources():
     return read_filelist("bsw_full.f") + read_filelist("bsw_sva.f") + [DV / "top" / "bsw_tb_top.sv"]
 
 
+def sweep_seed():
+    """Return the seed that BSW_SEED sets for a sweep, or None in an ordinary run."""
+    text = os.environ.get("BSW_SEED")
+    return int(text) if text else None
+
+
 def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_name=None):
     """Build the small or the full top with its checkers and run the cocotb tests of one file.
 
     Two runs of one file need their own run_name, because each run folder keeps one run's coverage.
+    A sweep seed replaces the seed and gets a run folder of its own.
     """
+    if sweep_seed() is not None:
+        seed = sweep_seed()
+        run_name = f"{run_name or Path(test_file).stem}_seed{seed}"
     sizes = FULL_SIZE if size == "full" else SMALL_SIZE
     module = Path(test_file).stem
     build_dir = build_root() / f"top_{size}"

@@ -1,0 +1,114 @@
+"""Seed sweep of the top-level tests"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+DEFAULT_FILES = ("traffic", "fences", "spaces", "modes", "ad", "corners")
+ERROR_PATTERN = re.compile(r"( ERROR |%Error|Assertion failed|AssertionError)")
+
+
+def parse_seeds(text):
+    """Turn "2-5 9" into [2, 3, 4, 5, 9]."""
+    seeds = []
+    for part in text.replace(",", " ").split():
+        if "-" in part:
+            first, last = part.split("-")
+            seeds += range(int(first), int(last) + 1)
+        else:
+            seeds.append(int(part))
+    return seeds
+
+
+def case_results(build, name, seed):
+    """Return (case, passed, first message) for every cocotb case of one file at one seed."""
+    rows = []
+    for folder in sorted(build.glob(f"top_small_test_top_{name}*_seed{seed}")):
+        results = folder / "results.xml"
+        if not results.is_file():
+            continue
+        for case in ElementTree.parse(results).iter("testcase"):
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            message = "" if problem is None else (problem.get("message") or problem.text or "").strip()
+            rows.append((case.get("name"), problem is None, message.splitlines()[0][:200] if message else ""))
+    return rows
+
+
+def first_error(log_text):
+    """Return the first checker, scoreboard or simulator error line of a log."""
+    for line in log_text.splitlines():
+        if ERROR_PATTERN.search(line):
+            return line.strip()[:300]
+    return ""
+
+
+def run_one(build, logs, name, seed):
+    """Run one test file at one seed and return its summary row."""
+    path = REPO / "dv" / "top" / f"test_top_{name}.py"
+    log = logs / f"{name}_seed{seed}.log"
+    env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build))
+    start = time.time()
+    with log.open("w") as handle:
+        code = subprocess.call([sys.executable, "-m", "pytest", "-q", "-p", "no:xdist", str(path)],
+                               cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT)
+    seconds = time.time() - start
+    text = log.read_text(errors="replace")
+    cases = case_results(build, name, seed)
+    failed = [case for case in cases if not case[1]]
+    verdict = "pass" if code == 0 and not failed else "FAIL"
+    detail = "; ".join(f"{case}: {message}" for case, _, message in failed)
+    if verdict == "FAIL":
+        detail = (detail + " | " if detail else "") + first_error(text)
+    return name, seed, verdict, round(seconds), len(cases), detail
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seeds", default="2-11", help="seeds, for example 2-20 or 3,7")
+    parser.add_argument("--files", default=" ".join(DEFAULT_FILES), help="test files without test_top_")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("BSW_JOBS", "2")))
+    parser.add_argument("--results", default=None, help="summary table, appended to")
+    args = parser.parse_args()
+
+    build = Path(os.environ.get("BSW_BUILD_DIR", REPO / "build")).resolve()
+    logs = build / "sweep"
+    logs.mkdir(parents=True, exist_ok=True)
+    results = Path(args.results) if args.results else logs / "results.tsv"
+
+    # Skip runs that an earlier sweep already recorded
+    done = set()
+    if results.is_file():
+        for line in results.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) > 2:
+                done.add((fields[0], int(fields[1])))
+    else:
+        results.write_text("file\tseed\tverdict\tseconds\tcases\tfirst failure\n")
+
+    runs = [(name, seed) for seed in parse_seeds(args.seeds) for name in args.files.split()
+            if (name, seed) not in done]
+    print(f"sweep: {len(runs)} runs, {args.jobs} at a time, logs in {logs}", flush=True)
+    failures = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, build, logs, *run) for run in runs]
+        for future in as_completed(futures):
+            row = future.result()
+            failures += row[2] != "pass"
+            with results.open("a") as handle:
+                handle.write("\t".join(str(field) for field in row) + "\n")
+            print(f"sweep: {row[0]} seed {row[1]}: {row[2]} in {row[3]} s, {row[4]} cases {row[5]}", flush=True)
+    print(f"sweep: {len(runs)} runs, {failures} failed", flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
