@@ -1,0 +1,357 @@
+"""Hypervisor rewrites of a running guest's tables at the top level"""
+
+import pyuvm
+
+from top_build import run_top
+from model.pagetable import (
+    MODE_SV39,
+    MODE_SV48,
+    SIZE_2M,
+    SIZE_4K,
+    SIZE_64K,
+    PageAllocator,
+    make_envcfg,
+    make_pte,
+)
+from model.refmodel import Outcome, Request, predict
+from env.bsw_config import (
+    ACC_READ,
+    ACC_WRITE,
+    FENCE_HFENCE_GVMA,
+    FENCE_HFENCE_VVMA,
+    FENCE_HINVAL_GVMA,
+    FENCE_HINVAL_VVMA,
+    FENCE_INVAL_IR,
+    FENCE_W_INVAL,
+    PRIV_S,
+    PRIV_U,
+)
+from env.bsw_core import CoreRequest
+from env.bsw_tests import TopTest
+
+VMID = 9
+ASID = 4
+GUEST_VA = 0x4000_0000
+NAPOT_VA = 0x4010_0000
+SUPER_VA = 0x4020_0000
+GNAPOT_VA = 0x4040_0000
+PAGES_4K = 10
+MEMORY_LATENCY = (30, 90)
+LEAF = dict(r=1, w=1, x=1, u=1, a=1, d=1)
+
+
+class Guest:
+    """One guest image: a VS-stage table in guest-physical memory over a G-stage table."""
+
+    def __init__(self, test, vs_mode, g_mode):
+        self.test = test
+        self.gpages = PageAllocator(0x100, 0x3FFFF)
+        self.gstage = test.gstage_table(g_mode)
+        self.vs = test.guest_table(vs_mode, self.gstage, self.gpages)
+
+        # 4 KiB guest pages, each in its own 4 KiB G-stage leaf
+        self.g4k = []
+        self.vs4k = []
+        for index in range(PAGES_4K):
+            gpa = self.gpages.alloc() << 12
+            self.g4k.append(self.gstage.map(gpa, test.data_page(), SIZE_4K, r=1, w=1, x=1, u=1))
+            self.vs4k.append(self.vs.map(GUEST_VA + index * 0x1000, gpa, SIZE_4K, **LEAF))
+
+        # 64 KiB VS-stage NAPOT page over sixteen 4 KiB G-stage leaves
+        self.napot_gppn = self.gpages.alloc(16, align=16)
+        for index in range(16):
+            self.gstage.map((self.napot_gppn + index) << 12, test.data_page(), SIZE_4K, r=1, w=1, x=1, u=1)
+        self.vs.map(NAPOT_VA, self.napot_gppn << 12, SIZE_64K, **LEAF)
+        self.napot_split = False
+
+        # 2 MiB VS-stage superpage over a 2 MiB G-stage leaf
+        self.super_gppn = self.gpages.alloc(512, align=512)
+        self.super_host = test.data_page(1 << 21)
+        self.gstage.map(self.super_gppn << 12, self.super_host, SIZE_2M, r=1, w=1, x=1, u=1)
+        self.vs.map(SUPER_VA, self.super_gppn << 12, SIZE_2M, **LEAF)
+        self.vs_super_split = False
+        self.g_super_split = False
+
+        # 4 KiB VS-stage pages over one 64 KiB G-stage NAPOT leaf
+        self.gnapot_gppn = self.gpages.alloc(16, align=16)
+        self.gnapot_host = test.data_page(1 << 16)
+        self.gstage.map(self.gnapot_gppn << 12, self.gnapot_host, SIZE_64K, r=1, w=1, x=1, u=1)
+        for index in range(4):
+            self.vs.map(GNAPOT_VA + index * 0x1000, (self.gnapot_gppn + 3 * index) << 12, SIZE_4K, **LEAF)
+        self.gnapot_split = False
+
+        # Spare table pages for the splits, made before traffic starts
+        self.vs_spare_table = self.vs.space.alloc_table()
+        self.g_spare_table = self.gstage.space.alloc_table()
+
+        self.super_pages = [SUPER_VA + page * 0x1000 for page in (0, 1, 77, 300, 511)]
+        self.addresses = ([mapping.va for mapping in self.vs4k]
+                          + [NAPOT_VA + page * 0x1000 for page in (0, 5, 9, 15)]
+                          + self.super_pages
+                          + [GNAPOT_VA + index * 0x1000 for index in range(4)])
+
+    def contexts(self):
+        return dict(vsatp=self.vs.atp(ASID), hgatp=self.gstage.atp(VMID), menvcfg=make_envcfg(0, 0),
+                    henvcfg=make_envcfg(0, 0))
+
+
+class HyperTest(TopTest):
+    async def hyper_fence(self, kind, rs1=None, rs2=None, local=False):
+        """Fence from the hypervisor on hart 0 with broadcast, or from every hart locally."""
+        args = dict(rs1=0 if rs1 is None else rs1, rs1_x0=rs1 is None, rs2=0 if rs2 is None else rs2,
+                    rs2_x0=rs2 is None, virt=0, vmid=VMID)
+        if not local:
+            return [await self.fence(0, kind, **args)]
+        fences = [await self.fence(hart, kind, wait=False, **args) for hart in range(self.cfg.num_harts)]
+        for fence in fences:
+            await self.wait_fence(fence)
+        return fences
+
+    async def svinval(self, kind, targets, local=False):
+        """Run SFENCE.W.INVAL, one invalidation per target and SFENCE.INVAL.IR, waiting only for the last."""
+        harts = range(self.cfg.num_harts) if local else (0,)
+        last = []
+        for hart in harts:
+            await self.fence(hart, FENCE_W_INVAL, wait=False)
+            for rs1, rs2 in targets:
+                await self.fence(hart, kind, rs1=rs1, rs1_x0=False, rs2=0 if rs2 is None else rs2,
+                                 rs2_x0=rs2 is None, virt=0, vmid=VMID, wait=False)
+            last.append(await self.fence(hart, FENCE_INVAL_IR, wait=False))
+        for fence in last:
+            await self.wait_fence(fence)
+        return last
+
+    async def check_now(self, label, vas, virt=1):
+        """Read every address on every port and compare with the model on memory as it is now."""
+        pairs = [(port, CoreRequest(va=va | 0x18, priv=PRIV_S, acc=ACC_READ, virt=virt, vsum=1))
+                 for port in range(self.cfg.num_l1) for va in vas]
+        items = await self.run_batch(pairs)
+        wrong = []
+        for item in items:
+            context = self.scoreboard.contexts[item.port // 2].at(item.accept_edge)
+            request = Request(va=item.va, priv=item.priv, acc=item.acc, virt=item.virt, vsum=1)
+            expected = predict(request, context, self.memory, None, self.platform.deny)
+            seen = Outcome.from_response(item.response["pa"], item.response["pbmt"], item.response["fault"],
+                                         item.response["cause"], item.response["gpa"], item.response["implicit"],
+                                         item.response["implicit_write"])
+            if seen != expected:
+                wrong.append(f"{item} expected {expected}")
+        self.expect(not wrong, f"{label}: {len(wrong)} of {len(items)} reads after done differ from the model: "
+                               f"{wrong[:3]}")
+        return items
+
+
+class GuestRewrite(HyperTest):
+    """All ports run in one guest while the hypervisor rewrites its VS-stage and G-stage PTEs and fences them."""
+
+    vs_mode = MODE_SV39
+    g_mode = MODE_SV39
+    rounds = 12
+
+    async def scenario(self):
+        harts = self.cfg.num_harts
+        for slice_agent in self.env.slices:
+            slice_agent.memory.min_latency, slice_agent.memory.max_latency = MEMORY_LATENCY
+        guest = Guest(self, self.vs_mode, self.g_mode)
+        self.guest = guest
+        await self.set_space([0] * harts)
+        for hart in range(harts):
+            await self.set_context(hart, **guest.contexts())
+        await self.set_broadcast((1 << harts) - 1)
+
+        traffic = [self.random_traffic(port, 10 ** 6, guest.addresses, virt=1, privs=(PRIV_S, PRIV_U),
+                                       accs=(ACC_READ, ACC_WRITE), max_gap=3) for port in range(self.cfg.num_l1)]
+        # Take every action once per pass, in a new order each pass
+        actions = [self.g_remap, self.g_downgrade, self.vs_remap, self.vs_downgrade, self.vs_napot,
+                   self.vs_superpage, self.g_superpage, self.g_napot]
+        order = []
+        while len(order) < self.rounds:
+            order += self.rng.sample(actions, len(actions))
+        for round_number, action in enumerate(order[:self.rounds] + [self.full_flush]):
+            await self.edges(self.rng.randint(20, 100))
+            local = self.rng.random() < 0.3
+            if local:
+                await self.set_broadcast(0)
+            label, vas = await action(local)
+            if local:
+                await self.set_broadcast((1 << harts) - 1)
+            self.logger.info(f"round {round_number} edge {self.edge}: {label}{' (local fences)' if local else ''}, "
+                             f"{self.scoreboard.checked} responses checked")
+            await self.check_now(label, vas)
+
+            # Flush every stage now and then, so the model has few PTE versions to try
+            if round_number % 6 == 5 and round_number < self.rounds:
+                await self.full_flush(False)
+        await self.stop_traffic(traffic)
+        await self.drain()
+
+    # G-stage leaves
+
+    async def g_remap(self, local):
+        mapping = self.rng.choice(self.guest.g4k)
+        self.guest.gstage.remap(mapping, self.now(), pa=self.data_page())
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_GVMA, rs1=mapping.va >> 2, rs2=self.rng.choice((VMID, None)),
+                               local=local)
+        return f"G-stage remap of GPA {mapping.va:#x}", self.guest_vas_of_gpa(mapping.va)
+
+    async def g_downgrade(self, local):
+        mapping = self.rng.choice(self.guest.g4k)
+        self.guest.gstage.remap(mapping, self.now(), w=1 - mapping.flags["w"], x=1 - mapping.flags["x"])
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_GVMA, rs1=mapping.va >> 2, rs2=self.rng.choice((VMID, None)),
+                               local=local)
+        return (f"G-stage rights of GPA {mapping.va:#x} set to w {mapping.flags['w']} x {mapping.flags['x']}",
+                self.guest_vas_of_gpa(mapping.va))
+
+    def guest_vas_of_gpa(self, gpa):
+        vas = []
+        for mapping in self.guest.vs4k:
+            if mapping.pa >> 12 == gpa >> 12:
+                vas.append(mapping.va)
+        return vas or [self.guest.vs4k[0].va]
+
+    # VS-stage leaves
+
+    async def vs_remap(self, local):
+        mapping = self.rng.choice(self.guest.vs4k)
+        target = self.rng.choice([entry for entry in self.guest.g4k if entry.va != mapping.pa])
+        self.guest.vs.remap(mapping, self.now(), pa=target.va)
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=mapping.va, rs2=self.rng.choice((ASID, None)), local=local)
+        return f"VS-stage remap of {mapping.va:#x} to GPA {target.va:#x}", [mapping.va]
+
+    async def vs_downgrade(self, local):
+        mapping = self.rng.choice(self.guest.vs4k)
+        self.guest.vs.remap(mapping, self.now(), w=1 - mapping.flags["w"], u=1 - mapping.flags["u"])
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=mapping.va, rs2=self.rng.choice((ASID, None)), local=local)
+        return (f"VS-stage rights of {mapping.va:#x} set to w {mapping.flags['w']} u {mapping.flags['u']}",
+                [mapping.va])
+
+    async def vs_napot(self, local):
+        """Split the 64 KiB NAPOT page into rotated 4 KiB pages, or merge it back."""
+        guest = self.guest
+        vas = [NAPOT_VA + page * 0x1000 for page in range(16)]
+        now = self.now()
+        if not guest.napot_split:
+            shift = self.rng.randrange(1, 16)
+            for page, va in enumerate(vas):
+                guest.vs.write_pte(va, 0, make_pte(guest.napot_gppn + (page + shift) % 16, **LEAF), now)
+            guest.napot_split = True
+            await self.edges(1)
+            target = self.rng.choice(vas) | 0x123
+            await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=target, rs2=self.rng.choice((ASID, None)), local=local)
+            return f"VS-stage NAPOT split, rotated by {shift}, fenced at {target:#x}", vas[::3]
+        for va in vas:
+            guest.vs.write_pte(va, 0, make_pte(guest.napot_gppn | 0x8, n=1, **LEAF), now)
+        guest.napot_split = False
+        await self.edges(1)
+        await self.svinval(FENCE_HINVAL_VVMA, [(va, self.rng.choice((ASID, None))) for va in vas], local=local)
+        return "VS-stage NAPOT merge, sixteen HINVAL.VVMA", vas[::3]
+
+    async def vs_superpage(self, local):
+        """Turn the 2 MiB VS-stage leaf into a table of shifted 4 KiB pages, or back into a leaf."""
+        guest = self.guest
+        pointer = guest.vs.pte_address(SUPER_VA, 1)
+        now = self.now()
+        if not guest.vs_super_split:
+            shift = self.rng.randrange(1, 512)
+            table = guest.vs_spare_table << 12
+            for page in range(512):
+                leaf = make_pte(guest.super_gppn + (page + shift) % 512, **LEAF)
+                guest.vs.space.write(table + 8 * page, leaf, now)
+            guest.vs.space.write(pointer, make_pte(guest.vs_spare_table, a=0, d=0), now)
+            guest.vs_super_split = True
+            await self.edges(1)
+            target = SUPER_VA + self.rng.randrange(0, 1 << 21, 8)
+            await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=target, rs2=self.rng.choice((ASID, None)), local=local)
+            return f"VS-stage 2 MiB leaf split to 4 KiB, shifted by {shift}, fenced at {target:#x}", guest.super_pages
+        guest.vs.space.write(pointer, make_pte(guest.super_gppn, **LEAF), now)
+        guest.vs_super_split = False
+        await self.edges(1)
+
+        # A pointer became a leaf, which only a fence without an address orders
+        await self.hyper_fence(FENCE_HFENCE_VVMA, rs2=self.rng.choice((ASID, None)), local=local)
+        return "VS-stage 4 KiB table merged back into a 2 MiB leaf", guest.super_pages
+
+    async def g_superpage(self, local):
+        """Turn the 2 MiB G-stage leaf into a table of shifted 4 KiB leaves, or back into a leaf."""
+        guest = self.guest
+        gpa = guest.super_gppn << 12
+        pointer = guest.gstage.pte_address(gpa, 1)
+        now = self.now()
+        host_ppn = guest.super_host >> 12
+        if not guest.g_super_split:
+            shift = self.rng.randrange(1, 512)
+            table = guest.g_spare_table << 12
+            for page in range(512):
+                self.memory.write(table + 8 * page, make_pte(host_ppn + (page + shift) % 512, r=1, w=1, x=1, u=1),
+                                  now)
+            self.memory.write(pointer, make_pte(guest.g_spare_table, a=0, d=0), now)
+            guest.g_super_split = True
+            await self.edges(1)
+            target = gpa + self.rng.randrange(0, 1 << 21, 4)
+            await self.hyper_fence(FENCE_HFENCE_GVMA, rs1=target >> 2, rs2=self.rng.choice((VMID, None)),
+                                   local=local)
+            return (f"G-stage 2 MiB leaf split to 4 KiB, shifted by {shift}, fenced at GPA {target:#x}",
+                    guest.super_pages)
+        self.memory.write(pointer, make_pte(host_ppn, r=1, w=1, x=1, u=1), now)
+        guest.g_super_split = False
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_GVMA, rs2=self.rng.choice((VMID, None)), local=local)
+        return "G-stage 4 KiB table merged back into a 2 MiB leaf", guest.super_pages
+
+    async def g_napot(self, local):
+        """Split the 64 KiB G-stage NAPOT leaf into rotated 4 KiB leaves, or merge it back."""
+        guest = self.guest
+        gpas = [(guest.gnapot_gppn + page) << 12 for page in range(16)]
+        vas = [GNAPOT_VA + index * 0x1000 for index in range(4)]
+        host_ppn = guest.gnapot_host >> 12
+        now = self.now()
+        if not guest.gnapot_split:
+            shift = self.rng.randrange(1, 16)
+            for page, gpa in enumerate(gpas):
+                self.memory.write(guest.gstage.pte_address(gpa, 0),
+                                  make_pte(host_ppn + (page + shift) % 16, r=1, w=1, x=1, u=1), now)
+            guest.gnapot_split = True
+            await self.edges(1)
+            target = self.rng.choice(gpas) + self.rng.randrange(0, 4096, 4)
+            await self.hyper_fence(FENCE_HFENCE_GVMA, rs1=target >> 2, rs2=self.rng.choice((VMID, None)),
+                                   local=local)
+            return f"G-stage NAPOT split, rotated by {shift}, fenced at GPA {target:#x}", vas
+        for gpa in gpas:
+            self.memory.write(guest.gstage.pte_address(gpa, 0), make_pte(host_ppn | 0x8, n=1, r=1, w=1, x=1, u=1),
+                              now)
+        guest.gnapot_split = False
+        await self.edges(1)
+        await self.svinval(FENCE_HINVAL_GVMA, [(gpa >> 2, self.rng.choice((VMID, None))) for gpa in gpas],
+                           local=local)
+        return "G-stage NAPOT merge, sixteen HINVAL.GVMA", vas
+
+    async def full_flush(self, local):
+        await self.hyper_fence(FENCE_HFENCE_GVMA, local=local)
+        await self.hyper_fence(FENCE_HFENCE_VVMA, local=local)
+        return "HFENCE.GVMA and HFENCE.VVMA without operands", self.guest.addresses[::4]
+
+
+@pyuvm.test()
+class GuestRewriteSv39(GuestRewrite):
+    """Sv39 over Sv39x4."""
+
+
+@pyuvm.test()
+class GuestRewriteSv48(GuestRewrite):
+    """Sv48 over Sv48x4, each action once."""
+
+    vs_mode = MODE_SV48
+    g_mode = MODE_SV48
+    rounds = 8
+
+
+def test_top_hyper_sv39():
+    run_top(__file__, testcase="GuestRewriteSv39", run_name="test_top_hyper_sv39")
+
+
+def test_top_hyper_sv48():
+    run_top(__file__, testcase="GuestRewriteSv48", run_name="test_top_hyper_sv48")
