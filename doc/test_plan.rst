@@ -53,6 +53,29 @@ responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
 holds the cocotb results and the cover points of each case.
 
+Seed sweep
+----------
+
+The random top-level tests take their seed from ``BSW_SEED``, which is 1
+when it is not set, so CI always runs seed 1. ``make sweep`` runs chosen
+top-level files over a range of seeds on the reduced build, ``BSW_JOBS``
+runs at a time, and is not part of CI. Each run gets its own run folder
+(``top_small_<file>_seed<N>``) and log under ``sweep`` in the build folder,
+and one line per file and seed is appended to ``sweep/results.tsv`` with
+the verdict, the run time, the number of cases and the first failing case
+or error line. Runs already in that table are skipped, so you can stop a
+sweep and start it again.
+
+.. code-block:: sh
+
+   make sweep SWEEP_SEEDS=2-41 SWEEP_FILES="traffic fences hyper reuse"
+
+You can run one file at one seed with pytest as well:
+
+.. code-block:: sh
+
+   BSW_SEED=17 python3 -m pytest -q dv/top/test_top_hyper.py
+
 Test files
 ----------
 
@@ -169,6 +192,49 @@ Test files
    * - ``dv/top/test_top_spaces.py``
      - Random traffic over global pages shared by the harts of one SPACE,
        with remaps, fences, ASID switches and ASID fences.
+   * - ``dv/top/test_top_hyper.py``
+     - A hypervisor rewrites the tables of a running guest while all four
+       ports translate in it, in Sv39 over Sv39x4 (``test_top_hyper_sv39``,
+       twelve rewrites) and Sv48 over Sv48x4 (``test_top_hyper_sv48``,
+       eight). The rewrites are a G-stage remap and a G-stage loss of W and
+       X, each fenced by HFENCE.GVMA with the GPA and with or without the
+       VMID, a VS-stage remap and a VS-stage loss of W and U, each fenced by
+       HFENCE.VVMA with the address and with or without the ASID, a 64 KiB
+       VS-stage NAPOT page split into rotated 4 KiB pages and fenced at one
+       address of the range, then merged back under SFENCE.W.INVAL, sixteen
+       HINVAL.VVMA and SFENCE.INVAL.IR, the same split and merge of a 64 KiB
+       G-stage NAPOT leaf with HINVAL.GVMA, and a 2 MiB leaf of either stage
+       turned into a table of shifted 4 KiB pages, fenced at one address, and
+       turned back into a leaf, fenced without an address. The harts share
+       one SPACE. Fences are broadcast from hart 0, or in about a third of
+       the rewrites issued locally by every hart. After every done each
+       changed address is read on every port and compared with the model on
+       the new tables, and the run ends with HFENCE.GVMA and HFENCE.VVMA
+       without operands. The order of the rewrites follows the seed.
+   * - ``dv/top/test_top_reuse.py``
+     - Address-space reuse and mode changes under traffic, one pytest
+       function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host
+       traffic on its ITLB port and guest traffic on its DTLB port, both
+       guests use ASID 7 with a global page at the same address in their own
+       VMID, and the harts share one SPACE. A VMID is given to a new guest
+       and fenced with HFENCE.GVMA by VMID, a guest reuses ASID 7 for a new
+       table that keeps the global page and fences it with SFENCE.VMA with V
+       1 and the ASID, a guest remaps its global page and fences its address
+       for every ASID, a host reuses its ASID with a new root, and the two
+       guests swap VMIDs. The port of the hart that switches is paused until
+       its fence is done, as a hypervisor does, while the other ports keep
+       translating. ``ModeFlipsInFlight``: 60 writes of ``satp``, ``vsatp``
+       and ``hgatp`` that flip between Bare, Sv39 and Sv48 (Sv39x4 and
+       Sv48x4) under one ASID and VMID with misses in flight and no fence,
+       where every combination of modes maps the addresses to its own pages
+       and one address is a 2 MiB page in Sv39 and a 64 KiB NAPOT page in
+       Sv48. ``SvinvalUnderTraffic``: sixteen runs of SFENCE.W.INVAL, one to
+       six SINVAL.VMA and SFENCE.INVAL.IR after remaps of 4 KiB, NAPOT,
+       2 MiB and global pages, from one hart with broadcast, from both harts
+       with local scope, with an SFENCE.VMA of the other hart inside the run,
+       and with V 1 for a VS-stage-only guest, while every port translates.
+       Only the done of SFENCE.INVAL.IR is awaited, and every remapped page
+       is then read on every port and compared with the model.
    * - ``dv/top/test_top_age.py``
      - The sequence-number limit. The R channel of slice 1 is held while a
        hart presents 160 local SFENCE.VMA of an ASID that no translation uses.
