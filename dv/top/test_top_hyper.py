@@ -37,14 +37,27 @@ SUPER_VA = 0x4020_0000
 GNAPOT_VA = 0x4040_0000
 PAGES_4K = 10
 MEMORY_LATENCY = (30, 90)
-LEAF = dict(r=1, w=1, x=1, u=1, a=1, d=1)
+LEAF = dict(r=1, w=1, x=1, u=1)
+
+
+def relocate(table, old, new):
+    """Point the builder's records of the leaves in a moved table page at the new page."""
+    for mapping in table.mappings:
+        mapping.pte_addresses = [new + address - old if old <= address < old + 4096 else address
+                                 for address in mapping.pte_addresses]
 
 
 class Guest:
     """One guest image: a VS-stage table in guest-physical memory over a G-stage table."""
 
-    def __init__(self, test, vs_mode, g_mode):
+    def __init__(self, test, vs_mode, g_mode, adue=False):
         self.test = test
+        self.adue = adue
+
+        # Leave A and D clear for hardware to set when A/D update is on
+        done = 0 if adue else 1
+        self.vs_leaf = dict(LEAF, a=done, d=done)
+        self.g_leaf = dict(LEAF, a=done, d=done)
         self.gpages = PageAllocator(0x100, 0x3FFFF)
         self.gstage = test.gstage_table(g_mode)
         self.vs = test.guest_table(vs_mode, self.gstage, self.gpages)
@@ -54,35 +67,37 @@ class Guest:
         self.vs4k = []
         for index in range(PAGES_4K):
             gpa = self.gpages.alloc() << 12
-            self.g4k.append(self.gstage.map(gpa, test.data_page(), SIZE_4K, r=1, w=1, x=1, u=1))
-            self.vs4k.append(self.vs.map(GUEST_VA + index * 0x1000, gpa, SIZE_4K, **LEAF))
+            self.g4k.append(self.gstage.map(gpa, test.data_page(), SIZE_4K, **self.g_leaf))
+            self.vs4k.append(self.vs.map(GUEST_VA + index * 0x1000, gpa, SIZE_4K, **self.vs_leaf))
 
         # 64 KiB VS-stage NAPOT page over sixteen 4 KiB G-stage leaves
         self.napot_gppn = self.gpages.alloc(16, align=16)
         for index in range(16):
-            self.gstage.map((self.napot_gppn + index) << 12, test.data_page(), SIZE_4K, r=1, w=1, x=1, u=1)
-        self.vs.map(NAPOT_VA, self.napot_gppn << 12, SIZE_64K, **LEAF)
+            self.gstage.map((self.napot_gppn + index) << 12, test.data_page(), SIZE_4K, **self.g_leaf)
+        self.vs.map(NAPOT_VA, self.napot_gppn << 12, SIZE_64K, **self.vs_leaf)
         self.napot_split = False
 
         # 2 MiB VS-stage superpage over a 2 MiB G-stage leaf
         self.super_gppn = self.gpages.alloc(512, align=512)
         self.super_host = test.data_page(1 << 21)
-        self.gstage.map(self.super_gppn << 12, self.super_host, SIZE_2M, r=1, w=1, x=1, u=1)
-        self.vs.map(SUPER_VA, self.super_gppn << 12, SIZE_2M, **LEAF)
+        self.gstage.map(self.super_gppn << 12, self.super_host, SIZE_2M, **self.g_leaf)
+        self.vs.map(SUPER_VA, self.super_gppn << 12, SIZE_2M, **self.vs_leaf)
         self.vs_super_split = False
         self.g_super_split = False
 
         # 4 KiB VS-stage pages over one 64 KiB G-stage NAPOT leaf
         self.gnapot_gppn = self.gpages.alloc(16, align=16)
         self.gnapot_host = test.data_page(1 << 16)
-        self.gstage.map(self.gnapot_gppn << 12, self.gnapot_host, SIZE_64K, r=1, w=1, x=1, u=1)
+        self.gstage.map(self.gnapot_gppn << 12, self.gnapot_host, SIZE_64K, **self.g_leaf)
         for index in range(4):
-            self.vs.map(GNAPOT_VA + index * 0x1000, (self.gnapot_gppn + 3 * index) << 12, SIZE_4K, **LEAF)
+            self.vs.map(GNAPOT_VA + index * 0x1000, (self.gnapot_gppn + 3 * index) << 12, SIZE_4K, **self.vs_leaf)
         self.gnapot_split = False
 
         # Spare table pages for the splits, made before traffic starts
         self.vs_spare_table = self.vs.space.alloc_table()
         self.g_spare_table = self.gstage.space.alloc_table()
+        self.vs_move_tables = [self.vs.space.alloc_table() for _ in range(4)]
+        self.poison = test.data_page()
 
         self.super_pages = [SUPER_VA + page * 0x1000 for page in (0, 1, 77, 300, 511)]
         self.addresses = ([mapping.va for mapping in self.vs4k]
@@ -91,8 +106,8 @@ class Guest:
                           + [GNAPOT_VA + index * 0x1000 for index in range(4)])
 
     def contexts(self):
-        return dict(vsatp=self.vs.atp(ASID), hgatp=self.gstage.atp(VMID), menvcfg=make_envcfg(0, 0),
-                    henvcfg=make_envcfg(0, 0))
+        envcfg = make_envcfg(int(self.adue), 0)
+        return dict(vsatp=self.vs.atp(ASID), hgatp=self.gstage.atp(VMID), menvcfg=envcfg, henvcfg=envcfg)
 
 
 class HyperTest(TopTest):
@@ -146,13 +161,14 @@ class GuestRewrite(HyperTest):
 
     vs_mode = MODE_SV39
     g_mode = MODE_SV39
+    adue = False
     rounds = 12
 
     async def scenario(self):
         harts = self.cfg.num_harts
         for slice_agent in self.env.slices:
             slice_agent.memory.min_latency, slice_agent.memory.max_latency = MEMORY_LATENCY
-        guest = Guest(self, self.vs_mode, self.g_mode)
+        guest = Guest(self, self.vs_mode, self.g_mode, self.adue)
         self.guest = guest
         await self.set_space([0] * harts)
         for hart in range(harts):
@@ -163,7 +179,8 @@ class GuestRewrite(HyperTest):
                                        accs=(ACC_READ, ACC_WRITE), max_gap=3) for port in range(self.cfg.num_l1)]
         # Take every action once per pass, in a new order each pass
         actions = [self.g_remap, self.g_downgrade, self.vs_remap, self.vs_downgrade, self.vs_napot,
-                   self.vs_superpage, self.g_superpage, self.g_napot]
+                   self.vs_superpage, self.g_superpage, self.g_napot, self.host_moves_vs_table,
+                   self.guest_moves_vs_table, self.host_moves_g_table]
         order = []
         while len(order) < self.rounds:
             order += self.rng.sample(actions, len(actions))
@@ -237,14 +254,14 @@ class GuestRewrite(HyperTest):
         if not guest.napot_split:
             shift = self.rng.randrange(1, 16)
             for page, va in enumerate(vas):
-                guest.vs.write_pte(va, 0, make_pte(guest.napot_gppn + (page + shift) % 16, **LEAF), now)
+                guest.vs.write_pte(va, 0, make_pte(guest.napot_gppn + (page + shift) % 16, **guest.vs_leaf), now)
             guest.napot_split = True
             await self.edges(1)
             target = self.rng.choice(vas) | 0x123
             await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=target, rs2=self.rng.choice((ASID, None)), local=local)
             return f"VS-stage NAPOT split, rotated by {shift}, fenced at {target:#x}", vas[::3]
         for va in vas:
-            guest.vs.write_pte(va, 0, make_pte(guest.napot_gppn | 0x8, n=1, **LEAF), now)
+            guest.vs.write_pte(va, 0, make_pte(guest.napot_gppn | 0x8, n=1, **guest.vs_leaf), now)
         guest.napot_split = False
         await self.edges(1)
         await self.svinval(FENCE_HINVAL_VVMA, [(va, self.rng.choice((ASID, None))) for va in vas], local=local)
@@ -259,7 +276,7 @@ class GuestRewrite(HyperTest):
             shift = self.rng.randrange(1, 512)
             table = guest.vs_spare_table << 12
             for page in range(512):
-                leaf = make_pte(guest.super_gppn + (page + shift) % 512, **LEAF)
+                leaf = make_pte(guest.super_gppn + (page + shift) % 512, **guest.vs_leaf)
                 guest.vs.space.write(table + 8 * page, leaf, now)
             guest.vs.space.write(pointer, make_pte(guest.vs_spare_table, a=0, d=0), now)
             guest.vs_super_split = True
@@ -267,7 +284,7 @@ class GuestRewrite(HyperTest):
             target = SUPER_VA + self.rng.randrange(0, 1 << 21, 8)
             await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=target, rs2=self.rng.choice((ASID, None)), local=local)
             return f"VS-stage 2 MiB leaf split to 4 KiB, shifted by {shift}, fenced at {target:#x}", guest.super_pages
-        guest.vs.space.write(pointer, make_pte(guest.super_gppn, **LEAF), now)
+        guest.vs.space.write(pointer, make_pte(guest.super_gppn, **guest.vs_leaf), now)
         guest.vs_super_split = False
         await self.edges(1)
 
@@ -286,7 +303,7 @@ class GuestRewrite(HyperTest):
             shift = self.rng.randrange(1, 512)
             table = guest.g_spare_table << 12
             for page in range(512):
-                self.memory.write(table + 8 * page, make_pte(host_ppn + (page + shift) % 512, r=1, w=1, x=1, u=1),
+                self.memory.write(table + 8 * page, make_pte(host_ppn + (page + shift) % 512, **guest.g_leaf),
                                   now)
             self.memory.write(pointer, make_pte(guest.g_spare_table, a=0, d=0), now)
             guest.g_super_split = True
@@ -296,7 +313,7 @@ class GuestRewrite(HyperTest):
                                    local=local)
             return (f"G-stage 2 MiB leaf split to 4 KiB, shifted by {shift}, fenced at GPA {target:#x}",
                     guest.super_pages)
-        self.memory.write(pointer, make_pte(host_ppn, r=1, w=1, x=1, u=1), now)
+        self.memory.write(pointer, make_pte(host_ppn, **guest.g_leaf), now)
         guest.g_super_split = False
         await self.edges(1)
         await self.hyper_fence(FENCE_HFENCE_GVMA, rs2=self.rng.choice((VMID, None)), local=local)
@@ -313,7 +330,7 @@ class GuestRewrite(HyperTest):
             shift = self.rng.randrange(1, 16)
             for page, gpa in enumerate(gpas):
                 self.memory.write(guest.gstage.pte_address(gpa, 0),
-                                  make_pte(host_ppn + (page + shift) % 16, r=1, w=1, x=1, u=1), now)
+                                  make_pte(host_ppn + (page + shift) % 16, **guest.g_leaf), now)
             guest.gnapot_split = True
             await self.edges(1)
             target = self.rng.choice(gpas) + self.rng.randrange(0, 4096, 4)
@@ -321,13 +338,89 @@ class GuestRewrite(HyperTest):
                                    local=local)
             return f"G-stage NAPOT split, rotated by {shift}, fenced at GPA {target:#x}", vas
         for gpa in gpas:
-            self.memory.write(guest.gstage.pte_address(gpa, 0), make_pte(host_ppn | 0x8, n=1, r=1, w=1, x=1, u=1),
+            self.memory.write(guest.gstage.pte_address(gpa, 0), make_pte(host_ppn | 0x8, n=1, **guest.g_leaf),
                               now)
         guest.gnapot_split = False
         await self.edges(1)
         await self.svinval(FENCE_HINVAL_GVMA, [(gpa >> 2, self.rng.choice((VMID, None))) for gpa in gpas],
                            local=local)
         return "G-stage NAPOT merge, sixteen HINVAL.GVMA", vas
+
+    # Table pages
+
+    def poison_page(self, page_address, write):
+        """Fill a freed table page with leaves to the poison page, as its next user would."""
+        leaf = make_pte(self.guest.poison >> 12, **LEAF, a=1, d=1)
+        now = self.now()
+        for offset in range(0, 4096, 8):
+            write(page_address + offset, leaf, now)
+
+    async def host_moves_vs_table(self, local):
+        """Copy a VS-stage table page to a new host page and remap its G-stage leaf."""
+        guest = self.guest
+        va = self.rng.choice((GUEST_VA, GNAPOT_VA))
+        level = self.rng.randrange(guest.vs.levels)
+        gpa = guest.vs.table_ppn(va, level, create=False) << 12
+        mapping = next(entry for entry in reversed(guest.gstage.mappings) if entry.contains(gpa) and not entry.fault)
+        old = mapping.translate(gpa)
+        new = self.table_pages.alloc() << 12
+        self.memory.add_table_page(new >> 12)
+        now = self.now()
+        for offset in range(0, 4096, 8):
+            self.memory.write(new + offset, self.memory.read(old + offset), now)
+        guest.gstage.remap(mapping, now, pa=new)
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_GVMA, rs1=(gpa | self.rng.randrange(0, 4096, 4)) >> 2,
+                               rs2=self.rng.choice((VMID, None)), local=local)
+        self.poison_page(old, self.memory.write)
+        return f"VS-stage level {level} table at GPA {gpa:#x} moved from {old:#x} to {new:#x}", self.vas_under(va)
+
+    async def guest_moves_vs_table(self, local):
+        """Copy a VS-stage level 0 table to a new guest page and repoint its parent, as a guest kernel would."""
+        guest = self.guest
+        vs = guest.vs
+        va = self.rng.choice((GUEST_VA, GNAPOT_VA))
+        key = (0, vs._prefix(va, 0))
+        old = vs._tables[key] << 12
+        if not guest.vs_move_tables:
+            return "no spare guest table page left", self.vas_under(va)
+        new_ppn = guest.vs_move_tables.pop(0)
+        now = self.now()
+        for offset in range(0, 4096, 8):
+            vs.space.write((new_ppn << 12) + offset, vs.space.read(old + offset), now)
+        vs.space.write(vs.pte_address(va, 1), make_pte(new_ppn, a=0, d=0), now)
+        vs._tables[key] = new_ppn
+        relocate(vs, old, new_ppn << 12)
+        await self.edges(1)
+
+        # A pointer changed, which only a fence without an address orders
+        await self.hyper_fence(FENCE_HFENCE_VVMA, rs2=self.rng.choice((ASID, None)), local=local)
+        self.poison_page(old, vs.space.write)
+        guest.vs_move_tables.append(old >> 12)
+        return f"VS-stage level 0 table of {va:#x} moved from GPA {old:#x} to {new_ppn << 12:#x}", self.vas_under(va)
+
+    async def host_moves_g_table(self, local):
+        """Copy the G-stage level 0 table of the 4 KiB guest pages to a new page and repoint its parent."""
+        guest = self.guest
+        gstage = guest.gstage
+        gpa = guest.g4k[0].va
+        key = (0, gstage._prefix(gpa, 0))
+        old = gstage._tables[key] << 12
+        new = self.table_pages.alloc() << 12
+        self.memory.add_table_page(new >> 12)
+        now = self.now()
+        for offset in range(0, 4096, 8):
+            self.memory.write(new + offset, self.memory.read(old + offset), now)
+        self.memory.write(gstage.pte_address(gpa, 1), make_pte(new >> 12, a=0, d=0), now)
+        gstage._tables[key] = new >> 12
+        relocate(gstage, old, new)
+        await self.edges(1)
+        await self.hyper_fence(FENCE_HFENCE_GVMA, rs2=self.rng.choice((VMID, None)), local=local)
+        self.poison_page(old, self.memory.write)
+        return f"G-stage level 0 table of GPA {gpa:#x} moved from {old:#x} to {new:#x}", self.vas_under(GUEST_VA)
+
+    def vas_under(self, va):
+        return [address for address in self.guest.addresses if address >> 21 == va >> 21][:6]
 
     async def full_flush(self, local):
         await self.hyper_fence(FENCE_HFENCE_GVMA, local=local)
@@ -349,9 +442,21 @@ class GuestRewriteSv48(GuestRewrite):
     rounds = 8
 
 
+@pyuvm.test()
+class GuestRewriteAdue(GuestRewrite):
+    """Sv39 over Sv39x4 with hardware A/D update in both stages and every data leaf clean."""
+
+    adue = True
+    rounds = 10
+
+
 def test_top_hyper_sv39():
     run_top(__file__, testcase="GuestRewriteSv39", run_name="test_top_hyper_sv39")
 
 
 def test_top_hyper_sv48():
     run_top(__file__, testcase="GuestRewriteSv48", run_name="test_top_hyper_sv48")
+
+
+def test_top_hyper_adue():
+    run_top(__file__, testcase="GuestRewriteAdue", run_name="test_top_hyper_adue")
