@@ -450,12 +450,115 @@ class GuestRewriteAdue(GuestRewrite):
     rounds = 10
 
 
+@pyuvm.test()
+class FaultsNotKept(HyperTest):
+    """A PTE that faulted is made valid or given the missing right without a fence: the next request must see it.
+
+    Faults are never cached, so each port's request after the fault's response walks again
+    and reads the new PTE. The model also accepts the old fault until a fence, so the new
+    outcome is checked here against the model on memory as it is now.
+    """
+
+    async def scenario(self):
+        harts = self.cfg.num_harts
+        await self.set_space([0] * harts)
+        single = self.single_table(MODE_SV39)
+        guest = Guest(self, MODE_SV39, MODE_SV39)
+        for hart in range(harts):
+            await self.set_context(hart, satp=single.atp(ASID), **guest.contexts())
+        cases = []
+        base = 0x6000_0000
+
+        # Single stage: an invalid leaf, an invalid pointer, a missing W and a clear A
+        for index, kind in enumerate(("leaf", "pointer", "write", "accessed")):
+            va = base + index * 0x40_0000
+            cases.append((f"single {kind}", va, 0, kind, single))
+
+        # VS stage: an invalid leaf and a missing W; G stage: an invalid final leaf, a missing W, an invalid table leaf
+        for index, kind in enumerate(("leaf", "write")):
+            cases.append((f"VS {kind}", base + (8 + index) * 0x40_0000, 1, kind, guest.vs))
+        for index, kind in enumerate(("g-leaf", "g-write", "g-table")):
+            cases.append((f"G {kind}", base + (12 + index) * 0x40_0000, 1, kind, guest.vs))
+
+        for label, va, virt, kind, table in cases:
+            fix = self.prepare(kind, va, table, guest)
+            for port in range(self.cfg.num_l1):
+                acc = ACC_WRITE if "write" in kind else ACC_READ
+                first = await self.translate(port, va + 8 * port, priv=PRIV_S, acc=acc, virt=virt, vsum=1, sum_bit=1)
+                self.expect(bool(first.response["fault"]), f"{label}: port {port} did not fault first: {first}")
+            fix()
+            await self.edges(2)
+            for port in range(self.cfg.num_l1):
+                acc = ACC_WRITE if "write" in kind else ACC_READ
+                again = await self.translate(port, va + 8 * port + 0x100, priv=PRIV_S, acc=acc, virt=virt, vsum=1,
+                                             sum_bit=1)
+                context = self.scoreboard.contexts[port // 2].at(again.accept_edge)
+                expected = predict(Request(va=again.va, priv=PRIV_S, acc=acc, virt=virt, sum=1, vsum=1), context,
+                                   self.memory, None, self.platform.deny)
+                seen = Outcome.from_response(again.response["pa"], again.response["pbmt"], again.response["fault"],
+                                             again.response["cause"], again.response["gpa"],
+                                             again.response["implicit"], again.response["implicit_write"])
+                self.logger.info(f"{label}: port {port} after the fix {again}")
+                self.expect(seen == expected and not expected.fault,
+                            f"{label}: port {port} kept the fault after the PTE was fixed: {again}, "
+                            f"expected {expected}")
+
+    def prepare(self, kind, va, table, guest):
+        """Map va so that it faults in the given way, and return the call that fixes the PTE."""
+        if kind in ("g-leaf", "g-write", "g-table"):
+            gpa = guest.gpages.alloc() << 12
+            host = self.data_page()
+            table.map(va, gpa, SIZE_4K, **LEAF, a=1, d=1)
+            gstage = guest.gstage
+            if kind == "g-table":
+                gstage.map(gpa, host, SIZE_4K, r=1, w=1, x=1, u=1)
+                page_gpa = table.table_ppn(va, 0, create=False) << 12
+                entry = next(mapping for mapping in reversed(gstage.mappings) if mapping.contains(page_gpa))
+                good = entry.pte
+                address = entry.pte_addresses[0]
+                self.memory.write(address, good & ~1, self.now())
+                return lambda: self.memory.write(address, good, self.now())
+            mapping = gstage.map(gpa, host, SIZE_4K, r=1, w=int(kind != "g-write"), x=1, u=1)
+            good = mapping.pte | 0x6
+            address = mapping.pte_addresses[0]
+            if kind == "g-leaf":
+                self.memory.write(address, good & ~1, self.now())
+            return lambda: self.memory.write(address, good, self.now())
+
+        # Data page of a single-stage table, or a guest page of the VS-stage table
+        if table is guest.vs:
+            target = guest.gpages.alloc() << 12
+            guest.gstage.map(target, self.data_page(), SIZE_4K, r=1, w=1, x=1, u=1)
+        else:
+            target = self.data_page()
+        mapping = table.map(va, target, SIZE_4K, **LEAF, a=int(kind != "accessed"), d=int(kind != "accessed"))
+        good = mapping.pte | 0xC6
+        if kind == "write":
+            table.remap(mapping, self.now(), w=0)
+            return lambda: table.remap(mapping, self.now(), w=1)
+        if kind == "accessed":
+            return lambda: table.remap(mapping, self.now(), a=1, d=1)
+        if kind == "pointer":
+            address = table.table_ppn(va, 1, create=False) << 12
+            pointer = address + 8 * table.index(va, 1)
+            value = table.space.read(pointer)
+            table.space.write(pointer, value & ~1, self.now())
+            return lambda: table.space.write(pointer, value, self.now())
+        address = mapping.pte_addresses[0]
+        table.space.write(address, good & ~1, self.now())
+        return lambda: table.space.write(address, good, self.now())
+
+
 def test_top_hyper_sv39():
     run_top(__file__, testcase="GuestRewriteSv39", run_name="test_top_hyper_sv39")
 
 
 def test_top_hyper_sv48():
     run_top(__file__, testcase="GuestRewriteSv48", run_name="test_top_hyper_sv48")
+
+
+def test_top_hyper_refault():
+    run_top(__file__, testcase="FaultsNotKept", run_name="test_top_hyper_refault")
 
 
 def test_top_hyper_adue():
