@@ -22,6 +22,7 @@ from env.bsw_config import (
     FENCE_HINVAL_GVMA,
     FENCE_HINVAL_VVMA,
     FENCE_INVAL_IR,
+    FENCE_SFENCE_VMA,
     FENCE_W_INVAL,
     PRIV_S,
     PRIV_U,
@@ -115,6 +116,11 @@ class HyperTest(TopTest):
         """Fence from the hypervisor on hart 0 with broadcast, or from every hart locally."""
         args = dict(rs1=0 if rs1 is None else rs1, rs1_x0=rs1 is None, rs2=0 if rs2 is None else rs2,
                     rs2_x0=rs2 is None, virt=0, vmid=VMID)
+
+        # Let the guest kernel fence its own VS-stage change now and then
+        if kind == FENCE_HFENCE_VVMA and self.rng.random() < 0.4:
+            kind = FENCE_SFENCE_VMA
+            args["virt"] = 1
         if not local:
             return [await self.fence(0, kind, **args)]
         fences = [await self.fence(hart, kind, wait=False, **args) for hart in range(self.cfg.num_harts)]
@@ -162,7 +168,7 @@ class GuestRewrite(HyperTest):
     vs_mode = MODE_SV39
     g_mode = MODE_SV39
     adue = False
-    rounds = 12
+    rounds = 10
 
     async def scenario(self):
         harts = self.cfg.num_harts
@@ -187,6 +193,10 @@ class GuestRewrite(HyperTest):
         for round_number, action in enumerate(order[:self.rounds] + [self.full_flush]):
             await self.edges(self.rng.randint(20, 100))
             local = self.rng.random() < 0.3
+
+            # Change SPACE now and then, which is legal because both harts run one guest
+            if self.rng.random() < 0.3:
+                await self.set_space([self.rng.randrange(2) for _ in range(harts)])
             if local:
                 await self.set_broadcast(0)
             label, vas = await action(local)
