@@ -194,23 +194,41 @@ Test files
        with remaps, fences, ASID switches and ASID fences.
    * - ``dv/top/test_top_hyper.py``
      - A hypervisor rewrites the tables of a running guest while all four
-       ports translate in it, in Sv39 over Sv39x4 (``test_top_hyper_sv39``,
-       twelve rewrites) and Sv48 over Sv48x4 (``test_top_hyper_sv48``,
-       eight). The rewrites are a G-stage remap and a G-stage loss of W and
-       X, each fenced by HFENCE.GVMA with the GPA and with or without the
-       VMID, a VS-stage remap and a VS-stage loss of W and U, each fenced by
-       HFENCE.VVMA with the address and with or without the ASID, a 64 KiB
-       VS-stage NAPOT page split into rotated 4 KiB pages and fenced at one
-       address of the range, then merged back under SFENCE.W.INVAL, sixteen
-       HINVAL.VVMA and SFENCE.INVAL.IR, the same split and merge of a 64 KiB
-       G-stage NAPOT leaf with HINVAL.GVMA, and a 2 MiB leaf of either stage
-       turned into a table of shifted 4 KiB pages, fenced at one address, and
-       turned back into a leaf, fenced without an address. The harts share
-       one SPACE. Fences are broadcast from hart 0, or in about a third of
-       the rewrites issued locally by every hart. After every done each
-       changed address is read on every port and compared with the model on
-       the new tables, and the run ends with HFENCE.GVMA and HFENCE.VVMA
-       without operands. The order of the rewrites follows the seed.
+       ports translate in it, one pytest function per case: Sv39 over Sv39x4
+       (``GuestRewriteSv39``, ten rewrites), Sv48 over Sv48x4
+       (``GuestRewriteSv48``, eight) and Sv39 over Sv39x4 with hardware A/D
+       update in both stages and every data leaf clean
+       (``GuestRewriteAdue``, eight). The rewrites are taken from this list
+       in an order that the seed sets: a G-stage remap and a G-stage loss of
+       W and X, each fenced by HFENCE.GVMA with the GPA and with or without
+       the VMID; a VS-stage remap and a VS-stage loss of W and U, each fenced
+       by HFENCE.VVMA, or by the guest's own SFENCE.VMA with V 1, with the
+       address and with or without the ASID; a 64 KiB VS-stage NAPOT page
+       split into rotated 4 KiB pages and fenced at one address of the range,
+       then merged back under SFENCE.W.INVAL, sixteen HINVAL.VVMA and
+       SFENCE.INVAL.IR; the same split and merge of a 64 KiB G-stage NAPOT
+       leaf with HINVAL.GVMA; a 2 MiB leaf of either stage turned into a
+       table of shifted 4 KiB pages, fenced at one address, and turned back
+       into a leaf, fenced without an address; a VS-stage table page at any
+       level moved by the hypervisor to a new host page and fenced by
+       HFENCE.GVMA with its GPA; a VS-stage level 0 table copied by the guest
+       to a new guest page, its pointer rewritten and fenced without an
+       address; and the G-stage level 0 table that maps the guest's 4 KiB
+       pages and its table pages copied to a new page and fenced by
+       HFENCE.GVMA without an address. A page that a move frees is then
+       filled with leaves to a poison page. Fences are broadcast from hart 0,
+       or in about a third of the rewrites issued locally by every hart, and
+       SPACE is changed between shared and private values as the rewrites
+       go. After every done each changed address is read on every port and
+       compared with the model on the new tables, and every run ends with
+       HFENCE.GVMA and HFENCE.VVMA without operands. ``FaultsNotKept``: an
+       invalid leaf, an invalid pointer, a missing W and a clear A in the
+       single stage, an invalid leaf and a missing W in the VS stage, and an
+       invalid final leaf, a missing W and an invalid leaf of a VS table page
+       in the G stage fault on every port, are then fixed without a fence,
+       and the next request of every port must get the translation, because
+       faults are never cached. The model alone would also accept the old
+       fault there.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host

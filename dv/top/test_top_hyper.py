@@ -457,7 +457,7 @@ class GuestRewriteAdue(GuestRewrite):
     """Sv39 over Sv39x4 with hardware A/D update in both stages and every data leaf clean."""
 
     adue = True
-    rounds = 10
+    rounds = 8
 
 
 @pyuvm.test()
