@@ -1,5 +1,6 @@
 """Hypervisor rewrites of a running guest's tables at the top level"""
 
+import cocotb
 import pyuvm
 
 from top_build import run_top
@@ -181,6 +182,7 @@ class GuestRewrite(HyperTest):
             await self.set_context(hart, **guest.contexts())
         await self.set_broadcast((1 << harts) - 1)
 
+        bursts = []
         traffic = [self.random_traffic(port, 10 ** 6, guest.addresses, virt=1, privs=(PRIV_S, PRIV_U),
                                        accs=(ACC_READ, ACC_WRITE), max_gap=3) for port in range(self.cfg.num_l1)]
         # Take every action once per pass, in a new order each pass
@@ -193,6 +195,10 @@ class GuestRewrite(HyperTest):
         for round_number, action in enumerate(order[:self.rounds] + [self.full_flush]):
             await self.edges(self.rng.randint(20, 100))
             local = self.rng.random() < 0.3
+
+            # Start a burst of fences that change nothing from the last hart now and then
+            if self.rng.random() < 0.3:
+                bursts.append(cocotb.start_soon(self.fence_burst(harts - 1, self.rng.randint(4, 12))))
 
             # Change SPACE now and then, which is legal because both harts run one guest
             if self.rng.random() < 0.3:
@@ -209,8 +215,27 @@ class GuestRewrite(HyperTest):
             # Flush every stage now and then, so the model has few PTE versions to try
             if round_number % 6 == 5 and round_number < self.rounds:
                 await self.full_flush(False)
+        for burst in bursts:
+            await burst
         await self.stop_traffic(traffic)
         await self.drain()
+
+    async def fence_burst(self, hart, count):
+        """Present fences back to back without waiting for their done."""
+        fences = []
+        for _ in range(count):
+            choice = self.rng.randrange(3)
+            if choice == 0:
+                address = self.rng.choice(self.guest.addresses) + 0x80_0000
+                args = dict(kind=FENCE_HFENCE_VVMA, rs1=address, rs1_x0=False, rs2=ASID, rs2_x0=False)
+            elif choice == 1:
+                args = dict(kind=FENCE_HFENCE_GVMA, rs1=(0x3000_0000 + self.rng.randrange(0, 1 << 20, 4096)) >> 2,
+                            rs1_x0=False, rs2=VMID, rs2_x0=False)
+            else:
+                args = dict(kind=FENCE_SFENCE_VMA, rs2=ASID + 1, rs2_x0=False, virt=1)
+            fences.append(await self.fence(hart, vmid=VMID, wait=False, **args))
+        for fence in fences:
+            await self.wait_fence(fence)
 
     # G-stage leaves
 
