@@ -253,6 +253,13 @@ Test files
        and with V 1 for a VS-stage-only guest, while every port translates.
        Only the done of SFENCE.INVAL.IR is awaited, and every remapped page
        is then read on every port and compared with the model.
+       ``NapotChurn``: two 64 KiB NAPOT ranges of one table, one of them
+       global, are split into rotated 4 KiB pages and merged back 24 times
+       while every port translates pages of both ranges back to back, so
+       4 KiB fills and NAPOT installs of one range meet in the slices. A
+       split is fenced at one address of the range, and a merge by an ASID
+       fence or by sixteen SINVAL.VMA between SFENCE.W.INVAL and
+       SFENCE.INVAL.IR.
    * - ``dv/top/test_top_age.py``
      - The sequence-number limit. The R channel of slice 1 is held while a
        hart presents 160 local SFENCE.VMA of an ASID that no translation uses.

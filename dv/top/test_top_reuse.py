@@ -14,6 +14,7 @@ from model.pagetable import (
     PageAllocator,
     PageTable,
     make_envcfg,
+    make_pte,
 )
 from model.refmodel import Outcome, Request, predict
 from model.spaces import SharedSpaceModel, SpaceHistory
@@ -382,12 +383,80 @@ class SvinvalUnderTraffic(ReuseTest):
                                 rs2_x0=rs2 is None, virt=virt, vmid=vmid, wait=False)
 
 
+@pyuvm.test()
+class NapotChurn(ReuseTest):
+    """Two 64 KiB NAPOT ranges are split into 4 KiB pages and merged back again and again while every port
+    translates pages of both ranges, so 4 KiB fills and NAPOT installs of one range meet in the slices.
+
+    One range is global. A split is fenced at one address of the range, a merge by an ASID fence
+    or by sixteen SINVAL.VMA, and the harts share one SPACE and one table.
+    """
+
+    async def scenario(self):
+        self.short_memory()
+        harts = self.cfg.num_harts
+        table = self.single_table(MODE_SV39)
+        ranges = []
+        for index, global_bit in enumerate((0, 1)):
+            va = 0x2200_0000 + index * 0x1_0000 + index * 0x20_0000
+            mapping = table.map(va, self.data_page(1 << 16), SIZE_64K, g=global_bit, **LEAF)
+            ranges.append(dict(va=va, pa=mapping.pa, g=global_bit, split=False))
+        await self.set_space([0] * harts)
+        await self.set_broadcast((1 << harts) - 1)
+        for hart in range(harts):
+            await self.set_context(hart, satp=table.atp(ASID), menvcfg=make_envcfg(0, 0))
+        addresses = [entry["va"] + page * 0x1000 for entry in ranges for page in range(16)]
+        traffic = [self.random_traffic(port, 10 ** 6, addresses, privs=(PRIV_S, PRIV_U), accs=(ACC_READ, ACC_WRITE),
+                                       max_gap=1) for port in range(self.cfg.num_l1)]
+        for step in range(24):
+            await self.edges(self.rng.randint(10, 80))
+            entry = self.rng.choice(ranges)
+            now = self.now()
+            flags = dict(LEAF, g=entry["g"])
+            if not entry["split"]:
+                shift = self.rng.randrange(1, 16)
+                for page in range(16):
+                    table.write_pte(entry["va"] + page * 0x1000, 0,
+                                    make_pte((entry["pa"] >> 12) + (page + shift) % 16, **flags), now)
+                entry["split"] = True
+                await self.edges(1)
+                target = entry["va"] + self.rng.randrange(0, 1 << 16, 8)
+                await self.fence(self.rng.randrange(harts), FENCE_SFENCE_VMA, rs1=target, rs1_x0=False)
+                label = f"split {entry['va']:#x} rotated by {shift}, fenced at {target:#x}"
+            else:
+                for page in range(16):
+                    table.write_pte(entry["va"] + page * 0x1000, 0,
+                                    make_pte((entry["pa"] >> 12) | 0x8, n=1, **flags), now)
+                entry["split"] = False
+                await self.edges(1)
+                hart = self.rng.randrange(harts)
+                if entry["g"] or self.rng.random() < 0.5:
+                    await self.fence(hart, FENCE_W_INVAL, wait=False)
+                    for page in range(16):
+                        await self.fence(hart, FENCE_SINVAL_VMA, rs1=entry["va"] + page * 0x1000, rs1_x0=False,
+                                         wait=False)
+                    await self.wait_fence(await self.fence(hart, FENCE_INVAL_IR, wait=False))
+                    label = f"merge {entry['va']:#x}, sixteen SINVAL.VMA"
+                else:
+                    await self.fence(hart, FENCE_SFENCE_VMA, rs2=ASID, rs2_x0=False)
+                    label = f"merge {entry['va']:#x}, ASID fence"
+            self.logger.info(f"step {step} edge {self.edge}: {label}, {self.scoreboard.checked} responses checked")
+            await self.check_now(label, range(self.cfg.num_l1), [entry["va"] + page * 0x1000 for page in (0, 7, 15)],
+                                 0)
+        await self.stop_traffic(traffic)
+        await self.drain()
+
+
 def test_top_reuse_spaces():
     run_top(__file__, testcase="AsidVmidReuseUnderTraffic", run_name="test_top_reuse_spaces")
 
 
 def test_top_reuse_modes():
     run_top(__file__, testcase="ModeFlipsInFlight", run_name="test_top_reuse_modes")
+
+
+def test_top_reuse_napot():
+    run_top(__file__, testcase="NapotChurn", run_name="test_top_reuse_napot")
 
 
 def test_top_reuse_svinval():
