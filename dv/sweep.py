@@ -31,15 +31,20 @@ def case_results(build, name, seed):
     """Return (case, passed, first message) for every cocotb case of one file at one seed."""
     rows = []
     for folder in sorted(build.glob(f"top_small_test_top_{name}*_seed{seed}")):
-        results = folder / "results.xml"
-        if not results.is_file():
-            continue
-        for case in ElementTree.parse(results).iter("testcase"):
-            problem = case.find("failure")
-            if problem is None:
-                problem = case.find("error")
-            message = "" if problem is None else (problem.get("message") or problem.text or "").strip()
-            rows.append((case.get("name"), problem is None, message.splitlines()[0][:200] if message else ""))
+        for results in folder.glob("*.result.xml"):
+            rows += cases_of(results)
+    return rows
+
+
+def cases_of(results):
+    """Return (case, passed, first message) for every case of one cocotb results file."""
+    rows = []
+    for case in ElementTree.parse(results).iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        message = "" if problem is None else (problem.get("message") or problem.text or "").strip()
+        rows.append((case.get("name"), problem is None, message.splitlines()[0][:200] if message else ""))
     return rows
 
 
