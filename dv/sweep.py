@@ -61,6 +61,11 @@ def run_one(build, logs, name, seed):
     path = REPO / "dv" / "top" / f"test_top_{name}.py"
     log = logs / f"{name}_seed{seed}.log"
     env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build))
+
+    # Remove the results of an earlier run, so a crash is never read as a pass
+    for folder in build.glob(f"top_small_test_top_{name}*_seed{seed}"):
+        for stale in folder.glob("*.result.xml"):
+            stale.unlink()
     start = time.time()
     with log.open("w") as handle:
         code = subprocess.call([sys.executable, "-m", "pytest", "-q", "-p", "no:xdist", str(path)],
