@@ -228,7 +228,13 @@ Test files
        in the G stage fault on every port, are then fixed without a fence,
        and the next request of every port must get the translation, because
        faults are never cached. The model alone would also accept the old
-       fault there.
+       fault there. ``GvmaRemovesGuestEntries``: six VS-stage leaves of a
+       nested guest are remapped with every L1 warm and fenced only by
+       HFENCE.GVMA by VMID or for every VMID, four times. The interface
+       lists every V 1 translation of the VMID as covered by these forms, so
+       every port must then get the new leaves. The model judges fences stage
+       by stage as the architecture does and would accept the old VS-stage
+       leaves, so this case compares with the model on memory as it is now.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host

@@ -584,6 +584,37 @@ class FaultsNotKept(HyperTest):
         return lambda: table.space.write(address, good, self.now())
 
 
+@pyuvm.test()
+class GvmaRemovesGuestEntries(HyperTest):
+    """HFENCE.GVMA without an address covers every V=1 translation of its VMID, VS-stage changes included.
+
+    Only VS-stage leaves are remapped, and the fence is HFENCE.GVMA by VMID or for every VMID.
+    The interface lists these translations as covered, so every port must see the new leaves
+    after done. The model judges fences stage by stage, as the architecture does, and would also
+    accept the old VS-stage leaves, so the new outcome is checked here against the model on
+    memory as it is now.
+    """
+
+    async def scenario(self):
+        harts = self.cfg.num_harts
+        guest = Guest(self, MODE_SV39, MODE_SV39)
+        self.guest = guest
+        for hart in range(harts):
+            await self.set_context(hart, **guest.contexts())
+        await self.set_broadcast((1 << harts) - 1)
+        vas = [mapping.va for mapping in guest.vs4k[:6]]
+        for step, rs2 in enumerate((VMID, None, VMID, None)):
+            await self.check_now(f"step {step} warm-up", vas)
+            for mapping in guest.vs4k[:6]:
+                target = self.rng.choice([entry for entry in guest.g4k if entry.va != mapping.pa])
+                guest.vs.remap(mapping, self.now(), pa=target.va)
+            await self.edges(1)
+            fence = await self.fence(step % harts, FENCE_HFENCE_GVMA, rs2=0 if rs2 is None else rs2,
+                                     rs2_x0=rs2 is None)
+            self.logger.info(f"step {step}: six VS-stage leaves remapped, {fence} done in {fence.latency} cycles")
+            await self.check_now(f"step {step} after HFENCE.GVMA", vas)
+
+
 def test_top_hyper_sv39():
     run_top(__file__, testcase="GuestRewriteSv39", run_name="test_top_hyper_sv39")
 
@@ -594,6 +625,10 @@ def test_top_hyper_sv48():
 
 def test_top_hyper_refault():
     run_top(__file__, testcase="FaultsNotKept", run_name="test_top_hyper_refault")
+
+
+def test_top_hyper_gvma():
+    run_top(__file__, testcase="GvmaRemovesGuestEntries", run_name="test_top_hyper_gvma")
 
 
 def test_top_hyper_adue():
