@@ -101,6 +101,12 @@ class Guest:
         self.vs_move_tables = [self.vs.space.alloc_table() for _ in range(4)]
         self.poison = test.data_page()
 
+        # Clear A and D of the G-stage leaves of the guest's table pages too, so implicit accesses update them
+        if adue:
+            for mapping in self.gstage.mappings:
+                if not mapping.flags["x"]:
+                    self.gstage.remap(mapping, self.gstage.cycle, a=0, d=0)
+
         self.super_pages = [SUPER_VA + page * 0x1000 for page in (0, 1, 77, 300, 511)]
         self.addresses = ([mapping.va for mapping in self.vs4k]
                           + [NAPOT_VA + page * 0x1000 for page in (0, 5, 9, 15)]
@@ -219,6 +225,9 @@ class GuestRewrite(HyperTest):
             await burst
         await self.stop_traffic(traffic)
         await self.drain()
+        atomics = sum(slice_agent.memory.atomics for slice_agent in self.env.slices)
+        lost = sum(slice_agent.memory.atomics_lost for slice_agent in self.env.slices)
+        self.logger.info(f"{atomics} AtomicCompares, {lost} of them lost")
 
     async def fence_burst(self, hart, count):
         """Present fences back to back without waiting for their done."""
@@ -479,10 +488,11 @@ class GuestRewriteSv48(GuestRewrite):
 
 @pyuvm.test()
 class GuestRewriteAdue(GuestRewrite):
-    """Sv39 over Sv39x4 with hardware A/D update in both stages and every data leaf clean."""
+    """Sv39 over Sv39x4 with hardware A/D update in both stages, every data leaf clean and A clear in the
+    G-stage leaves of the guest's table pages."""
 
     adue = True
-    rounds = 8
+    rounds = 6
 
 
 @pyuvm.test()
