@@ -197,8 +197,9 @@ Test files
        ports translate in it, one pytest function per case: Sv39 over Sv39x4
        (``GuestRewriteSv39``, ten rewrites), Sv48 over Sv48x4
        (``GuestRewriteSv48``, eight) and Sv39 over Sv39x4 with hardware A/D
-       update in both stages and every data leaf clean
-       (``GuestRewriteAdue``, eight). The rewrites are taken from this list
+       update in both stages, every data leaf clean and A clear in the
+       G-stage leaves of the guest's table pages (``GuestRewriteAdue``,
+       six). The rewrites are taken from this list
        in an order that the seed sets: a G-stage remap and a G-stage loss of
        W and X, each fenced by HFENCE.GVMA with the GPA and with or without
        the VMID; a VS-stage remap and a VS-stage loss of W and U, each fenced
@@ -217,9 +218,11 @@ Test files
        pages and its table pages copied to a new page and fenced by
        HFENCE.GVMA without an address. A page that a move frees is then
        filled with leaves to a poison page. Fences are broadcast from hart 0,
-       or in about a third of the rewrites issued locally by every hart, and
-       SPACE is changed between shared and private values as the rewrites
-       go. After every done each changed address is read on every port and
+       or in about a third of the rewrites issued locally by every hart, , SPACE is
+       changed between shared and private values as the rewrites go, and
+       hart 1 presents bursts of 4 to 12 fences that change nothing (by-address
+       HFENCE.VVMA and HFENCE.GVMA of other pages and SFENCE.VMA with V 1 of
+       another ASID) without waiting for their done. After every done each changed address is read on every port and
        compared with the model on the new tables, and every run ends with
        HFENCE.GVMA and HFENCE.VVMA without operands. ``FaultsNotKept``: an
        invalid leaf, an invalid pointer, a missing W and a clear A in the
