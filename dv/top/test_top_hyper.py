@@ -228,6 +228,11 @@ class GuestRewrite(HyperTest):
         atomics = sum(slice_agent.memory.atomics for slice_agent in self.env.slices)
         lost = sum(slice_agent.memory.atomics_lost for slice_agent in self.env.slices)
         self.logger.info(f"{atomics} AtomicCompares, {lost} of them lost")
+        latencies = [item.latency for sequence, _ in traffic for item in sequence.sent if item.valid_edge is not None]
+        fences = [fence.latency for hart in self.env.harts for fence in hart.driver.issued_fences
+                  if fence.done_edge is not None]
+        self.logger.info(f"longest answer {max(latencies)} cycles over {len(latencies)} requests, longest fence "
+                         f"{max(fences)} cycles over {len(fences)} fences")
 
     async def fence_burst(self, hart, count):
         """Present fences back to back without waiting for their done."""
