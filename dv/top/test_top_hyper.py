@@ -38,7 +38,8 @@ NAPOT_VA = 0x4010_0000
 SUPER_VA = 0x4020_0000
 GNAPOT_VA = 0x4040_0000
 PAGES_4K = 10
-MEMORY_LATENCY = (30, 90)
+# Memory latency by seed, so seed 1 keeps (30, 90) and a sweep also tries short and long reads
+MEMORY_LATENCIES = ((4, 20), (30, 90), (60, 120))
 LEAF = dict(r=1, w=1, x=1, u=1)
 
 
@@ -179,8 +180,10 @@ class GuestRewrite(HyperTest):
 
     async def scenario(self):
         harts = self.cfg.num_harts
+        latency = MEMORY_LATENCIES[self.seed % len(MEMORY_LATENCIES)]
+        self.logger.info(f"memory latency {latency[0]} to {latency[1]} cycles")
         for slice_agent in self.env.slices:
-            slice_agent.memory.min_latency, slice_agent.memory.max_latency = MEMORY_LATENCY
+            slice_agent.memory.min_latency, slice_agent.memory.max_latency = latency
         guest = Guest(self, self.vs_mode, self.g_mode, self.adue)
         self.guest = guest
         await self.set_space([0] * harts)

@@ -38,7 +38,8 @@ from env.bsw_scoreboard import BswScoreboard
 from env.bsw_tests import TopTest
 
 ASID = 7
-MEMORY_LATENCY = (30, 90)
+# Memory latency by seed, so seed 1 keeps (30, 90) and a sweep also tries short and long reads
+MEMORY_LATENCIES = ((4, 20), (30, 90), (60, 120))
 LEAF = dict(r=1, w=1, x=1, u=1, a=1, d=1)
 SHARED_VA = 0x7000_0000
 PRIVATE_VA = 0x7100_0000
@@ -65,8 +66,10 @@ class ReuseTest(TopTest):
         self.scoreboard.spaces.write(self.edge, values)
 
     def short_memory(self):
+        latency = MEMORY_LATENCIES[self.seed % len(MEMORY_LATENCIES)]
+        self.logger.info(f"memory latency {latency[0]} to {latency[1]} cycles")
         for slice_agent in self.env.slices:
-            slice_agent.memory.min_latency, slice_agent.memory.max_latency = MEMORY_LATENCY
+            slice_agent.memory.min_latency, slice_agent.memory.max_latency = latency
 
     async def check_now(self, label, ports, vas, virt):
         """Read every address on the given ports and compare with the model on memory as it is now."""
