@@ -105,9 +105,9 @@ class ReuseTest(TopTest):
 class Image:
     """Single-stage or VS-stage table with one global page and private pages at fixed addresses."""
 
-    def __init__(self, table, data_page, pages=6):
+    def __init__(self, table, data_page, pages=6, shared_pa=None):
         self.table = table
-        self.shared = table.map(SHARED_VA, data_page(), SIZE_4K, g=1, **LEAF)
+        self.shared = table.map(SHARED_VA, shared_pa or data_page(), SIZE_4K, g=1, **LEAF)
         self.private = [table.map(PRIVATE_VA + index * 0x1000, data_page(), SIZE_4K, **LEAF)
                         for index in range(pages)]
 
@@ -121,7 +121,8 @@ class AsidVmidReuseUnderTraffic(ReuseTest):
     """Guests on both harts share ASID 7 and a global address; VMIDs, ASIDs and global pages are reused under traffic.
 
     Port 2h runs host (V=0) traffic under the hart's satp, whose ASID is 7 plus the hart number
-    and which maps the global address too, and port 2h+1 runs guest traffic. The harts share one
+    and which maps the global address to one page for every hart, and port 2h+1 runs guest
+    traffic. The harts share one
     SPACE, as under one hypervisor. A hart's guest port is paused while its
     hypervisor switches it to another guest, as a hypervisor does not run a guest whose VMID
     it has not yet fenced, and the other ports keep translating.
@@ -143,7 +144,9 @@ class AsidVmidReuseUnderTraffic(ReuseTest):
 
             return gstage, Image(vs, guest_page)
 
-        hosts = [Image(self.single_table(MODE_SV39), self.data_page) for _ in range(harts)]
+        # The hosts run under one operating system, so their global page is the same in every table
+        host_global = self.data_page()
+        hosts = [Image(self.single_table(MODE_SV39), self.data_page, shared_pa=host_global) for _ in range(harts)]
         guests = [new_guest() for _ in range(harts)]
         vmids = [hart + 1 for hart in range(harts)]
         await self.set_space([0] * harts)
