@@ -117,6 +117,7 @@ make lint test elab coverage formal mutants
 | `make formal` | The SymbiYosys proofs of `formal/` (see the test plan) |
 | `make mutants` | Every row of the mutant table, `BSW_JOBS` rows at a time, with the results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models, with rumur (outside CI) |
+| `make sweep` | The random top-level tests over a range of seeds on the reduced build, with one result line per file and seed (outside CI, see the test plan) |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 at 600 MHz and OpenSTA on the synthesized netlist (outside CI, needs `FLOW_HOME`) |
 | `make synth-top`, `make sta-top` | The full-size top built from unit netlists, and its timing (outside CI, needs `FLOW_HOME`) |
 | `make gate` | The gate-level checks of the synthesized reduced top in Icarus (outside CI, needs `FLOW_HOME`) |
