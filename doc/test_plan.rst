@@ -224,7 +224,14 @@ Test files
        HFENCE.VVMA and HFENCE.GVMA of other pages and SFENCE.VMA with V 1 of
        another ASID) without waiting for their done. After every done each changed address is read on every port and
        compared with the model on the new tables, and every run ends with
-       HFENCE.GVMA and HFENCE.VVMA without operands. ``FaultsNotKept``: an
+       HFENCE.GVMA and HFENCE.VVMA without operands. ``HotPageRewrite``:
+       every port requests two guest pages back to back while the
+       hypervisor remaps the G-stage or the VS-stage leaf of one of them 60
+       times, 5 to 40 cycles apart, each fenced by address and awaited, so
+       fences keep meeting walks and fills of the same translations. The
+       memory latency of these cases and of ``dv/top/test_top_reuse.py`` is
+       4 to 20, 30 to 90 or 60 to 120 cycles by seed, and 30 to 90 at seed 1.
+       ``FaultsNotKept``: an
        invalid leaf, an invalid pointer, a missing W and a clear A in the
        single stage, an invalid leaf and a missing W in the VS stage, and an
        invalid final leaf, a missing W and an invalid leaf of a VS table page

@@ -504,6 +504,50 @@ class GuestRewriteAdue(GuestRewrite):
 
 
 @pyuvm.test()
+class HotPageRewrite(GuestRewrite):
+    """Every port hammers two guest pages while the hypervisor remaps their G-stage or VS-stage leaf every few
+    dozen cycles and fences each remap by address, so fences keep meeting walks and fills of the same pages."""
+
+    async def scenario(self):
+        harts = self.cfg.num_harts
+        latency = MEMORY_LATENCIES[self.seed % len(MEMORY_LATENCIES)]
+        self.logger.info(f"memory latency {latency[0]} to {latency[1]} cycles")
+        for slice_agent in self.env.slices:
+            slice_agent.memory.min_latency, slice_agent.memory.max_latency = latency
+        guest = Guest(self, MODE_SV39, MODE_SV39)
+        self.guest = guest
+        await self.set_space([0] * harts)
+        for hart in range(harts):
+            await self.set_context(hart, **guest.contexts())
+        await self.set_broadcast((1 << harts) - 1)
+        hot = guest.vs4k[:2]
+        traffic = [self.random_traffic(port, 10 ** 6, [mapping.va for mapping in hot], virt=1,
+                                       privs=(PRIV_S, PRIV_U), accs=(ACC_READ, ACC_WRITE), max_gap=1)
+                   for port in range(self.cfg.num_l1)]
+        latencies = []
+        for step in range(60):
+            await self.edges(self.rng.randint(5, 40))
+            mapping = self.rng.choice(hot)
+            if self.rng.random() < 0.5:
+                entry = next(entry for entry in guest.g4k if entry.va == mapping.pa)
+                guest.gstage.remap(entry, self.now(), pa=self.data_page())
+                await self.edges(1)
+                fences = await self.hyper_fence(FENCE_HFENCE_GVMA, rs1=entry.va >> 2, rs2=self.rng.choice((VMID, None)))
+            else:
+                target = self.rng.choice([entry for entry in guest.g4k if entry.va != mapping.pa])
+                guest.vs.remap(mapping, self.now(), pa=target.va)
+                await self.edges(1)
+                fences = await self.hyper_fence(FENCE_HFENCE_VVMA, rs1=mapping.va, rs2=self.rng.choice((ASID, None)))
+            latencies += [fence.latency for fence in fences]
+            if step % 10 == 9:
+                self.logger.info(f"step {step} edge {self.edge}: {self.scoreboard.checked} responses checked, "
+                                 f"fence latency up to {max(latencies)} cycles")
+        await self.stop_traffic(traffic)
+        await self.drain()
+        await self.check_now("hot pages at the end", [mapping.va for mapping in hot])
+
+
+@pyuvm.test()
 class FaultsNotKept(HyperTest):
     """A PTE that faulted is made valid or given the missing right without a fence: the next request must see it.
 
@@ -639,6 +683,10 @@ def test_top_hyper_sv39():
 
 def test_top_hyper_sv48():
     run_top(__file__, testcase="GuestRewriteSv48", run_name="test_top_hyper_sv48")
+
+
+def test_top_hyper_hot():
+    run_top(__file__, testcase="HotPageRewrite", run_name="test_top_hyper_hot")
 
 
 def test_top_hyper_refault():
