@@ -224,7 +224,11 @@ Test files
        HFENCE.VVMA and HFENCE.GVMA of other pages and SFENCE.VMA with V 1 of
        another ASID) without waiting for their done. After every done each changed address is read on every port and
        compared with the model on the new tables, and every run ends with
-       HFENCE.GVMA and HFENCE.VVMA without operands. ``HotPageRewrite``:
+       HFENCE.GVMA and HFENCE.VVMA without operands. ``GuestRewriteReset``
+       runs eight rewrites in Sv39 over Sv39x4 with two resets of the block
+       in mid-traffic between them, after which SPACE, the contexts and the
+       broadcast enables are written again and the guest goes on with the
+       tables as they are. ``HotPageRewrite``:
        every port requests two guest pages back to back while the
        hypervisor remaps the G-stage or the VS-stage leaf of one of them 60
        times, 5 to 40 cycles apart, each fenced by address and awaited, so

@@ -177,6 +177,7 @@ class GuestRewrite(HyperTest):
     g_mode = MODE_SV39
     adue = False
     rounds = 10
+    resets = 0
 
     async def scenario(self):
         harts = self.cfg.num_harts
@@ -201,8 +202,20 @@ class GuestRewrite(HyperTest):
         order = []
         while len(order) < self.rounds:
             order += self.rng.sample(actions, len(actions))
+        reset_rounds = set(self.rng.sample(range(1, self.rounds), self.resets))
         for round_number, action in enumerate(order[:self.rounds] + [self.full_flush]):
             await self.edges(self.rng.randint(20, 100))
+
+            # Reset the block with the guest's traffic in flight, then start the guest again
+            if round_number in reset_rounds:
+                busy = not all(core.idle for core in self.env.cores)
+                self.logger.info(f"round {round_number}: reset at edge {self.edge} with traffic busy={busy}")
+                self.sample_reset(busy)
+                await self.reset(self.rng.randint(2, 6))
+                await self.set_space([0] * harts)
+                for hart in range(harts):
+                    await self.set_context(hart, **guest.contexts())
+                await self.set_broadcast((1 << harts) - 1)
             local = self.rng.random() < 0.3
 
             # Start a burst of fences that change nothing from the last hart now and then
@@ -231,11 +244,13 @@ class GuestRewrite(HyperTest):
         atomics = sum(slice_agent.memory.atomics for slice_agent in self.env.slices)
         lost = sum(slice_agent.memory.atomics_lost for slice_agent in self.env.slices)
         self.logger.info(f"{atomics} AtomicCompares, {lost} of them lost")
-        latencies = [item.latency for sequence, _ in traffic for item in sequence.sent if item.valid_edge is not None]
+        answered = [item for sequence, _ in traffic for item in sequence.sent if item.valid_edge is not None]
+        slowest = max(answered, key=lambda item: item.latency)
         fences = [fence.latency for hart in self.env.harts for fence in hart.driver.issued_fences
                   if fence.done_edge is not None]
-        self.logger.info(f"longest answer {max(latencies)} cycles over {len(latencies)} requests, longest fence "
-                         f"{max(fences)} cycles over {len(fences)} fences")
+        self.logger.info(f"longest answer {slowest.latency} cycles over {len(answered)} requests ({slowest}, "
+                         f"accepted at edge {slowest.accept_edge}), longest fence {max(fences)} cycles over "
+                         f"{len(fences)} fences")
 
     async def fence_burst(self, hart, count):
         """Present fences back to back without waiting for their done."""
@@ -504,6 +519,14 @@ class GuestRewriteAdue(GuestRewrite):
 
 
 @pyuvm.test()
+class GuestRewriteReset(GuestRewrite):
+    """Sv39 over Sv39x4 with two resets of the block in mid-traffic between the rewrites."""
+
+    rounds = 8
+    resets = 2
+
+
+@pyuvm.test()
 class HotPageRewrite(GuestRewrite):
     """Every port hammers two guest pages while the hypervisor remaps their G-stage or VS-stage leaf every few
     dozen cycles and fences each remap by address, so fences keep meeting walks and fills of the same pages."""
@@ -683,6 +706,10 @@ def test_top_hyper_sv39():
 
 def test_top_hyper_sv48():
     run_top(__file__, testcase="GuestRewriteSv48", run_name="test_top_hyper_sv48")
+
+
+def test_top_hyper_reset():
+    run_top(__file__, testcase="GuestRewriteReset", run_name="test_top_hyper_reset")
 
 
 def test_top_hyper_hot():
