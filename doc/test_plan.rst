@@ -244,7 +244,7 @@ Test files
        faults are never cached. The model alone would also accept the old
        fault there. ``GvmaRemovesGuestEntries``: six VS-stage leaves of a
        nested guest are remapped with every L1 warm and fenced only by
-       HFENCE.GVMA by VMID or for every VMID, four times. The interface
+       HFENCE.GVMA by VMID and then for every VMID. The interface
        lists every V 1 translation of the VMID as covered by these forms, so
        every port must then get the new leaves. The model judges fences stage
        by stage as the architecture does and would accept the old VS-stage

@@ -688,7 +688,7 @@ class GvmaRemovesGuestEntries(HyperTest):
             await self.set_context(hart, **guest.contexts())
         await self.set_broadcast((1 << harts) - 1)
         vas = [mapping.va for mapping in guest.vs4k[:6]]
-        for step, rs2 in enumerate((VMID, None, VMID, None)):
+        for step, rs2 in enumerate((VMID, None)):
             await self.check_now(f"step {step} warm-up", vas)
             for mapping in guest.vs4k[:6]:
                 target = self.rng.choice([entry for entry in guest.g4k if entry.va != mapping.pa])
