@@ -544,6 +544,11 @@ class AxiMemory(uvm_component):
             if record.end_edge is None:
                 record.end_edge = edge
         self.scheduled.clear()
+
+        # Drop beats queued in the last cycle before reset, which cocotbext-axi keeps across its own reset
+        self.r_source.clear()
+        self.b_source.clear()
+        self.ar_sink.clear()
         self.held.clear()
         self.held_reads.clear()
         self.hold_all = False
