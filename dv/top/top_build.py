@@ -42,6 +42,12 @@ def sweep_seed():
     return int(text) if text else None
 
 
+def verilator_seed(seed):
+    """Return the seed of the random initial state, which BSW_VERILATOR_SEED can set apart from the stimulus."""
+    text = os.environ.get("BSW_VERILATOR_SEED")
+    return int(text) if text else seed
+
+
 def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_name=None):
     """Build the small or the full top with its checkers and run the cocotb tests of one file.
 
@@ -76,7 +82,7 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_na
         build_dir=build_dir,
         test_dir=test_dir,
         extra_env={"BSW_SIZE": size},
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{verilator_seed(seed)}"] + plusargs,
         results_xml=results_file(test_dir),
     )
     check_results(module, results)
