@@ -76,6 +76,11 @@ You can run one file at one seed with pytest as well:
 
    BSW_SEED=17 python3 -m pytest -q dv/top/test_top_hyper.py
 
+``BSW_SEED`` sets both the stimulus and the random initial state of the
+model (``+verilator+seed``). Set ``BSW_VERILATOR_SEED`` as well to keep the
+initial state of one seed while the stimulus changes, for example
+``BSW_VERILATOR_SEED=1``, which is the state that CI runs from.
+
 Test files
 ----------
 
