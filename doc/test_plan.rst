@@ -285,6 +285,15 @@ Test files
        split is fenced at one address of the range, and a merge by an ASID
        fence or by sixteen SINVAL.VMA between SFENCE.W.INVAL and
        SFENCE.INVAL.IR.
+   * - ``dv/top/test_top_initial.py``
+     - ``RegisterMap`` of ``dv/top/test_top_basic.py`` from the random
+       initial state of seeds 6 and 11. Both are expected failures (pytest
+       xfail, not strict): at time 0, before the first reset,
+       ``bsw_top_sva`` ``a_ctx_pair`` fires at seed 6 and the L1 array twin
+       ``a_array_no_overlap`` at seed 11, on flop state that no reset has
+       cleared yet. In a run of ``RegisterMap`` over seeds 6 to 20, seeds 6,
+       11, 12, 16 and 20 failed this way. These runs are left out of
+       ``make coverage``, because they stop before writing cover points.
    * - ``dv/top/test_top_age.py``
      - The sequence-number limit. The R channel of slice 1 is held while a
        hart presents 160 local SFENCE.VMA of an ASID that no translation uses.
