@@ -81,6 +81,44 @@ model (``+verilator+seed``). Set ``BSW_VERILATOR_SEED`` as well to keep the
 initial state of one seed while the stimulus changes, for example
 ``BSW_VERILATOR_SEED=1``, which is the state that CI runs from.
 
+The last sweep ran on the reduced build, one run of each kind at a time on a
+machine shared with other builds. The table counts one run per file and
+seed. "Own state" means the initial state of the run's seed, "state 1" means
+``BSW_VERILATOR_SEED=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - File
+     - Seeds run
+     - Result
+   * - ``traffic``
+     - 2 to 7 (own state), 6 and 8 to 10 (state 1)
+     - All pass except seed 6 with its own state
+   * - ``fences``, ``spaces``
+     - 2 to 7 (own state), 6, 8 and 9 (state 1)
+     - All pass except seed 6 with its own state
+   * - ``modes``, ``corners``
+     - 2 to 6 (own state), 6, 8 and 9 (state 1)
+     - All pass except seed 6 with its own state
+   * - ``ad``
+     - 2 to 4 (own state)
+     - All pass
+   * - ``hyper``, ``reuse``
+     - 2 to 7 (own state), 3, 6 and 7 (state 1)
+     - All pass at state 1. With their own state, seed 6 fails, seed 3
+       of ``reuse`` failed on a fault of the case itself and seed 7 of
+       ``hyper`` on a fault of the memory model, both since fixed. Seeds 2
+       to 4 ran earlier versions of these files with fewer cases.
+
+Every failure with its own state at seed 6 is the checker failure at time 0
+that ``dv/top/test_top_initial.py`` keeps as an expected failure. The fault
+of the memory model was that cocotbext-axi keeps queued R and B beats across
+its reset, so a read made before a reset was answered after it. The model
+now clears those queues at reset. No run showed a wrong translation, a wrong
+fault or a hang of the design.
+
 Test files
 ----------
 
