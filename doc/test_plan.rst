@@ -53,6 +53,72 @@ responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
 holds the cocotb results and the cover points of each case.
 
+Seed sweep
+----------
+
+The random top-level tests take their seed from ``BSW_SEED``, which is 1
+when it is not set, so CI always runs seed 1. ``make sweep`` runs chosen
+top-level files over a range of seeds on the reduced build, ``BSW_JOBS``
+runs at a time, and is not part of CI. Each run gets its own run folder
+(``top_small_<file>_seed<N>``) and log under ``sweep`` in the build folder,
+and one line per file and seed is appended to ``sweep/results.tsv`` with
+the verdict, the run time, the number of cases and the first failing case
+or error line. Runs already in that table are skipped, so you can stop a
+sweep and start it again.
+
+.. code-block:: sh
+
+   make sweep SWEEP_SEEDS=2-41 SWEEP_FILES="traffic fences hyper reuse"
+
+You can run one file at one seed with pytest as well:
+
+.. code-block:: sh
+
+   BSW_SEED=17 python3 -m pytest -q dv/top/test_top_hyper.py
+
+``BSW_SEED`` sets both the stimulus and the random initial state of the
+model (``+verilator+seed``). Set ``BSW_VERILATOR_SEED`` as well to keep the
+initial state of one seed while the stimulus changes, for example
+``BSW_VERILATOR_SEED=1``, which is the state that CI runs from.
+
+The last sweep ran on the reduced build, one run of each kind at a time on a
+machine shared with other builds. The table counts one run per file and
+seed. "Own state" means the initial state of the run's seed, "state 1" means
+``BSW_VERILATOR_SEED=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - File
+     - Seeds run
+     - Result
+   * - ``traffic``
+     - 2 to 7 (own state), 6 and 8 to 10 (state 1)
+     - All pass except seed 6 with its own state
+   * - ``fences``, ``spaces``
+     - 2 to 7 (own state), 6, 8 and 9 (state 1)
+     - All pass except seed 6 with its own state
+   * - ``modes``, ``corners``
+     - 2 to 6 (own state), 6, 8 and 9 (state 1)
+     - All pass except seed 6 with its own state
+   * - ``ad``
+     - 2 to 4 (own state)
+     - All pass
+   * - ``hyper``, ``reuse``
+     - 2 to 7 (own state), 3, 6 and 7 (state 1)
+     - All pass at state 1. With their own state, seed 6 fails, seed 3
+       of ``reuse`` failed on a fault of the case itself and seed 7 of
+       ``hyper`` on a fault of the memory model, both since fixed. Seeds 2
+       to 4 ran earlier versions of these files with fewer cases.
+
+Every failure with its own state at seed 6 is the checker failure at time 0
+that ``dv/top/test_top_initial.py`` keeps as an expected failure. The fault
+of the memory model was that cocotbext-axi keeps queued R and B beats across
+its reset, so a read made before a reset was answered after it. The model
+now clears those queues at reset. No run showed a wrong translation, a wrong
+fault or a hang of the design.
+
 Test files
 ----------
 
@@ -178,6 +244,103 @@ Test files
    * - ``dv/top/test_top_spaces.py``
      - Random traffic over global pages shared by the harts of one SPACE,
        with remaps, fences, ASID switches and ASID fences.
+   * - ``dv/top/test_top_hyper.py``
+     - A hypervisor rewrites the tables of a running guest while all four
+       ports translate in it, one pytest function per case: Sv39 over Sv39x4
+       (``GuestRewriteSv39``, ten rewrites), Sv48 over Sv48x4
+       (``GuestRewriteSv48``, eight) and Sv39 over Sv39x4 with hardware A/D
+       update in both stages, every data leaf clean and A clear in the
+       G-stage leaves of the guest's table pages (``GuestRewriteAdue``,
+       six). The rewrites are taken from this list
+       in an order that the seed sets: a G-stage remap and a G-stage loss of
+       W and X, each fenced by HFENCE.GVMA with the GPA and with or without
+       the VMID; a VS-stage remap and a VS-stage loss of W and U, each fenced
+       by HFENCE.VVMA, or by the guest's own SFENCE.VMA with V 1, with the
+       address and with or without the ASID; a 64 KiB VS-stage NAPOT page
+       split into rotated 4 KiB pages and fenced at one address of the range,
+       then merged back under SFENCE.W.INVAL, sixteen HINVAL.VVMA and
+       SFENCE.INVAL.IR; the same split and merge of a 64 KiB G-stage NAPOT
+       leaf with HINVAL.GVMA; a 2 MiB leaf of either stage turned into a
+       table of shifted 4 KiB pages, fenced at one address, and turned back
+       into a leaf, fenced without an address; a VS-stage table page at any
+       level moved by the hypervisor to a new host page and fenced by
+       HFENCE.GVMA with its GPA; a VS-stage level 0 table copied by the guest
+       to a new guest page, its pointer rewritten and fenced without an
+       address; and the G-stage level 0 table that maps the guest's 4 KiB
+       pages and its table pages copied to a new page and fenced by
+       HFENCE.GVMA without an address. A page that a move frees is then
+       filled with leaves to a poison page. Fences are broadcast from hart 0,
+       or in about a third of the rewrites issued locally by every hart, , SPACE is
+       changed between shared and private values as the rewrites go, and
+       hart 1 presents bursts of 4 to 12 fences that change nothing (by-address
+       HFENCE.VVMA and HFENCE.GVMA of other pages and SFENCE.VMA with V 1 of
+       another ASID) without waiting for their done. After every done each changed address is read on every port and
+       compared with the model on the new tables, and every run ends with
+       HFENCE.GVMA and HFENCE.VVMA without operands. ``GuestRewriteReset``
+       runs eight rewrites in Sv39 over Sv39x4 with two resets of the block
+       in mid-traffic between them, after which SPACE, the contexts and the
+       broadcast enables are written again and the guest goes on with the
+       tables as they are. ``HotPageRewrite``:
+       every port requests two guest pages back to back while the
+       hypervisor remaps the G-stage or the VS-stage leaf of one of them 60
+       times, 5 to 40 cycles apart, each fenced by address and awaited, so
+       fences keep meeting walks and fills of the same translations. The
+       memory latency of these cases and of ``dv/top/test_top_reuse.py`` is
+       4 to 20, 30 to 90 or 60 to 120 cycles by seed, and 30 to 90 at seed 1.
+       ``FaultsNotKept``: an
+       invalid leaf, an invalid pointer, a missing W and a clear A in the
+       single stage, an invalid leaf and a missing W in the VS stage, and an
+       invalid final leaf, a missing W and an invalid leaf of a VS table page
+       in the G stage fault on every port, are then fixed without a fence,
+       and the next request of every port must get the translation, because
+       faults are never cached. The model alone would also accept the old
+       fault there. ``GvmaRemovesGuestEntries``: six VS-stage leaves of a
+       nested guest are remapped with every L1 warm and fenced only by
+       HFENCE.GVMA by VMID and then for every VMID. The interface
+       lists every V 1 translation of the VMID as covered by these forms, so
+       every port must then get the new leaves. The model judges fences stage
+       by stage as the architecture does and would accept the old VS-stage
+       leaves, so this case compares with the model on memory as it is now.
+   * - ``dv/top/test_top_reuse.py``
+     - Address-space reuse and mode changes under traffic, one pytest
+       function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host
+       traffic on its ITLB port and guest traffic on its DTLB port, both
+       guests use ASID 7 with a global page at the same address in their own
+       VMID, and the harts share one SPACE. A VMID is given to a new guest
+       and fenced with HFENCE.GVMA by VMID, a guest reuses ASID 7 for a new
+       table that keeps the global page and fences it with SFENCE.VMA with V
+       1 and the ASID, a guest remaps its global page and fences its address
+       for every ASID, a host reuses its ASID with a new root, and the two
+       guests swap VMIDs. The port of the hart that switches is paused until
+       its fence is done, as a hypervisor does, while the other ports keep
+       translating. ``ModeFlipsInFlight``: 60 writes of ``satp``, ``vsatp``
+       and ``hgatp`` that flip between Bare, Sv39 and Sv48 (Sv39x4 and
+       Sv48x4) under one ASID and VMID with misses in flight and no fence,
+       where every combination of modes maps the addresses to its own pages
+       and one address is a 2 MiB page in Sv39 and a 64 KiB NAPOT page in
+       Sv48. ``SvinvalUnderTraffic``: sixteen runs of SFENCE.W.INVAL, one to
+       six SINVAL.VMA and SFENCE.INVAL.IR after remaps of 4 KiB, NAPOT,
+       2 MiB and global pages, from one hart with broadcast, from both harts
+       with local scope, with an SFENCE.VMA of the other hart inside the run,
+       and with V 1 for a VS-stage-only guest, while every port translates.
+       Only the done of SFENCE.INVAL.IR is awaited, and every remapped page
+       is then read on every port and compared with the model.
+       ``NapotChurn``: two 64 KiB NAPOT ranges of one table, one of them
+       global, are split into rotated 4 KiB pages and merged back 24 times
+       while every port translates pages of both ranges back to back, so
+       4 KiB fills and NAPOT installs of one range meet in the slices. A
+       split is fenced at one address of the range, and a merge by an ASID
+       fence or by sixteen SINVAL.VMA between SFENCE.W.INVAL and
+       SFENCE.INVAL.IR.
+   * - ``dv/top/test_top_initial.py``
+     - ``RegisterMap`` of ``dv/top/test_top_basic.py`` from the random
+       initial state of seeds 6 and 11. Both are expected failures (pytest
+       xfail, not strict): at time 0, before the first reset,
+       ``bsw_top_sva`` ``a_ctx_pair`` fires at seed 6 and the L1 array twin
+       ``a_array_no_overlap`` at seed 11, on flop state that no reset has
+       cleared yet. In a run of ``RegisterMap`` over seeds 6 to 20, seeds 6,
+       11, 12, 16 and 20 failed this way. These runs are left out of
+       ``make coverage``, because they stop before writing cover points.
    * - ``dv/top/test_top_age.py``
      - The sequence-number limit. The R channel of slice 1 is held while a
        hart presents 160 local SFENCE.VMA of an ASID that no translation uses.
