@@ -13,6 +13,7 @@ proofs=(
   "top.sby ci 480"
   "top_match.sby match 600"
   "l2_sa.sby match 400"
+  "l2_sa.sby lemmas 400"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"

@@ -23,7 +23,8 @@ match: read_slang -D BSW_FORMAL_TOP -D BSW_CHECK_MATCH -D BSW_CHECK_STRENGTHEN -
 match: -f rtl/bsw_formal.f rtl/formal/bsw_formal_l1_array.sv rtl/formal/bsw_formal_bind_l1_array.sv \
 match: rtl/formal/bsw_formal_l2_cam.sv rtl/formal/bsw_formal_bind_l2_cam.sv \
 match: rtl/formal/bsw_formal_pwc_node.sv rtl/formal/bsw_formal_bind_pwc_node.sv \
-match: rtl/formal/bsw_formal_pwc_leaf.sv rtl/formal/bsw_formal_bind_pwc_leaf.sv
+match: rtl/formal/bsw_formal_pwc_leaf.sv rtl/formal/bsw_formal_bind_pwc_leaf.sv \
+match: rtl/formal/bsw_formal_l2_pipe.sv rtl/formal/bsw_formal_bind_l2_pipe.sv
 sa: read_slang -D BSW_FORMAL_TOP -D BSW_CHECK_MATCH --allow-use-before-declare --top bsw_top_formal \
 sa_full: read_slang -D BSW_FORMAL_TOP -D BSW_CHECK_MATCH -D BSW_CHECK_ALL_PAIRS --allow-use-before-declare --top bsw_top_formal \
 sa_reach: read_slang -D BSW_FORMAL_TOP -D BSW_COVER_FILL --allow-use-before-declare --top bsw_top_formal \

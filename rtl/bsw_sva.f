@@ -22,6 +22,7 @@ rtl/sva/bsw_formal_twin_l1_env.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
 rtl/sva/bsw_formal_twin_l2_cam.sv
 rtl/sva/bsw_formal_twin_l2_sa.sv
+rtl/sva/bsw_formal_twin_l2_pipe.sv
 rtl/sva/bsw_formal_twin_pwc_node.sv
 rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv

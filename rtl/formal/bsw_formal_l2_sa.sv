@@ -5,10 +5,41 @@ module bsw_formal_l2_sa #(
     parameter L2_ROWS = 16,
     parameter L2_WAYS = 2
 ) (
-    input wire                          clk,
-    input wire                          rst_n,
+    input wire                         clk,
+    input wire                         rst_n,
     input wire [2*L2_ROWS*L2_WAYS-1:0] ent_valid,
-    input wire [       2*L2_WAYS-1:0] sa_hits_p2
+    input wire [        2*L2_WAYS-1:0] sa_hits_p2,
+    input wire                         sa_read_p1,
+    input wire [        BSW_VPN_W-1:0] sa_vpn_p1,
+    input wire                         sa_valid_p2,
+    input wire [                  2:0] sa_op_p2,
+    input wire [        BSW_VPN_W-1:0] sa_vpn_p2,
+    input wire [        BSW_L2E_W-1:0] sa_key_p2,
+    input wire [         ROW_BITS-1:0] ram_rdata_0,
+    input wire [         ROW_BITS-1:0] ram_rdata_1,
+    input wire [          ENTRIES-1:0] ent_virt,
+    input wire [          ENTRIES-1:0] ent_g,
+    input wire [        ENTRIES*H-1:0] ent_ahash,
+    input wire [        ENTRIES*H-1:0] ent_vhash,
+    input wire [          ENTRIES-1:0] ent_small,
+    input wire [        ENTRIES*T-1:0] ent_thash,
+    input wire                         p3_write,
+    input wire                         p3_range,
+    input wire                         p3_bank,
+    input wire [            ROW_W-1:0] p3_row,
+    input wire                         p3_bank_4k,
+    input wire [            ROW_W-1:0] p3_row_4k,
+    input wire [            ROW_W-1:0] p3_row_napot,
+    input wire [          L2_WAYS-1:0] p3_victim,
+    input wire [          L2_WAYS-1:0] p3_clear_4k,
+    input wire [          L2_WAYS-1:0] p3_clear_napot,
+    input wire [         ROW_BITS-1:0] p3_row_data,
+    input wire                         p3_new_virt,
+    input wire                         p3_new_g,
+    input wire [                H-1:0] p3_new_ahash,
+    input wire [                H-1:0] p3_new_vhash,
+    input wire                         p3_new_small,
+    input wire [                T-1:0] p3_new_thash
 );
 
   `include "bsw_defs.vh"
@@ -22,6 +53,9 @@ module bsw_formal_l2_sa #(
   localparam RAM_WORDS = (ROW_BITS + BSW_L2_RAM_W - 1) / BSW_L2_RAM_W;
   localparam ENTRIES = 2 * L2_ROWS * L2_WAYS;
   localparam INDEX_W = $clog2(ENTRIES);
+  localparam H = BSW_L2_HASH_W;
+  localparam T = BSW_L2_TAG_HASH_W;
+  localparam CTX_W = BSW_VMID_W + BSW_L2E_MODE_W + BSW_SPACE_W;
 
   // The banks keep every VPN bit from 16 rows up, and the placement below relies on it
   generate
@@ -32,6 +66,7 @@ module bsw_formal_l2_sa #(
 
   integer i;
   integer j;
+  integer k;
 
   // Hold reset in the first cycle
   reg started = 1'b0;
@@ -42,57 +77,41 @@ module bsw_formal_l2_sa #(
     if (!started) assume (!rst_n);
   end
 
-  // Gather each entry from the RAM words of its bank and row
-  wire [BSW_L2E_W-1:0] ent_data[0:ENTRIES-1];
-  wire [BSW_VPN_W-1:0] ent_page[0:ENTRIES-1];
-  wire [BSW_VPN_W-1:0] ent_care[0:ENTRIES-1];
-  wire [  ENTRIES-1:0] ent_live;
-
-  genvar b, r, c, w;
-  generate
-    for (b = 0; b < 2; b = b + 1) begin : g_check_bank
-      for (r = 0; r < L2_ROWS; r = r + 1) begin : g_check_row
-        wire [RAM_WORDS*BSW_L2_RAM_W-1:0] words;
-
-        // Place the VPN bits that the bank and row fix. A 4 KiB entry has its row in bits 3 to 0
-        // and 5 up, and its bank in bit 4. A NAPOT entry has its row from bit 5 up, shared with
-        // the low tag bits, and the other bank in bit 4.
-        localparam [BSW_VPN_W-1:0] FIX_4K = ((r >> 4) << 5) | (b << 4) | (r & 15);
-        localparam [BSW_VPN_W-1:0] FIX_NAPOT = ((r & ((1 << (ROW_W - 4)) - 1)) << 5) | ((1 - b) << 4);
-        localparam [3:0] NAPOT_TAG_LOW = (r >> (ROW_W - 4)) & 15;
-
-        for (c = 0; c < RAM_WORDS; c = c + 1) begin : g_check_word
-          assign words[c*BSW_L2_RAM_W+:BSW_L2_RAM_W] = g_bank[b].g_word[c].u_ram.u_model.ram_mem[r];
-        end
-
-        for (w = 0; w < L2_WAYS; w = w + 1) begin : g_check_way
-          localparam e = (b * L2_ROWS + r) * L2_WAYS + w;
-          wire [WAY_W-1:0] way = words[w*WAY_W+:WAY_W];
-          wire [TAG_W-1:0] tag = way[BSW_L2E_W+:TAG_W];
-          wire [BSW_SIZE_W-1:0] size = way[BSW_L2E_SIZE_LSB+:BSW_SIZE_W];
-          wire is_4k = (size == BSW_SIZE_4K);
-          wire [BSW_VPN_W-1:0] tag_bits = {tag, {TAG_LSB{1'b0}}};
-
-          // A NAPOT entry whose row and tag disagree is never looked up
-          assign ent_data[e] = way[BSW_L2E_W-1:0];
-          assign ent_page[e] = tag_bits | (is_4k ? FIX_4K : FIX_NAPOT);
-          assign ent_care[e] = is_4k ? {BSW_VPN_W{1'b1}} : {{(BSW_VPN_W - 4) {1'b1}}, 4'd0};
-          assign ent_live[e] = ent_valid[e] &&
-              (is_4k || ((size == BSW_SIZE_64K) && (tag[3:0] == NAPOT_TAG_LOW)));
-        end
-      end
-    end
-  endgenerate
-
-  // Decide whether one lookup can match two entries
-  function automatic overlap(input integer a, input integer z);
-    reg [BSW_L2E_W-1:0] da;
-    reg [BSW_L2E_W-1:0] dz;
+  // Place an entry as {live, care, page} from its tag, size, bank and row. A 4 KiB entry has
+  // its row in bits 3 to 0 and 5 up, and its bank in bit 4. A NAPOT entry has its row from bit 5
+  // up, shared with the low tag bits, and the other bank in bit 4. A NAPOT entry whose row and
+  // tag disagree is never looked up, so it is not live.
+  function automatic [2*BSW_VPN_W:0] place(input [TAG_W-1:0] tag, input [BSW_SIZE_W-1:0] size,
+                                           input bank, input [ROW_W-1:0] row);
+    reg [BSW_VPN_W-1:0] row_wide;
+    reg [BSW_VPN_W-1:0] bank_wide;
+    reg [BSW_VPN_W-1:0] page;
+    reg [BSW_VPN_W-1:0] care;
+    reg live;
     begin
-      da = ent_data[a];
-      dz = ent_data[z];
-      overlap = ent_live[a] && ent_live[z] &&
-          (((ent_page[a] ^ ent_page[z]) & ent_care[a] & ent_care[z]) == {BSW_VPN_W{1'b0}}) &&
+      row_wide = {{(BSW_VPN_W - ROW_W) {1'b0}}, row};
+      bank_wide = {{(BSW_VPN_W - 1) {1'b0}}, bank};
+      page = {tag, {TAG_LSB{1'b0}}};
+      if (size == BSW_SIZE_4K) begin
+        page = page | ((row_wide >> 4) << 5) | (bank_wide << 4) | (row_wide & 15);
+        care = {BSW_VPN_W{1'b1}};
+        live = 1'b1;
+      end else begin
+        page = page | ((row_wide & ((1 << (ROW_W - 4)) - 1)) << 5) | ((bank_wide ^ 1) << 4);
+        care = {{(BSW_VPN_W - 4) {1'b1}}, 4'd0};
+        live = (size == BSW_SIZE_64K) && (tag[3:0] == (row >> (ROW_W - 4)));
+      end
+      place = {live, care, page};
+    end
+  endfunction
+
+  // Decide whether one lookup can match two placed entries
+  function automatic overlap(input [2*BSW_VPN_W:0] pa, input [BSW_L2E_W-1:0] da,
+                             input [2*BSW_VPN_W:0] pz, input [BSW_L2E_W-1:0] dz);
+    begin
+      overlap = pa[2*BSW_VPN_W] && pz[2*BSW_VPN_W] &&
+          (((pa[BSW_VPN_W-1:0] ^ pz[BSW_VPN_W-1:0]) & pa[2*BSW_VPN_W-1:BSW_VPN_W] &
+            pz[2*BSW_VPN_W-1:BSW_VPN_W]) == {BSW_VPN_W{1'b0}}) &&
           (da[BSW_L2E_VIRT_BIT] == dz[BSW_L2E_VIRT_BIT]) &&
           (da[BSW_L2E_SPACE_LSB+:BSW_SPACE_W] == dz[BSW_L2E_SPACE_LSB+:BSW_SPACE_W]) &&
           (da[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W] == dz[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W]) &&
@@ -103,9 +122,140 @@ module bsw_formal_l2_sa #(
     end
   endfunction
 
+  // Fold the ASID and VMID as the fence flops keep them
+  function automatic [H-1:0] hash_asid(input [BSW_ASID_W-1:0] asid);
+    begin
+      hash_asid = asid[3:0] ^ asid[7:4] ^ asid[11:8] ^ asid[15:12];
+    end
+  endfunction
+
+  function automatic [H-1:0] hash_vmid(input [BSW_VMID_W-1:0] vmid);
+    reg [15:0] wide;
+    begin
+      wide = {2'b00, vmid};
+      hash_vmid = wide[3:0] ^ wide[7:4] ^ wide[11:8] ^ wide[15:12];
+    end
+  endfunction
+
+  // Fold the tag and context into the range hash, in slices of T bits from the tag up
+  function automatic [T-1:0] hash_range(input [TAG_W-1:0] tag, input [BSW_L2E_W-1:0] data);
+    reg [TAG_W+CTX_W+T-1:0] bits;
+    integer k;
+    begin
+      bits = {
+        {T{1'b0}},
+        data[BSW_L2E_VIRT_BIT] ? data[BSW_L2E_VMID_LSB+:BSW_VMID_W] : {BSW_VMID_W{1'b0}},
+        data[BSW_L2E_MODE_LSB+:BSW_L2E_MODE_W],
+        data[BSW_L2E_SPACE_LSB+:BSW_SPACE_W],
+        tag
+      };
+      hash_range = {T{1'b0}};
+      for (k = 0; k < TAG_W + CTX_W; k = k + T) hash_range = hash_range ^ bits[k+:T];
+    end
+  endfunction
+
+  // Index functions of a VPN, as {bank, row}
+  function automatic [ROW_W:0] home_4k(input [BSW_VPN_W-1:0] vpn);
+    reg [BSW_VPN_W-1:0] low;
+    begin
+      low = ((vpn >> 5) << 4) | (vpn & 15);
+      home_4k = {vpn[4], low[ROW_W-1:0]};
+    end
+  endfunction
+
+  function automatic [ROW_W:0] home_napot(input [BSW_VPN_W-1:0] vpn);
+    reg [BSW_VPN_W-1:0] high;
+    begin
+      high = vpn >> 5;
+      home_napot = {!vpn[4], high[ROW_W-1:0]};
+    end
+  endfunction
+
+  wire [2*L2_ROWS-1:0] row_fresh;
+  wire [2*L2_ROWS-1:0] row_kept;
+
+  // Gather each entry and its place
+  wire [BSW_L2E_W-1:0] ent_data[0:ENTRIES-1];
+  wire [TAG_W-1:0] ent_tag[0:ENTRIES-1];
+  wire [2*BSW_VPN_W:0] ent_place[0:ENTRIES-1];
+  wire [ENTRIES-1:0] ent_live;
+  wire [ENTRIES-1:0] ent_spared;
+  wire [ENTRIES-1:0] ent_unmarked;
+  wire [ENTRIES-1:0] ent_hit;
+  wire [ENTRIES-1:0] ent_agree;
+
+  genvar b, r, c, w;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_check_bank
+      for (r = 0; r < L2_ROWS; r = r + 1) begin : g_check_row
+        wire [RAM_WORDS*BSW_L2_RAM_W-1:0] words;
+
+        for (c = 0; c < RAM_WORDS; c = c + 1) begin : g_check_word
+          assign words[c*BSW_L2_RAM_W+:BSW_L2_RAM_W] = g_bank[b].g_word[c].u_ram.u_model.ram_mem[r];
+        end
+
+        // Compare the row with the read data of its bank and with the row that P3 writes
+        localparam [ROW_W:0] LOC = (b << ROW_W) | r;
+        wire [ROW_BITS-1:0] rdata = b ? ram_rdata_1 : ram_rdata_0;
+        wire read_here = (read_4k == LOC) || (read_napot == LOC);
+        assign row_fresh[b*L2_ROWS+r] = !read_here || (rdata == words[ROW_BITS-1:0]);
+        assign row_kept[b*L2_ROWS+r] = (p3_loc != LOC) ||
+            ((p3_row_data & ~victim_mask) == (words[ROW_BITS-1:0] & ~victim_mask));
+
+        for (w = 0; w < L2_WAYS; w = w + 1) begin : g_check_way
+          localparam e = (b * L2_ROWS + r) * L2_WAYS + w;
+          localparam [0:0] BANK = b;
+          localparam [ROW_W-1:0] ROW = r;
+          wire [WAY_W-1:0] way = words[w*WAY_W+:WAY_W];
+
+          assign ent_data[e] = way[BSW_L2E_W-1:0];
+          assign ent_tag[e] = way[BSW_L2E_W+:TAG_W];
+          assign ent_place[e] = place(
+              way[BSW_L2E_W+:TAG_W], way[BSW_L2E_SIZE_LSB+:BSW_SIZE_W], b, ROW
+          );
+          assign ent_live[e] = ent_valid[e] && ent_place[e][2*BSW_VPN_W];
+
+          // Mark the entry as replaced or cleared by the write in P3
+          wire at_victim = (p3_bank == b) && (p3_row == ROW) && p3_victim[w];
+          wire at_4k = (p3_bank_4k == b) && (p3_row_4k == ROW) && p3_clear_4k[w];
+          wire at_napot = (p3_bank_4k != b) && (p3_row_napot == ROW) && p3_clear_napot[w];
+          wire in_range = p3_range && (way[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K);
+          assign ent_spared[e] = at_victim || at_4k || at_napot || in_range;
+          assign ent_unmarked[e] = ent_valid[e] && !ent_spared[e] && overlap(
+              ent_place[e], ent_data[e], new_place, p3_key
+          );
+
+          // Map the hit vector of the lookup in P2 to the entry
+          wire hit_4k = (read_4k == {BANK, ROW}) && sa_hits_p2[w];
+          wire hit_napot = (read_napot == {BANK, ROW}) && sa_hits_p2[L2_WAYS+w];
+          assign ent_hit[e] = hit_4k || hit_napot;
+
+          // Compare the flops of the entry with its RAM word
+          wire [H-1:0] ahash = hash_asid(way[BSW_L2E_ASID_LSB+:BSW_ASID_W]);
+          wire [H-1:0] vhash = hash_vmid(way[BSW_L2E_VMID_LSB+:BSW_VMID_W]);
+          wire [T-1:0] thash = hash_range(way[BSW_L2E_W+:TAG_W], way[BSW_L2E_W-1:0]);
+          wire is_4k = (way[BSW_L2E_SIZE_LSB+:BSW_SIZE_W] == BSW_SIZE_4K);
+          assign ent_agree[e] = (ent_virt[e] == way[BSW_L2E_VIRT_BIT]) &&
+              (ent_g[e] == way[BSW_L2E_G_BIT]) && (ent_ahash[e*H+:H] == ahash) &&
+              (ent_vhash[e*H+:H] == vhash) && (ent_small[e] == is_4k) &&
+              (ent_thash[e*T+:T] == thash);
+        end
+      end
+    end
+  endgenerate
+
+  // Decide whether one lookup can match two valid entries
+  function automatic pair_overlap(input integer a, input integer z);
+    begin
+      pair_overlap = ent_live[a] && ent_live[z] &&
+          overlap(ent_place[a], ent_data[a], ent_place[z], ent_data[z]);
+    end
+  endfunction
+
   // Pick the pair of entries to compare
-  // A bounded check compares one pair that the prover chooses, which costs far less than every
-  // pair. The induction run compares every pair, so that each is assumed in the step.
+  // One pair that the prover chooses stands for every pair, at a fraction of the cost. It is also
+  // inductive, because the lemmas below cover the write in P3 against every entry. The two ways
+  // hit by a lookup are compared as the same pair.
   wire [31:0] pick_first_free;
   wire [31:0] pick_second_free;
   wire [INDEX_W-1:0] pick_first = pick_first_free[INDEX_W-1:0];
@@ -121,13 +271,14 @@ module bsw_formal_l2_sa #(
 `ifdef BSW_CHECK_ALL_PAIRS
       for (i = 0; i < ENTRIES; i = i + 1) begin
         for (j = i + 1; j < ENTRIES; j = j + 1) begin
-          assert (!overlap(i, j));
+          assert (!pair_overlap(i, j));
         end
       end
-`else
-      assert ((pick_first == pick_second) || !overlap(pick_first, pick_second));
-`endif
       assert ((sa_hits_p2 & (sa_hits_p2 - 1'b1)) == {2 * L2_WAYS{1'b0}});
+`else
+      assert ((pick_first == pick_second) || !pair_overlap(pick_first, pick_second));
+      assert ((pick_first == pick_second) || !(ent_hit[pick_first] && ent_hit[pick_second]));
+`endif
     end
 `endif
 `ifdef BSW_COVER_FILL
@@ -135,6 +286,132 @@ module bsw_formal_l2_sa #(
       cover (ent_valid != {ENTRIES{1'b0}});
       cover ((ent_valid & (ent_valid - 1'b1)) != {ENTRIES{1'b0}});
     end
+`endif
+  end
+
+  // Keep the last read and the VPN and key of the operation in P3
+  reg read_q;
+  reg [BSW_VPN_W-1:0] read_vpn;
+  reg [BSW_VPN_W-1:0] p3_vpn;
+  reg [BSW_L2E_W-1:0] p3_key;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_q <= 1'b0;
+    else read_q <= sa_read_p1;
+  end
+
+  always @(posedge clk) begin
+    read_vpn <= sa_vpn_p1;
+    p3_vpn   <= sa_vpn_p2;
+    p3_key   <= sa_key_p2;
+  end
+
+  // Select the rows that the operation in P2 read
+  wire [ROW_W:0] read_4k = home_4k(sa_vpn_p2);
+  wire [ROW_W:0] read_napot = home_napot(sa_vpn_p2);
+
+  wire p2_reads = sa_valid_p2 && (sa_op_p2 != BSW_L2_OP_CAMFILL);
+  wire p2_fill = sa_valid_p2 && (sa_op_p2 == BSW_L2_OP_FILL);
+  wire p2_install = sa_valid_p2 && (sa_op_p2 == BSW_L2_OP_INSTALL);
+  wire [BSW_SIZE_W-1:0] p2_size = sa_key_p2[BSW_L2E_SIZE_LSB+:BSW_SIZE_W];
+  wire [ROW_W:0] p3_loc = {p3_bank, p3_row};
+  wire p2_meets_p3 = (read_4k == p3_loc) || (read_napot == p3_loc);
+
+  // Place the entry that the write in P3 installs
+  wire [TAG_W-1:0] new_tag = p3_vpn[BSW_VPN_W-1:TAG_LSB];
+  wire [BSW_SIZE_W-1:0] new_size = p3_key[BSW_L2E_SIZE_LSB+:BSW_SIZE_W];
+  wire [2*BSW_VPN_W:0] new_place = place(new_tag, new_size, p3_bank, p3_row);
+  wire [ROW_W:0] new_4k = home_4k(p3_vpn);
+  wire [ROW_W:0] new_napot = home_napot(p3_vpn);
+  wire [WAY_W-1:0] new_way = {new_tag, p3_key};
+  reg [ROW_BITS-1:0] victim_mask;
+  reg [ROW_BITS-1:0] new_row;
+
+  always @(*) begin
+    for (k = 0; k < L2_WAYS; k = k + 1) begin
+      victim_mask[k*WAY_W+:WAY_W] = {WAY_W{p3_victim[k]}};
+      new_row[k*WAY_W+:WAY_W] = new_way;
+    end
+  end
+
+  // Hash the new key as the entry flops keep it
+  wire [H-1:0] new_ahash = hash_asid(p3_key[BSW_L2E_ASID_LSB+:BSW_ASID_W]);
+  wire [H-1:0] new_vhash = hash_vmid(p3_key[BSW_L2E_VMID_LSB+:BSW_VMID_W]);
+  wire [T-1:0] new_thash = hash_range(new_tag, p3_key);
+  wire new_flops_agree = (p3_new_virt == p3_key[BSW_L2E_VIRT_BIT]) &&
+      (p3_new_g == p3_key[BSW_L2E_G_BIT]) && (p3_new_ahash == new_ahash) &&
+      (p3_new_vhash == new_vhash) && (p3_new_small == (new_size == BSW_SIZE_4K)) &&
+      (p3_new_thash == new_thash);
+  wire new_placed = (p3_loc == (p3_range ? new_napot : new_4k)) &&
+      ({p3_bank_4k, p3_row_4k} == new_4k) && ({!p3_bank_4k, p3_row_napot} == new_napot) &&
+      (new_size == (p3_range ? BSW_SIZE_64K : BSW_SIZE_4K));
+
+  // Port rules that the slice pipeline keeps
+  // The bank proof runs on the banks alone and assumes them. Task top_match match proves them on
+  // the cluster top with the pipeline checker.
+  always @(*) begin
+`ifdef BSW_CHECK_STRENGTHEN
+    if (rst_n) begin
+`ifdef BSW_SA_ALONE
+      assume (!p2_reads || (read_q && (read_vpn == sa_vpn_p2)));
+      assume (!(p3_write && sa_read_p1));
+      assume (!p2_fill || (p2_size == BSW_SIZE_4K));
+      assume (!p2_install || (p2_size == BSW_SIZE_64K));
+      assume (!(p3_write && (p2_fill || p2_install) && p2_meets_p3));
+`else
+      assert (!p2_reads || (read_q && (read_vpn == sa_vpn_p2)));
+      assert (!(p3_write && sa_read_p1));
+      assert (!p2_fill || (p2_size == BSW_SIZE_4K));
+      assert (!p2_install || (p2_size == BSW_SIZE_64K));
+      assert (!(p3_write && (p2_fill || p2_install) && p2_meets_p3));
+`endif
+    end
+`endif
+  end
+
+  // Lemmas on the rows and on the write in P3
+  always @(*) begin
+`ifdef BSW_CHECK_STRENGTHEN
+    if (rst_n) begin
+      // The read data in P2 is the current content of both rows
+      for (i = 0; i < 2 * L2_ROWS; i = i + 1) begin
+        assert (!p2_reads || row_fresh[i]);
+      end
+
+      // The write in P3 is one way of the row its VPN selects, holding its VPN and key
+      assert (!p3_range || p3_write);
+      assert (!p3_write || ((p3_victim != {L2_WAYS{1'b0}}) &&
+                            ((p3_victim & (p3_victim - 1'b1)) == {L2_WAYS{1'b0}})));
+      assert (!p3_write || new_placed);
+      assert (!p3_write || new_flops_agree);
+      assert (!p3_write || ((p3_row_data & victim_mask) == (new_row & victim_mask)));
+      for (i = 0; i < 2 * L2_ROWS; i = i + 1) begin
+        assert (!p3_write || row_kept[i]);
+      end
+    end
+`endif
+  end
+
+  // Lemmas on the entries, for the chosen pair or for every entry
+  // An entry that the write in P3 overlaps is replaced or cleared by it, and the flops of a valid
+  // entry agree with its RAM word.
+  always @(*) begin
+`ifdef BSW_CHECK_STRENGTHEN
+`ifdef BSW_CHECK_MATCH
+    if (rst_n) begin
+`ifdef BSW_CHECK_ALL_PAIRS
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        assert (!(p3_write && ent_unmarked[i]));
+        assert (!ent_valid[i] || ent_agree[i]);
+      end
+`else
+      assert (!(p3_write && ent_unmarked[pick_first]));
+      assert (!(p3_write && ent_unmarked[pick_second]));
+      assert (!ent_valid[pick_first] || ent_agree[pick_first]);
+      assert (!ent_valid[pick_second] || ent_agree[pick_second]);
+`endif
+    end
+`endif
 `endif
   end
 

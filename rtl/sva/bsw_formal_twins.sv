@@ -59,12 +59,55 @@ bind bsw_l2_sa bsw_formal_twin_l2_sa #(
     .L2_ROWS(L2_ROWS),
     .L2_WAYS(L2_WAYS)
 ) u_twin_l2_sa (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ent_valid (ent_valid),
-    .ram_write (ram_write),
-    .write_bank(p3_bank),
-    .write_row (p3_row)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ent_valid     (ent_valid),
+    .ram_write     (ram_write),
+    .write_bank    (p3_bank),
+    .write_row     (p3_row),
+    .sa_read_p1    (sa_read_p1),
+    .sa_vpn_p1     (sa_vpn_p1),
+    .sa_valid_p2   (sa_valid_p2),
+    .sa_op_p2      (sa_op_p2),
+    .sa_vpn_p2     (sa_vpn_p2),
+    .sa_key_p2     (sa_key_p2),
+    .ram_rdata_0   (ram_rdata[0]),
+    .ram_rdata_1   (ram_rdata[1]),
+    .ent_virt      (ent_virt),
+    .ent_g         (ent_g),
+    .ent_ahash     (ent_ahash),
+    .ent_vhash     (ent_vhash),
+    .ent_small     (ent_small),
+    .ent_thash     (ent_thash),
+    .p3_write      (p3_write),
+    .p3_range      (p3_range),
+    .p3_row_4k     (p3_row_4k),
+    .p3_row_napot  (p3_row_napot),
+    .p3_bank_4k    (p3_bank_4k),
+    .p3_victim     (p3_victim),
+    .p3_clear_4k   (p3_clear_4k),
+    .p3_clear_napot(p3_clear_napot),
+    .p3_row_data   (p3_row_data),
+    .p3_new_virt   (p3_new_virt),
+    .p3_new_g      (p3_new_g),
+    .p3_new_ahash  (p3_new_ahash),
+    .p3_new_vhash  (p3_new_vhash),
+    .p3_new_small  (p3_new_small),
+    .p3_new_thash  (p3_new_thash)
+);
+
+bind bsw_l2 bsw_formal_twin_l2_pipe #(
+    .L2_ROWS(L2_ROWS)
+) u_twin_l2_pipe (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .p1_valid(p1_valid),
+    .p1_op   (p1_op),
+    .p1_vpn  (p1_vpn),
+    .p1_key  (p1_key),
+    .p2_valid(p2_valid),
+    .p2_op   (p2_op),
+    .p2_vpn  (p2_vpn)
 );
 
 bind bsw_pwc_node bsw_formal_twin_pwc_node #(
