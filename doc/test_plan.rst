@@ -1160,6 +1160,18 @@ their checkers one by one and do not bind them.
        ``bsw_formal_twin_l2_sa``. The twin compares the row written in the
        last cycle with every valid entry of both banks, because an entry
        becomes valid only by a write of its row.
+   * - Port rules of the L2 banks
+     - ``a_sa_read_follows``, ``a_sa_read_bubble``, ``a_sa_fill_size`` and
+       ``a_sa_row_interlock`` in ``bsw_formal_twin_l2_sa``, and
+       ``a_l2_fill_size_p1`` and ``a_l2_row_interlock_p1`` in
+       ``bsw_formal_twin_l2_pipe``
+   * - Row lemmas of the L2 banks
+     - ``a_sa_read_current``, ``a_sa_write_way``, ``a_sa_write_place``,
+       ``a_sa_write_flops`` and ``a_sa_write_row`` in
+       ``bsw_formal_twin_l2_sa``
+   * - Entry lemmas of the L2 banks
+     - ``a_sa_write_marks`` and ``a_sa_flops_agree`` in
+       ``bsw_formal_twin_l2_sa``, over every entry in every cycle
    * - Single match in the walk caches
      - ``a_node_no_overlap``, ``a_leaf_no_overlap``
    * - Covered entries cleared at the acknowledgment
@@ -1347,17 +1359,20 @@ checker do. The port rules that the L1 array and CAM proofs assume (see
 `Environment`_) are asserted here instead (``BSW_FORMAL_TOP``), so the
 units that drive those ports are proved to obey them. The lemmas of the unit
 proofs (the overlap marks of the fill or install in flight) are asserted and
-proved in the same task, and no further lemma was needed.
+proved in the same task, and no further lemma was needed. The same task also
+proves the port rules of the L2 bank proof on both slices, with the pipeline
+checker ``bsw_formal_l2_pipe`` (see the lemma table below).
 
 The set-associative banks have their own checker, ``bsw_formal_l2_sa``. It
 reads each row from the RAM words of its bank and places every valid entry as
 the VPN bits that its bank, row and tag fix (all of them for a 4 KiB entry,
 all but bits 3 to 0 for a NAPOT entry). No two valid entries of the two banks
 may share a page under contexts that one lookup can match, and no lookup may
-hit two ways. The bounded task compares one pair of entries that the prover
+hit two ways. The check compares one pair of entries that the prover
 chooses (two free constants), which covers every pair at a fraction of the
-cost. The unbounded run compares every pair at once, so that the induction
-step assumes all of them. The placement needs at least 16 rows, and the
+cost, and asserts that a lookup does not hit both entries of the pair. With
+``BSW_CHECK_ALL_PAIRS`` it compares every pair at once and checks the hit
+vector of the lookup instead. The placement needs at least 16 rows, and the
 checker refuses to elaborate below that.
 
 .. list-table:: Single-match checks of the whole cluster
@@ -1376,6 +1391,11 @@ checker refuses to elaborate below that.
      - ``top_match match``
      - smtbmc, yices
      - k-induction, depth 3
+   * - The port rules of the bank proof (see the lemma table below)
+     - The slice pipelines of both slices, on ``bsw_top_formal``
+     - ``top_match match``
+     - smtbmc, yices
+     - k-induction, depth 3
    * - No two valid entries of the two banks match one lookup, and no lookup
        hits two ways
      - The set-associative banks, on ``bsw_l2`` with every input free
@@ -1383,14 +1403,29 @@ checker refuses to elaborate below that.
      - ``l2_sa match``
      - abc bmc3
      - Bounded, depth 7
+   * - The row lemmas of the bank proof, with its port rules assumed
+     - ``bsw_l2_sa`` alone (16 rows, 2 ways)
+     - ``l2_sa lemmas``
+     - smtbmc, yices
+     - k-induction, depth 1
+   * - The single-match check of the banks with every lemma, with the port
+       rules assumed
+     - ``bsw_l2_sa`` alone (16 rows, 2 ways)
+     - ``l2_sa ind``
+     - smtbmc, yices
+     - Undecided (induction step unfinished, by hand, not in CI)
    * - As above
      - The set-associative banks of both slices, on ``bsw_top_formal``
      - ``top_match sa``
      - smtbmc, yices
      - Bounded, depth 12 (by hand, not in CI)
 
-``make formal`` runs ``top_match match`` and ``l2_sa match`` with limits of
-600 and 400 seconds, ahead of the unit proofs. In the last run of the whole
+``make formal`` runs ``top_match match``, ``l2_sa match`` and ``l2_sa
+lemmas`` with limits of 600, 400 and 400 seconds, ahead of the unit proofs.
+Run by itself on a machine with a load average of about 25 on 8 cores, with
+the pipeline checker added, ``top_match match`` took 234 s (133 s of CPU
+time). ``l2_sa lemmas`` took 269 s (157 s of CPU time) under the same load.
+The whole target was not run again after these two changes. In the last run of the whole
 target, with two tasks at a time on a machine with a load average of about 19
 on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
 most of it reading and preparing the design, and ``l2_sa match`` took 140 s
@@ -1405,16 +1440,92 @@ L1 fill that clears no overlapping entry, induction fails at the L1 array
 check. With a CAM commit that clears no overlapping entry, induction fails at
 the CAM check.
 
-The bank check is bounded because it is not inductive as written. A fill
-writes in P3 the row that it read in P1, so an induction step needs lemmas on
-the row data held in P2 and P3, on the read data of the RAM, and, for a NAPOT
-install, on the range clear. They are not written, because the NAPOT path is
-being redesigned. The unbounded run on the formal top, task
-``top_match sa_full`` (k-induction at depth 4, every pair of entries, run by
-hand with ``sby -f top_match.sby sa_full`` in ``formal``), passed its base
-case and failed the induction step at the pair check, after 22 minutes (15
-minutes of CPU time). Its result is undecided, as expected without those
-lemmas.
+The bank check is not yet proved without a bound. A fill reads its rows in
+P1, compares them in P2 and writes its row in P3, so an induction step needs
+facts about the pipeline that the single-match check alone does not state.
+They are written as lemmas, which are asserted and proved like any other
+property. Every lemma is white-box: it reads the RAM words, the entry flops
+and the P2 and P3 registers of ``bsw_l2_sa`` through the binding.
+
+.. list-table:: Lemmas of the bank check
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - Lemma
+     - Checker
+     - Kind
+   * - An operation in P2 that reads the banks was in P1 in the cycle before,
+       with the same VPN. No bank is read while P3 holds a fill. A 4 KiB fill
+       carries size 4 KiB and a NAPOT install 64 KiB, in P1 and P2. A fill in
+       P1 reads neither row that the fill in P2 writes, and a fill in P2
+       neither row that P3 writes (the row interlock).
+     - ``bsw_formal_l2_pipe``
+     - Port rules of the banks, proved on the slice
+   * - The read data of each bank in P2 equals the current content of the row
+       that the operation in P2 read.
+     - ``bsw_formal_l2_sa``
+     - Row lemma
+   * - While P3 holds a fill, its victim is one way, its row and bank are
+       those of its VPN and size, the way being written holds its tag and
+       key, every other way of the row equals the current RAM row, and its new
+       flop values (V, G, ASID and VMID hashes, 4 KiB bit, range hash) are
+       those of its key.
+     - ``bsw_formal_l2_sa``
+     - Row lemma
+   * - Every valid entry that the fill in P3 overlaps is its victim, is marked
+       by its own clear of the 4 KiB or NAPOT row, or, for a NAPOT install,
+       is a 4 KiB entry that the range clear removes.
+     - ``bsw_formal_l2_sa``
+     - Entry lemma
+   * - The V, G, hash and 4 KiB flops of a valid entry agree with its RAM
+       word.
+     - ``bsw_formal_l2_sa``
+     - Entry lemma
+
+The bank proof runs on ``bsw_l2_sa`` alone (task ``l2_sa ind``), where the
+port rules in the first row are assumptions (``BSW_SA_ALONE``). The pipeline
+checker ``bsw_formal_l2_pipe`` is bound to ``bsw_l2`` and asserts the same
+rules, with the lemmas on P1 that make them inductive, in task ``top_match
+match``, so the slice pipeline of the cluster top is proved to obey them.
+The entry lemmas and the single-match check compare the pair of entries that
+the prover chooses. A proof for a free pair holds for every pair, and the
+pair check is inductive on its own once the entry lemmas hold for both
+entries of the pair, because the only entry that a step can make valid is
+the victim of the fill in P3, and the entry lemmas cover that fill against
+every entry.
+
+Task ``l2_sa lemmas`` proves the port rules (assumed) and the row lemmas by
+induction at depth 1 on ``bsw_l2_sa`` alone. It runs in ``make formal``.
+Task ``l2_sa ind`` adds the entry lemmas and the single-match check. Its base
+case passes, but its induction step (depth 1) was stopped unfinished after 10
+minutes of CPU time on yices, with every lemma above in place, so the
+single-match invariant of the banks is not proved. No counterexample to
+induction was found. The other runs below were also stopped unfinished, under
+a load average of 20 to 26 on 8 cores. The task is kept in
+``formal/l2_sa.sby`` and is run by hand with ``sby -f l2_sa.sby ind`` in
+``formal``.
+
+.. list-table:: Unfinished runs of the bank induction
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Run
+     - Stopped after
+   * - ``bsw_l2_sa``, entry lemmas over every entry, yices, depth 1
+     - 8 minutes of CPU time in the induction step
+   * - ``bsw_l2``, every pair, without the pipeline lemmas, yices, depth 3
+     - 14 minutes in the induction step
+   * - ``bsw_l2``, every pair, with the pipeline lemmas, yices, depth 2
+     - 9 minutes in the induction step
+   * - ``bsw_l2``, one chosen pair, bitwuzla, depth 1
+     - 5 minutes in the induction step
+   * - ``bsw_l2`` without lemmas, abc pdr
+     - 10 minutes, at frame 8
+   * - ``bsw_l2`` and ``bsw_l2_sa`` with lemmas, abc pdr
+     - 4 to 6 minutes, per-property time-outs from frame 1
+
+The row lemmas alone prove in about two and a half minutes of CPU time, of
+which the read-data lemma takes the largest share.
 
 On the formal top a bounded check of the banks says little, because no entry
 of a bank can be valid within 17 cycles of reset even with every input free.
@@ -1454,9 +1565,12 @@ Limitations
 * The fence invariant is proved without a bound in the L1 only.
 * The single-match invariant of the L2 set-associative banks is checked
   only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
-  formal top`_). In simulation it is checked by ``a_sa_single`` on every
-  lookup, and by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
-  write.
+  formal top`_). The lemmas that make it inductive are written, and the port
+  rules and row lemmas among them are proved, but the induction step with
+  the entry lemmas and the pair check does not finish. In simulation the
+  invariant is checked by ``a_sa_single`` on every lookup, by
+  ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank write, and by
+  the twins of every lemma in every cycle.
 * Exactly-once answers are proved without a bound in the L1 only, not in
   the MSHR or the network.
 * The L1 answer bound is bounded and holds in the restricted environment
@@ -1473,6 +1587,10 @@ The items below are not tested yet.
 
    * - Item
      - Plan
+   * - Single match in the L2 banks without a bound
+     - Task ``l2_sa ind`` with every lemma in place, made fast enough for
+       ``make formal``, for example by splitting the entry lemmas from the
+       pair check
    * - Deeper formal checks at the top level
      - The fence invariant and exactly-once answers on ``bsw_top_formal``
        to a depth that holds a nested walk with its A/D update and a fill,
