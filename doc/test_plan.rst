@@ -1424,7 +1424,8 @@ checker refuses to elaborate below that.
 lemmas`` with limits of 600, 400 and 400 seconds, ahead of the unit proofs.
 Run by itself on a machine with a load average of about 25 on 8 cores, with
 the pipeline checker added, ``top_match match`` took 234 s (133 s of CPU
-time). ``l2_sa lemmas`` took 269 s (157 s of CPU time) under the same load.
+time). ``l2_sa lemmas`` took 269 s (157 s of CPU time) and ``l2_sa match``
+74 s under the same load.
 The whole target was not run again after these two changes. In the last run of the whole
 target, with two tasks at a time on a machine with a load average of about 19
 on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
@@ -1526,6 +1527,11 @@ a load average of 20 to 26 on 8 cores. The task is kept in
 
 The row lemmas alone prove in about two and a half minutes of CPU time, of
 which the read-data lemma takes the largest share.
+
+To check that the lemma task can fail, ``l2_sa lemmas`` was run once on a copy
+of the tree in which P3 keeps the old row without the new way
+(``p3_row_data`` loaded from ``write_old``). The induction step failed at the
+row-data lemma in 7 s.
 
 On the formal top a bounded check of the banks says little, because no entry
 of a bank can be valid within 17 cycles of reset even with every input free.

@@ -253,9 +253,9 @@ module bsw_formal_l2_sa #(
   endfunction
 
   // Pick the pair of entries to compare
-  // One pair that the prover chooses stands for every pair, at a fraction of the cost. It is also
-  // inductive, because the lemmas below cover the write in P3 against every entry. The two ways
-  // hit by a lookup are compared as the same pair.
+  // One pair that the prover chooses stands for every pair, at a fraction of the cost. The pair
+  // check is inductive once the entry lemmas below hold for both entries, because only the victim
+  // of the write in P3 can become valid. The two ways hit by a lookup are compared as the pair.
   wire [31:0] pick_first_free;
   wire [31:0] pick_second_free;
   wire [INDEX_W-1:0] pick_first = pick_first_free[INDEX_W-1:0];
