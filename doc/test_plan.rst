@@ -1498,7 +1498,7 @@ every entry.
 Task ``l2_sa lemmas`` proves the port rules (assumed) and the row lemmas by
 induction at depth 1 on ``bsw_l2_sa`` alone. It runs in ``make formal``.
 Task ``l2_sa ind`` adds the entry lemmas and the single-match check. Its base
-case passes, but its induction step (depth 1) was stopped unfinished after 10
+case passes, but its induction step (depth 1) was stopped unfinished after 21
 minutes of CPU time on yices, with every lemma above in place, so the
 single-match invariant of the banks is not proved. No counterexample to
 induction was found. The other runs below were also stopped unfinished, under
