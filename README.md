@@ -180,7 +180,7 @@ of up to 16 cycles.
 | Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,085 reads for 1,500 misses) | `make test` |
 | Line and branch coverage | 90% | 98.2% of lines, 98.6% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
-| Formal proofs | the three invariants | 14 tasks pass: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
+| Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
 | Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
@@ -376,7 +376,8 @@ with 4 threads (4.3 GB peak).
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. A busy L1 slot reports its count from acceptance until the answer, so while a slice is saturated with walks the hold stays raised for most of a fence stream. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, 160 local fences of an unused ASID) the hold was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and the fences that met it reached done up to 2,412, 2,253 and 4,056 cycles after acceptance. Without the cycles of the hold, every fence was done within 33 cycles of its presentation, against 258 from the interface specification (Fence wait and recovery). |
 | Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (14,100 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,665 cycles after the release. A third case holds misses 64 fences in the network itself. |
-| The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, short of a fence with a nested walk, and single match in the L2 banks is not proved | `make formal` checks the formal top (one hart with its two L1s, two slices, one walk engine) for 14 cycles after reset. Outside CI, with every ready high and memory and PMA/PMP answering in every cycle, the deepest runs reached 17 cycles with free stimulus (`top deep`) and 24 cycles with only one request, one fence and nested Sv39 contexts (`top nest`), with steps past 20 taking several minutes each. No run with a fence, a complete nested walk with its A/D update and a fill was found in the first 63 cycles even with the stimulus at its earliest (`top timed`), and none has been found at any depth. No check therefore reaches the depth that the requirements ask for, and the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches, but the L2 banks are checked only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. |
+| The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, short of a fence with a nested walk | `make formal` checks the formal top (one hart with its two L1s, two slices, one walk engine) for 14 cycles after reset. Outside CI, with every ready high and memory and PMA/PMP answering in every cycle, the deepest runs reached 17 cycles with free stimulus (`top deep`) and 24 cycles with only one request, one fence and nested Sv39 contexts (`top nest`), with steps past 20 taking several minutes each. No run with a fence, a complete nested walk with its A/D update and a fill was found in the first 63 cycles even with the stimulus at its earliest (`top timed`), and none has been found at any depth. No check therefore reaches the depth that the requirements ask for, and the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. |
+| Single match in the L2 banks is not proved | `make formal` checks the banks only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches. For the banks, the lemmas that would make the check inductive are written, and their twins run in every top-level test. The port rules of the banks are proved on the formal top (`top_match match`) and the row lemmas on `bsw_l2_sa` (`l2_sa lemmas`). The induction step with the entry lemmas and the pair check (`l2_sa ind`, run by hand) was stopped unfinished after 21 minutes of CPU time, and `abc pdr` did not converge with or without lemmas. No counterexample to induction was found. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
