@@ -106,6 +106,18 @@ Test files
        the answers wait for ``fill_ready``, installed when no fence older
        than the last eight matches its hashed context and dropped, with the
        waiting miss still answered and the next miss walking, when one does.
+   * - ``dv/unit/slice/test_slice_pipeline.py``
+     - The counterexamples of the slice pipeline model (see the fence protocol
+       description, Counterexamples and tests), each timed to its cycle from
+       the pipeline registers of ``bsw_l2``. An ASID fence starts while a
+       4 KiB or 2 MiB fill is in P2, or in P1, and the page must walk and
+       answer its new translation after the fence is done. Lookups of two
+       pages with one tag in adjacent rows wait at P0 while fills of a third
+       row pass P2, no lookup may read the RAM in a fill's write cycle, and
+       every lookup must answer its own page. Lookups follow a by-address
+       fence's probe one cycle behind, and the one in P2 in the probe's
+       finish cycle must answer the old translation with the count before
+       the fence.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
@@ -232,6 +244,45 @@ Test files
        images. Spike runs the 16 single-stage images, and QEMU runs the
        two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
        deviations run as strict expected failures.
+
+Pipeline counterexample tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case of ``dv/unit/slice/test_slice_pipeline.py`` reproduces one
+counterexample of the slice pipeline model and asserts from the stage
+registers of ``bsw_l2`` that the named cycle was reached. The fix of each
+counterexample was removed on a copy of the tree, one at a time, and every
+case of the file was run against each copy. Every copy failed its own case
+and passed the other three.
+
+.. list-table:: Cases without their fix
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Change on the copy
+     - Result
+   * - test_flash_against_fill_commit
+     - ``p3_covered`` takes ``p2_covered`` alone, so a fence that starts in
+       the fill's P2 cycle does not count for it
+     - ``a_sa_fenced`` fails in the first round. With ``a_sa_fenced`` and
+       ``a_cam_fenced`` disabled as well, the scoreboard rejects the old
+       translation and the case reports a hit after done. Run with the
+       2 MiB rounds only, ``a_cam_fenced`` fails.
+   * - test_fence_start_in_fill_p1
+     - ``p2_covered`` takes the P1 rule-2 check alone, so a fence that
+       starts in the fill's P1 cycle does not count for it
+     - ``a_sa_fenced`` fails in the first round, and ``a_cam_fenced`` with
+       the 2 MiB rounds only.
+   * - test_lookup_bubble_after_fill
+     - ``ram_bubble`` is tied low
+     - A lookup reads the RAM in a fill's write cycle in every round, and
+       the scoreboard rejects the neighbouring page's translation that it
+       answers.
+   * - test_lookup_stamp_at_p1
+     - The answer carries the finished count of its P3 cycle
+     - The lookup that met the probe carries the fence's own number with
+       the old translation.
 
 Cover points
 ------------

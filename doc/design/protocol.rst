@@ -309,7 +309,8 @@ stood or with one of the decisions above removed. Each becomes a test.
        while the fill was in P2, wins, and leaves the old entry valid. Found
        on the L2 as first written.
      - A fence starting in P2 counts for the fill
-     - planned: slice test flash_against_fill_commit
+     - ``dv/unit/slice/test_slice_pipeline.py``
+       test_flash_against_fill_commit
    * - P2
      - Two fills to one row one cycle apart restore a cleared way.
      - Row interlock
@@ -317,15 +318,18 @@ stood or with one of the decisions above removed. Each becomes a test.
    * - P3
      - A lookup's P1 read meets a fill's P3 write on the single-port RAM.
      - RAM bubble while a fill is in P2
-     - planned: slice test lookup_bubble_after_fill
+     - ``dv/unit/slice/test_slice_pipeline.py``
+       test_lookup_bubble_after_fill
    * - P4
      - A fence starting in a fill's P1 cycle is missed by its rule-2 check.
      - Start in P1 counts for the fill
-     - planned: slice test fence_start_in_fill_p1
+     - ``dv/unit/slice/test_slice_pipeline.py``
+       test_fence_start_in_fill_p1
    * - P5
      - A lookup stamped after its read carries a count newer than its data.
      - Stamp in P1
-     - planned: slice test lookup_stamp_at_p1
+     - ``dv/unit/slice/test_slice_pipeline.py``
+       test_lookup_stamp_at_p1
 
 Running the models
 ------------------
