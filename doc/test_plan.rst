@@ -253,7 +253,9 @@ counterexample of the slice pipeline model and asserts from the stage
 registers of ``bsw_l2`` that the named cycle was reached. The fix of each
 counterexample was removed on a copy of the tree, one at a time, and every
 case of the file was run against each copy. Every copy failed its own case
-and passed the other three.
+and passed the other three. The changes below were made on the copies only,
+and the design keeps every fix. The four cases take about 4 s together on the
+slice build.
 
 .. list-table:: Cases without their fix
    :header-rows: 1
@@ -265,15 +267,15 @@ and passed the other three.
    * - test_flash_against_fill_commit
      - ``p3_covered`` takes ``p2_covered`` alone, so a fence that starts in
        the fill's P2 cycle does not count for it
-     - ``a_sa_fenced`` fails in the first round. With ``a_sa_fenced`` and
-       ``a_cam_fenced`` disabled as well, the scoreboard rejects the old
-       translation and the case reports a hit after done. Run with the
-       2 MiB rounds only, ``a_cam_fenced`` fails.
+     - ``a_sa_fenced`` fails in the first round, and ``a_cam_fenced`` when
+       only the 2 MiB rounds run. With both checkers disabled as well, the
+       scoreboard rejects the old translation and the case reports a hit
+       after done, for either page size.
    * - test_fence_start_in_fill_p1
      - ``p2_covered`` takes the P1 rule-2 check alone, so a fence that
        starts in the fill's P1 cycle does not count for it
-     - ``a_sa_fenced`` fails in the first round, and ``a_cam_fenced`` with
-       the 2 MiB rounds only.
+     - The same failures as test_flash_against_fill_commit, with and
+       without the two checkers.
    * - test_lookup_bubble_after_fill
      - ``ram_bubble`` is tied low
      - A lookup reads the RAM in a fill's write cycle in every round, and

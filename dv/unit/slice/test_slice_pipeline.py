@@ -20,7 +20,8 @@ OPS = {name: int(code) for name, code in
 
 
 def watch(bench, action):
-    """Call action at every cycle, after the rising edge and before the bench drives its inputs."""
+    """Call action at every cycle, after the rising edge and before the bench drives its inputs. Return the
+    bench's own step, to put back when the case is done."""
     step = bench.step
 
     def watched():
@@ -28,6 +29,7 @@ def watch(bench, action):
         step()
 
     bench.step = watched
+    return step
 
 
 def stage(bench, index):
@@ -52,7 +54,7 @@ async def fence_meets_fill(bench, fill_stage, name):
     for round_index, (size, base, ppn, offset, op) in enumerate(cases * 2):
         page = bench.map_page(CTX_A, base + 0x1000 * round_index, size, ppn + 0x1000 * round_index)
         vpn = page.vpn + offset
-        state = dict(page=page, sent=None, met=None)
+        state = dict(page=page, sent=None, met=None, flash=None)
 
         # Send the fence one cycle ahead, so that it starts when the fill is in the stage
         def action(now, vpn=vpn, op=op, state=state):
@@ -68,25 +70,30 @@ async def fence_meets_fill(bench, fill_stage, name):
                     state["sent"] = now
             elif state["met"] is None and value(bench.dut.sf_start_valid):
                 state["met"] = (now, stage(bench, fill_stage))
+            elif state["flash"] is None and value(l2.fence_flash):
+                state["flash"] = (now, stage(bench, fill_stage + 1))
 
-        watch(bench, action)
+        step = watch(bench, action)
         bench.send_miss(CTX_A, vpn)
         for _ in range(200):
             if state["sent"] is not None:
                 break
             await bench.cycles(1)
         await bench.drain()
-        bench.step = SliceBench.step.__get__(bench)
+        bench.step = step
 
         # Prove the meeting from the pipeline registers
         assert state["sent"] is not None, f"{name}: the fill of {vpn:#x} never issued"
+        assert state["met"] is not None, f"{name}: the fence sent in cycle {state['sent']} never started"
         met_cycle, held = state["met"]
         assert met_cycle == state["sent"] + 1 and held == (op, vpn), \
             f"{name}: fence started in cycle {met_cycle} with P{fill_stage} holding {held}, not the fill of {vpn:#x}"
+        assert state["flash"] == (met_cycle + 1, (op, vpn)), \
+            f"{name}: flash clear in cycle and stage {state['flash']}, not with the fill in P{fill_stage + 1}"
         bench.log.info(f"{name}, round {round_index}: fence started in cycle {met_cycle} with the fill of "
-                       f"{vpn:#x} in P{fill_stage}")
+                       f"{vpn:#x} in P{fill_stage}, flash clear with the fill in P{fill_stage + 1}")
 
-        # After done, the old translation must be gone from the L2
+        # Look the page up after done, which must walk
         answer, hit, walked = await lookup(bench, CTX_A, vpn)
         expect = state["page"].fill_fields(vpn)["ppn"]
         assert walked and not hit, f"{name}: {vpn:#x} was answered from the L2 after the fence was done"
@@ -191,7 +198,7 @@ async def test_lookup_stamp_at_p1(dut):
                     value(l2.sa_hit_p2):
                 state["met"] = (now, MISS.unpack(value(l2.p2_miss))["id"])
 
-        watch(bench, action)
+        step = watch(bench, action)
         await bench.cycles(5)
         before = bench.finished
         old = page
@@ -201,9 +208,9 @@ async def test_lookup_stamp_at_p1(dut):
             await bench.cycles(1)
         state["active"] = False
         await bench.drain()
-        bench.step = SliceBench.step.__get__(bench)
+        bench.step = step
 
-        # The lookup that met the probe answers the old translation with the count before the fence
+        # Check that the lookup that met the probe has the old translation and the count before the fence
         assert state["met"] is not None, f"round {round_index}: no lookup hit in P2 in the probe's finish cycle"
         met_cycle, miss_id = state["met"]
         fill = next(fill for now, _, fill in bench.answer_log if now > met_cycle and fill["id"] == miss_id)
@@ -214,7 +221,7 @@ async def test_lookup_stamp_at_p1(dut):
         assert fill["seq"] == before, \
             f"round {round_index}: the old translation carries stamp {fill['seq']}, not {before}"
 
-        # After done, the page answers the new translation
+        # Look the page up after done
         answer, _, _ = await lookup(bench, CTX_A, page.vpn)
         assert answer["kind"] == KIND_ENTRY and answer["ppn"] == page.fill_fields(page.vpn)["ppn"], \
             f"round {round_index}: {page.vpn:#x} answered {answer} after the fence"
