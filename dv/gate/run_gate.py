@@ -18,6 +18,7 @@ from env.bsw_config import SMALL_SIZE  # noqa: E402
 
 CELL_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 PORT_WIDTH_WARNING = re.compile(r"warning: Port .* expects \d+ bit")
+OBSERVED_WIRE = re.compile(r"^(  wire (?:\[[^\]]+\] )?\w+) = u_top\.[\w.]+;$", re.MULTILINE)
 
 
 def size_params():
@@ -88,12 +89,24 @@ def reset_check(netlist, models, work):
 
 
 def testbench_wrapper(work):
-    """Write the top-level testbench wrapper without the parameter override, which the netlist lacks."""
+    """Write the top-level testbench wrapper for the netlist.
+
+    The parameter override is removed, because the netlist has none. Wires that observe internal
+    nets of the top by hierarchical name are tied to zero, because the flattened netlist need not
+    keep those nets, and the gate-level case reads none of them.
+    """
     text = (DV / "top" / "bsw_tb_top.sv").read_text()
     pattern = re.compile(r"^  bsw_top #\(\n(?:      \.\w+\(\w+\),?\n)+  \) u_top \(", re.MULTILINE)
     text, count = pattern.subn("  bsw_top u_top (", text)
     if count != 1:
         raise SystemExit("gate: bsw_top instance with parameters not found in the testbench wrapper")
+
+    # Tie off internal observations
+    for match in OBSERVED_WIRE.finditer(text):
+        print(f"gate: tying off {match.group(0).strip()} in the wrapper")
+    text = OBSERVED_WIRE.sub(r"\1 = '0;", text)
+    if "u_top." in text:
+        raise SystemExit("gate: the testbench wrapper still names a net inside u_top")
     wrapper = work / "bsw_tb_top_gate.sv"
     if not wrapper.is_file() or wrapper.read_text() != text:
         wrapper.write_text(text)
