@@ -260,15 +260,21 @@ match the reduced size, or an unknown output.
 
 | Result | Measured | Make target |
 |---|---|---|
-| Reduced top, cells | 330,531 | `make gate` (synthesis step) |
-| Reduced top, worst setup slack, slow corner | +373 ps, 13 levels (an L1's fill buffer to `treq_ready`) | `make sta BUILD_DIR=build/reduced` |
-| Reduced top, worst hold slack, fast corner | -49 ps (flop into the L2 macro's write data) | `make sta BUILD_DIR=build/reduced STA_CORNER=FF` |
+| Reduced top, cells | 369,944 | `make gate` (synthesis step) |
+| Reduced top, worst setup slack, slow corner | +393.6 ps, 14 levels (`s_apb_paddr` into the counter read of `bsw_regs`) | `make sta BUILD_DIR=build/reduced` |
+| Reduced top, worst hold slack, fast corner | -48.9 ps (flop into the L2 macro's write data) | `make sta BUILD_DIR=build/reduced STA_CORNER=FF` |
 | Reset from X | every control output known in reset and 16 cycles after | `make gate` |
 | `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
 
-These figures come from the RTL of commit 4311892. On the RTL of commit
-0749cf0 the reduced top had 329,411 cells, +445 ps of setup slack and -49 ps
-of hold slack, and passed both gate-level checks.
+These figures come from the RTL of commit f4de4eb, with the scrub-free NAPOT
+install, the fence short forms of the L2 fill check and the walk engine
+split. The reduced top grew by about 39,000 cells over the RTL of commit
+4311892 (330,531 cells), and its worst setup path moved from an L1's fill
+buffer to `treq_ready` (+373 ps then, +464 ps now) to the register read
+above. The testbench's `obs_aged_hold` reads a net inside the top by its
+hierarchical name, which the flattened netlist does not keep, so `make gate`
+ties it to zero in its copy of the testbench. The gate-level case does not
+read it.
 
 The earlier per-unit figures of `bsw_walk` (27,769 cells, +78 ps, 11 levels)
 and `bsw_mem` (8,381 cells, +359 ps, 7 levels) were measured unit by unit on
