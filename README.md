@@ -201,41 +201,43 @@ setup and once with `STA_CORNER=FF` for hold.
 |---|---|---|---|---|---|
 | `bsw_l1` (`ENTRIES 32`) | 8 | 46,839 | +292 | 19 | -13 |
 | `bsw_l1` (`ENTRIES 48`) | 8 | 59,863 | +270 | 20 | -14 |
-| `bsw_slice` (defaults) | 4 | 273,888 | +169 | 19 | -49 |
+| `bsw_slice` (defaults) | 4 | 331,048 | +155 | 20 | -49 |
 | `bsw_net` | 1 | 55,323 | +322 | 17 | -13 |
 | `bsw_shoot` | 1 | 19,838 | +721 | 7 | -13 |
 | `bsw_regs` | 1 | 5,342 | +602 | 10 | -12 |
-| `bsw_top`, flat | 1 | 2,029,671 | +317 | 27 | -49 |
+| `bsw_top`, flat | 1 | 2,258,311 | +319 | 27 | -49 |
 
 The worst path of the whole top runs between units, from the read pointer of
 the fence queue in a slice's L2, through the slice's `miss_ready` and the
 network's arbitration, into the network's request buffer. It is the path
-that limits the slice alone (+169 ps against the port budget), and it keeps
-+317 ps when the network's side is real logic rather than the budget. The
-worst hold path is the flop into the write data of an L2 macro, as in the
-slice alone. The worst path through each boundary follows.
+that limits the slice alone (+155 ps against the port budget, 20 levels), and
+it keeps +319 ps when the network's side is real logic rather than the
+budget. Every other path of the slice alone has +445 ps or more. The worst
+hold path is the flop into the write data of an L2 macro, as in the slice
+alone. The worst path through each boundary follows.
 
 | Boundary | Worst setup slack (ps) | Levels | Worst hold slack, fast corner (ps) |
 |---|---|---|---|
 | Fence broadcast register, shootdown unit to all 20 targets | +673 | 7 | +88 |
 | Starvation flags, shootdown unit and L1s | +983 | 11 | +46 |
 | Fence acknowledgments, L1s and slices to shootdown unit | +1,488 | 1 | -19 |
-| A/D hold, shootdown unit and slices | +1,041 | 10 | +4 |
+| A/D hold, shootdown unit and slices | +1,078 | 9 | +4 |
 | Fence sequence, shootdown unit and network | +809 | 14 | +38 |
-| Stamp age flags, L1s and slices to shootdown unit | +1,259 | 5 | +3 |
+| Stamp age flags, L1s and slices to shootdown unit | +1,259 | 5 | +17 |
 | Misses, L1s to network | +703 | 20 | -0.1 |
-| Misses, network to slices | +317 | 27 | +2 |
-| Fills, slices to network | +778 | 15 | -0.4 |
+| Misses, network to slices | +319 | 27 | +2 |
+| Fills, slices to network | +777 | 15 | +2 |
 | Fills, network to L1s | +667 | 20 | +3 |
-| Counters, slices and shootdown unit to registers | +1,041 | 9 | -3 |
+| Counters, slices and shootdown unit to registers | +1,041 | 9 | -6 |
 | Broadcast enables and spaces, registers to shootdown unit and L1s | +1,400 | 3 | +4 |
 
-These figures come from the RTL of commit 4311892. The fast-corner run of
-the flat netlist printed every figure above and was then stopped by the
-machine's memory limit in its last step, the search for a path from `rst_n`
-to an output, which the slow-corner run of the same netlist completed. On the RTL of commit
-0749cf0, before the stamp age bound and the L2 NAPOT install path, the same
-build had 2,029,330 cells and +333 ps of worst setup slack, on the same path.
+These figures come from the RTL of commit f4de4eb, with the scrub-free NAPOT
+install, the fence short forms of the L2 fill check and the walk engine
+split. Against the RTL of commit 4311892 the slice grew from 273,888 to
+331,048 cells and its worst path, the same one, lost 14 ps. The other unit
+netlists kept their cell counts. Both runs of the flat netlist found no path
+from `rst_n` to an output. The fast-corner run had been stopped in that step
+by the machine's memory limit on the RTL of commit 4311892.
 
 ### Reduced top and gate-level checks
 
@@ -356,8 +358,8 @@ with 4 threads (4.3 GB peak).
 | Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
-| The synthesis and gate-level figures predate the last RTL changes | `make synth-top`, `make sta-top` and `make gate` ran on the tree of commit 4311892, with the stamp age bound but before the scrub-free NAPOT install, the fence short forms of the L2 fill check (128 entries compared in P1) and their limit to fences older than the last 8, the lookup check of the same short forms in P2, and the walk engine split. Those were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on the current tree. |
-| Paths to watch after placement | The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` has +78 ps. The slice's `miss_ready` (19 levels, +169 ps alone, and +317 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top) and the register path from the fence message through `mem_req_abandon` into the AW and W registers (23 levels, +393 ps) come next. |
+| The synthesis and gate-level figures predate the last L2 changes | `make synth-top`, `make sta-top` and `make gate` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses and the short-form lookup check in P2 of the L2, merged after it, were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on them. |
+| Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +155 ps in 20 levels in the slice alone, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top. Every other path of the slice alone has +445 ps or more. The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` (+78 ps) and the memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) were timed against the port budgets of those units alone, before the walk engine split, and have not been timed alone since. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
