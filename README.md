@@ -278,10 +278,10 @@ install, the fence short forms of the L2 fill check and the walk engine
 split. The reduced top grew by about 39,000 cells over the RTL of commit
 4311892 (330,531 cells), and its worst setup path moved from an L1's fill
 buffer to `treq_ready` (+373 ps then, +464 ps now) to the register read
-above. The testbench's `obs_aged_hold` reads a net inside the top by its
-hierarchical name, which the flattened netlist does not keep, so `make gate`
-ties it to zero in its copy of the testbench. The gate-level case does not
-read it.
+above. The testbench's observation wires (`obs_aged_hold`, `obs_net_aged`)
+read nets inside the top by their hierarchical names, which the flattened
+netlist does not keep, so `make gate` ties them to zero in its copy of the
+testbench. The gate-level case reads neither of them.
 
 The earlier per-unit figures of `bsw_walk` (27,769 cells, +78 ps, 11 levels)
 and `bsw_mem` (8,381 cells, +359 ps, 7 levels) were measured unit by unit on
