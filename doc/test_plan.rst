@@ -112,9 +112,12 @@ seed. "Own state" means the initial state of the run's seed, "state 1" means
        ``hyper`` on a fault of the memory model, both since fixed. Seeds 2
        to 4 ran earlier versions of these files with fewer cases.
 
-Every failure with its own state at seed 6 is the checker failure at time 0
-that ``dv/top/test_top_initial.py`` keeps as an expected failure. The fault
-of the memory model was that cocotbext-axi keeps queued R and B beats across
+Every failure with its own state at seed 6 was a checker firing at time 0,
+before any reset. The simulator starts ``clk`` from a random value and took
+it as a rising edge, so the bound checkers sampled random flop state. The
+testbench now holds the block's clock low until reset has been asserted, and
+``RegisterMap`` passes from the initial state of seeds 6, 11, 12, 16 and 20.
+The fault of the memory model was that cocotbext-axi keeps queued R and B beats across
 its reset, so a read made before a reset was answered after it. The model
 now clears those queues at reset. No run showed a wrong translation, a wrong
 fault or a hang of the design.
@@ -346,13 +349,9 @@ Test files
        SFENCE.INVAL.IR.
    * - ``dv/top/test_top_initial.py``
      - ``RegisterMap`` of ``dv/top/test_top_basic.py`` from the random
-       initial state of seeds 6 and 11. Both are expected failures (pytest
-       xfail, not strict): at time 0, before the first reset,
-       ``bsw_top_sva`` ``a_ctx_pair`` fires at seed 6 and the L1 array twin
-       ``a_array_no_overlap`` at seed 11, on flop state that no reset has
-       cleared yet. In a run of ``RegisterMap`` over seeds 6 to 20, seeds 6,
-       11, 12, 16 and 20 failed this way. These runs are left out of
-       ``make coverage``, because they stop before writing cover points.
+       initial state of seeds 6 and 11, at which the bound checkers fired
+       at time 0 before the testbench held the block's clock low until
+       reset.
    * - ``dv/top/test_top_age.py``
      - The sequence-number limit. The R channel of slice 1 is held while a
        hart presents 160 local SFENCE.VMA of an ASID that no translation uses.

@@ -438,6 +438,16 @@ module bsw_tb_top #(
   wire obs_aged_hold = u_top.top_aged_hold;
   wire obs_net_aged = u_top.top_miss_aged;
 
+  // Hold the clock of the block low until reset has been asserted
+  // The simulator starts clk from a random value and can take it as a rising edge at time 0, before
+  // any reset, so the bound checkers would sample random state.
+  logic clk_run = 1'b0;
+  wire  dut_clk = clk && clk_run;
+
+  always @(negedge clk) begin
+    if (!rst_n) clk_run <= 1'b1;
+  end
+
   bsw_top #(
       .NUM_HARTS(NUM_HARTS),
       .NUM_SLICES(NUM_SLICES),
@@ -450,7 +460,7 @@ module bsw_tb_top #(
       .MSHR_ENTRIES(MSHR_ENTRIES),
       .PWC_ENTRIES(PWC_ENTRIES)
   ) u_top (
-      .clk(clk),
+      .clk(dut_clk),
       .rst_n(rst_n),
       .treq_valid(treq_valid),
       .treq_ready(treq_ready),

@@ -389,6 +389,5 @@ with 4 threads (4.3 GB peak).
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
-| Bound checkers fire before the first reset under some random initial states | At Verilator seeds 6, 11, 12, 16 and 20 (5 of the 15 seeds 6 to 20 tried), `bsw_top_sva` `a_ctx_pair` or the L1 array twin `a_array_no_overlap` fails at time 0 on flop state that no reset has cleared yet, so every top-level test fails at those seeds. CI runs seed 1, which passes. `dv/top/test_top_initial.py` keeps seeds 6 and 11 as expected failures. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
 | CI takes about 40 minutes on 8 cores (2,410 s in the last run of `.ci/run`, with layout runs sharing the machine for its first half) | The half-hour aim is missed. Per target: lint 107 s, test 1,228 s, elab 146 s, coverage 3 s, formal 138 s, mutants 785 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`, the other six cores busy) `.ci/run` took 4,338 s (72 minutes): lint 96 s, test 1,489 s, elab 117 s, coverage 3 s, formal 108 s, mutants 2,469 s. That run was on the tree before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top were added. From their CPU time they add about six minutes on two cores, so a two-core run should take about 80 minutes, inside the 120-minute limit, but this was not measured. |
