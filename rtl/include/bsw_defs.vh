@@ -182,6 +182,9 @@ localparam BSW_WREQ_MSHR_W = 4;
 localparam BSW_WREQ_MISS_LSB = BSW_WREQ_MSHR_LSB + BSW_WREQ_MSHR_W;
 localparam BSW_WREQ_W = BSW_WREQ_MISS_LSB + BSW_MISS_W;
 
+// Count of free MSHR entries, up to 16
+localparam BSW_MSHR_COUNT_W = BSW_WREQ_MSHR_W + 1;
+
 // Walk result to the MSHR: MSHR index, then a fill message whose ID field is unused
 localparam BSW_WRSP_MSHR_LSB = 0;
 localparam BSW_WRSP_FILL_LSB = BSW_WRSP_MSHR_LSB + BSW_WREQ_MSHR_W;

@@ -9,35 +9,36 @@ module bsw_l2 #(
     parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  miss_valid,
-    output wire                  miss_ready,
-    input  wire [BSW_MISS_W-1:0] miss_msg,
-    output wire                  fill_valid,
-    input  wire                  fill_ready,
-    output wire [BSW_FILL_W-1:0] fill_msg,
-    input  wire                  fence_valid,
-    input  wire [BSW_FMSG_W-1:0] fence_msg,
-    output wire                  fence_ack,
-    output wire                  sf_start_valid,
-    output wire                  sf_finish_valid,
-    output wire [BSW_FMSG_W-1:0] sf_msg,
-    output wire [ BSW_SEQ_W-1:0] sf_seq,
-    output wire                  mshr_look_valid,
-    output wire [BSW_MISS_W-1:0] mshr_look_msg,
-    output wire                  mshr_alloc_valid,
-    input  wire                  mshr_alloc_ready,
-    input  wire                  mshr_fill_valid,
-    output wire                  mshr_fill_ready,
-    input  wire [BSW_FILL_W-1:0] mshr_fill_msg,
-    input  wire [BSW_MISS_W-1:0] mshr_fill_miss,
-    input  wire                  mshr_rsp_valid,
-    output wire                  mshr_rsp_ready,
-    input  wire [BSW_FILL_W-1:0] mshr_rsp_msg,
-    output wire                  cnt_l2_hit,
-    output wire                  cnt_l2_miss,
-    output wire                  l2_aged
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        miss_valid,
+    output wire                        miss_ready,
+    input  wire [      BSW_MISS_W-1:0] miss_msg,
+    output wire                        fill_valid,
+    input  wire                        fill_ready,
+    output wire [      BSW_FILL_W-1:0] fill_msg,
+    input  wire                        fence_valid,
+    input  wire [      BSW_FMSG_W-1:0] fence_msg,
+    output wire                        fence_ack,
+    output wire                        sf_start_valid,
+    output wire                        sf_finish_valid,
+    output wire [      BSW_FMSG_W-1:0] sf_msg,
+    output wire [       BSW_SEQ_W-1:0] sf_seq,
+    output wire                        mshr_look_valid,
+    output wire [      BSW_MISS_W-1:0] mshr_look_msg,
+    output wire                        mshr_alloc_valid,
+    input  wire                        mshr_alloc_ready,
+    input  wire [BSW_MSHR_COUNT_W-1:0] mshr_free_count,
+    input  wire                        mshr_fill_valid,
+    output wire                        mshr_fill_ready,
+    input  wire [      BSW_FILL_W-1:0] mshr_fill_msg,
+    input  wire [      BSW_MISS_W-1:0] mshr_fill_miss,
+    input  wire                        mshr_rsp_valid,
+    output wire                        mshr_rsp_ready,
+    input  wire [      BSW_FILL_W-1:0] mshr_rsp_msg,
+    output wire                        cnt_l2_hit,
+    output wire                        cnt_l2_miss,
+    output wire                        l2_aged
 );
 
   `include "bsw_defs.vh"
@@ -345,7 +346,12 @@ module bsw_l2 #(
   wire issue_cam_fill = !issue_probe && !look_due && !fq_empty && fq_is_cam && !cam_fill_busy;
   wire slot_taken = issue_probe || issue_fill || issue_cam_fill;
   // A parked miss waits for a free MSHR entry, or for the finished count to reach its own
-  wire park_wake = !park_head_early && (mshr_alloc_ready || park_head_ahead);
+  // Wake the head only for an entry that no parked miss in P1 to P3 will take. Two heads woken by one
+  // entry would send the second back to the tail, behind any new miss that parked in between.
+  wire [1:0] park_flight = {1'b0, p1_valid && p1_parked} + {1'b0, p2_valid && p2_parked} +
+                           {1'b0, p3_valid && p3_parked};
+  wire park_entry = (mshr_free_count > {{(BSW_MSHR_COUNT_W - 2) {1'b0}}, park_flight});
+  wire park_wake = !park_head_early && (park_entry || park_head_ahead);
   wire park_ready = (park_count != 0) && park_wake;
   wire issue_park = !slot_taken && park_ready && !ram_bubble && rsp_room;
   wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room;

@@ -4,29 +4,30 @@
 module bsw_mshr #(
     parameter MSHR_ENTRIES = 16
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  mshr_look_valid,
-    input  wire [BSW_MISS_W-1:0] mshr_look_msg,
-    input  wire                  mshr_alloc_valid,
-    output wire                  mshr_alloc_ready,
-    output wire                  mshr_fill_valid,
-    input  wire                  mshr_fill_ready,
-    output wire [BSW_FILL_W-1:0] mshr_fill_msg,
-    output wire [BSW_MISS_W-1:0] mshr_fill_miss,
-    output wire                  mshr_rsp_valid,
-    input  wire                  mshr_rsp_ready,
-    output wire [BSW_FILL_W-1:0] mshr_rsp_msg,
-    output wire                  walk_req_valid,
-    input  wire                  walk_req_ready,
-    output wire [BSW_WREQ_W-1:0] walk_req_msg,
-    input  wire                  walk_rsp_valid,
-    output wire                  walk_rsp_ready,
-    input  wire [BSW_WRSP_W-1:0] walk_rsp_msg,
-    input  wire                  sf_finish_valid,
-    input  wire [BSW_FMSG_W-1:0] sf_msg,
-    input  wire [ BSW_SEQ_W-1:0] sf_seq,
-    output wire                  mshr_aged
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        mshr_look_valid,
+    input  wire [      BSW_MISS_W-1:0] mshr_look_msg,
+    input  wire                        mshr_alloc_valid,
+    output wire                        mshr_alloc_ready,
+    output wire [BSW_MSHR_COUNT_W-1:0] mshr_free_count,
+    output wire                        mshr_fill_valid,
+    input  wire                        mshr_fill_ready,
+    output wire [      BSW_FILL_W-1:0] mshr_fill_msg,
+    output wire [      BSW_MISS_W-1:0] mshr_fill_miss,
+    output wire                        mshr_rsp_valid,
+    input  wire                        mshr_rsp_ready,
+    output wire [      BSW_FILL_W-1:0] mshr_rsp_msg,
+    output wire                        walk_req_valid,
+    input  wire                        walk_req_ready,
+    output wire [      BSW_WREQ_W-1:0] walk_req_msg,
+    input  wire                        walk_rsp_valid,
+    output wire                        walk_rsp_ready,
+    input  wire [      BSW_WRSP_W-1:0] walk_rsp_msg,
+    input  wire                        sf_finish_valid,
+    input  wire [      BSW_FMSG_W-1:0] sf_msg,
+    input  wire [       BSW_SEQ_W-1:0] sf_seq,
+    output wire                        mshr_aged
 );
 
   `include "bsw_defs.vh"
@@ -386,6 +387,19 @@ module bsw_mshr #(
       issue_valid <= 1'b0;
     end
   end
+
+  // Count free entries, of which at most one is taken and one freed per cycle
+  localparam [BSW_MSHR_COUNT_W-1:0] ALL_FREE = N;
+  reg  [BSW_MSHR_COUNT_W-1:0] free_count;
+  wire                        entry_freed = eng_answers || retry_answers;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_count <= ALL_FREE;
+    else if (entry_freed && !alloc) free_count <= free_count + 1'b1;
+    else if (alloc && !entry_freed) free_count <= free_count - 1'b1;
+  end
+
+  assign mshr_free_count = free_count;
 
   // Next state of every entry
   reg [  2:0] state_next[0:N-1];

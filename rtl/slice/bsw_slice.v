@@ -101,6 +101,7 @@ module bsw_slice #(
   wire [             BSW_MISS_W-1:0] mshr_look_msg;
   wire                               mshr_alloc_valid;
   wire                               mshr_alloc_ready;
+  wire [       BSW_MSHR_COUNT_W-1:0] mshr_free_count;
   wire                               mshr_fill_valid;
   wire                               mshr_fill_ready;
   wire [             BSW_FILL_W-1:0] mshr_fill_msg;
@@ -189,6 +190,7 @@ module bsw_slice #(
       .mshr_look_msg   (mshr_look_msg),
       .mshr_alloc_valid(mshr_alloc_valid),
       .mshr_alloc_ready(mshr_alloc_ready),
+      .mshr_free_count (mshr_free_count),
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_ready (mshr_fill_ready),
       .mshr_fill_msg   (mshr_fill_msg),
@@ -211,6 +213,7 @@ module bsw_slice #(
       .mshr_look_msg   (mshr_look_msg),
       .mshr_alloc_valid(mshr_alloc_valid),
       .mshr_alloc_ready(mshr_alloc_ready),
+      .mshr_free_count (mshr_free_count),
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_ready (mshr_fill_ready),
       .mshr_fill_msg   (mshr_fill_msg),

@@ -66,6 +66,7 @@ bind bsw_mshr bsw_mshr_sva #(
     .sf_finish_valid (sf_finish_valid),
     .free_ptr        (free_ptr),
     .is_free         (is_free),
+    .free_count      (free_count),
     .ent_state       (ent_state),
     .rsp_waiters     (rsp_waiters)
 );

@@ -2,21 +2,22 @@
 module bsw_mshr_sva #(
     parameter MSHR_ENTRIES = 16
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    walk_req_valid,
-    input logic                    walk_req_ready,
-    input logic [  BSW_WREQ_W-1:0] walk_req_msg,
-    input logic                    walk_rsp_valid,
-    input logic                    walk_rsp_ready,
-    input logic [  BSW_WRSP_W-1:0] walk_rsp_msg,
-    input logic                    mshr_alloc_valid,
-    input logic                    mshr_alloc_ready,
-    input logic                    sf_finish_valid,
-    input logic [MSHR_ENTRIES-1:0] free_ptr,
-    input logic [MSHR_ENTRIES-1:0] is_free,
-    input logic [             2:0] ent_state       [MSHR_ENTRIES],
-    input logic [MSHR_ENTRIES-1:0] rsp_waiters
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        walk_req_valid,
+    input logic                        walk_req_ready,
+    input logic [      BSW_WREQ_W-1:0] walk_req_msg,
+    input logic                        walk_rsp_valid,
+    input logic                        walk_rsp_ready,
+    input logic [      BSW_WRSP_W-1:0] walk_rsp_msg,
+    input logic                        mshr_alloc_valid,
+    input logic                        mshr_alloc_ready,
+    input logic                        sf_finish_valid,
+    input logic [    MSHR_ENTRIES-1:0] free_ptr,
+    input logic [    MSHR_ENTRIES-1:0] is_free,
+    input logic [BSW_MSHR_COUNT_W-1:0] free_count,
+    input logic [                 2:0] ent_state       [MSHR_ENTRIES],
+    input logic [    MSHR_ENTRIES-1:0] rsp_waiters
 );
 
   `include "bsw_defs.vh"
@@ -72,6 +73,9 @@ module bsw_mshr_sva #(
       free_ptr
   ) && ((free_ptr & ~is_free) == '0))
   else $error("bsw_mshr: free pointer %h does not name one free entry", free_ptr);
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == $countones(is_free))
+  else $error("bsw_mshr: free count %0d, %0d entries free", free_count, $countones(is_free));
   a_alloc_ready :
   assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc_valid |-> mshr_alloc_ready)
   else $error("bsw_mshr: allocation without a free entry");

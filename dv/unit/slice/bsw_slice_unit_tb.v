@@ -34,17 +34,18 @@ module bsw_slice_unit_tb #(
 
   `include "bsw_defs.vh"
 
-  wire                  mshr_look_valid;
-  wire [BSW_MISS_W-1:0] mshr_look_msg;
-  wire                  mshr_alloc_valid;
-  wire                  mshr_alloc_ready;
-  wire                  mshr_fill_valid;
-  wire                  mshr_fill_ready;
-  wire [BSW_FILL_W-1:0] mshr_fill_msg;
-  wire [BSW_MISS_W-1:0] mshr_fill_miss;
-  wire                  mshr_rsp_valid;
-  wire                  mshr_rsp_ready;
-  wire [BSW_FILL_W-1:0] mshr_rsp_msg;
+  wire                        mshr_look_valid;
+  wire [      BSW_MISS_W-1:0] mshr_look_msg;
+  wire                        mshr_alloc_valid;
+  wire                        mshr_alloc_ready;
+  wire [BSW_MSHR_COUNT_W-1:0] mshr_free_count;
+  wire                        mshr_fill_valid;
+  wire                        mshr_fill_ready;
+  wire [      BSW_FILL_W-1:0] mshr_fill_msg;
+  wire [      BSW_MISS_W-1:0] mshr_fill_miss;
+  wire                        mshr_rsp_valid;
+  wire                        mshr_rsp_ready;
+  wire [      BSW_FILL_W-1:0] mshr_rsp_msg;
 
   bsw_l2 #(
       .L2_ROWS(L2_ROWS),
@@ -70,6 +71,7 @@ module bsw_slice_unit_tb #(
       .mshr_look_msg   (mshr_look_msg),
       .mshr_alloc_valid(mshr_alloc_valid),
       .mshr_alloc_ready(mshr_alloc_ready),
+      .mshr_free_count (mshr_free_count),
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_ready (mshr_fill_ready),
       .mshr_fill_msg   (mshr_fill_msg),
@@ -90,6 +92,7 @@ module bsw_slice_unit_tb #(
       .mshr_look_msg   (mshr_look_msg),
       .mshr_alloc_valid(mshr_alloc_valid),
       .mshr_alloc_ready(mshr_alloc_ready),
+      .mshr_free_count (mshr_free_count),
       .mshr_fill_valid (mshr_fill_valid),
       .mshr_fill_ready (mshr_fill_ready),
       .mshr_fill_msg   (mshr_fill_msg),

@@ -168,6 +168,7 @@ class SliceBench:
         self.retired_at = {}
         self.resent = 0
         self.answer_log = []
+        self.accept_log = []
 
     # Stimulus helpers
     def send_miss(self, ctx, vpn, acc=ACC_READ, priv=PRIV_S, **extra):
@@ -328,6 +329,7 @@ class SliceBench:
             if value(dut.miss_ready):
                 self.misses.pop(0)
                 self.board.sent(req, now)
+                self.accept_log.append((req["id"], req, now))
                 self.accept_count[req["id"]] = req["seq"]
                 self.accepted += 1
         else:
@@ -387,6 +389,19 @@ class SliceBench:
         assert self.hits + self.l2_misses == self.accepted, \
             f"counters saw {self.hits + self.l2_misses} misses, {self.accepted} accepted"
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+async def hold_walks(bench, vpns, ends):
+    """Wait until the walks of vpns are accepted, then end each one in its given cycle."""
+    for _ in range(100):
+        engines = {walk["req"]["vpn"]: walk for walk in bench.walker.engines}
+        if all(vpn in engines for vpn in vpns):
+            break
+        await bench.cycles(1)
+    else:
+        raise AssertionError(f"walks of {[hex(v) for v in vpns]} were not all accepted")
+    for vpn, end in zip(vpns, ends):
+        engines[vpn]["end"] = end
 
 
 # Address plan for rows of 16 and 4 ways: 4 KiB pages of one row differ only above VPN bit 4
@@ -970,6 +985,64 @@ async def test_parked_full_mshr(dut):
         await bench.cycles(1)
     await bench.drain(6000)
     bench.finish("parked")
+
+
+@cocotb.test()
+async def test_park_arrival_order(dut):
+    """Two parked misses wait on a full MSHR when one entry frees, and a new miss arrives around that cycle,
+    while the probe of a by-address fence of another ASID takes a P0 slot nearby. The three misses must take
+    MSHR entries in the order in which the slice accepted them."""
+    bench = SliceBench(dut, 30)
+    await bench.start()
+    bench.fill_ready_rate = 1.0
+    bench.walker.nocache_rate = 0.0
+    bench.walker.count = PARAMS["MSHR_ENTRIES"]
+    entries = PARAMS["MSHR_ENTRIES"]
+    rounds = [(offset, probe) for offset in (-1, 0, 1) for probe in range(1, 6)]
+    for round_index, (offset, probe) in enumerate(rounds):
+        base = 0x600000 + 0x1000 * round_index
+        pages = [bench.map_page(CTX_A, base + 0x40 * k, SIZE_4K, 0x3C00000 + 0x10 * round_index + k)
+                 for k in range(3)]
+        first, second, newer = (page.vpn for page in pages)
+
+        # Fill the MSHR with walks of unmapped pages that end one at a time. Their faults send nothing to
+        # the fill queue, which would otherwise take the slots around the first free entry.
+        holders = [base + 0x800 + 0x40 * k for k in range(entries)]
+        bench.walker.fixed = {vpn: 1000 for vpn in holders}
+        for vpn in holders:
+            bench.send_miss(CTX_A, vpn)
+        free_at = bench.cycle + 40
+        await hold_walks(bench, holders, [free_at + 30 * k for k in range(entries)])
+        bench.walker.fixed = {vpn: 8 for vpn in (first, second, newer)}
+
+        # Park two misses, then send a third and a fence around the cycle in which the first entry frees
+        bench.send_miss(CTX_A, first)
+        bench.send_miss(CTX_A, second)
+        for cycle in range(free_at - 2, free_at + 6):
+            while bench.cycle < cycle:
+                await bench.cycles(1)
+            if cycle == free_at + offset:
+                bench.send_miss(CTX_A, newer)
+            if cycle == free_at + probe:
+                bench.send_fence(use_addr=1, vpn=0x7F0000, use_asid=1, asid=CTX_B.fields["asid"])
+        await bench.drain()
+        bench.walker.fixed = {}
+
+        # Expect MSHR entries, and so walks, in the order the slice accepted the misses
+        accepted = {req["vpn"]: cycle for _, req, cycle in bench.accept_log if req["vpn"] in (first, second, newer)}
+        expected = sorted(accepted, key=accepted.get)
+        walked = [vpn for vpn in bench.walker.walked if vpn in (first, second, newer)]
+        bench.log.info(f"round {round_index}: third miss sent {offset:+d} and fence {probe:+d} cycles from the "
+                       f"first walk end, accepted in cycles {sorted(accepted.values())}, "
+                       f"walks {[hex(v) for v in walked]}")
+        assert walked == expected, \
+            f"round {round_index}: walks in order {[hex(v) for v in walked]}, " \
+            f"accepted in order {[hex(v) for v in expected]}"
+        for page in pages:
+            bench.unmap(page)
+        bench.send_fence()
+        await bench.drain()
+    bench.finish("park arrival order")
 
 
 @cocotb.test()

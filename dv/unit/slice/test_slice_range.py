@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import slice_model as sm  # noqa: E402
 from slice_model import KIND_ENTRY, SIZE_4K, SIZE_64K  # noqa: E402
-from test_slice import CTX_A, CTX_B, PARAMS, Context, SliceBench, value  # noqa: E402
+from test_slice import CTX_A, CTX_B, PARAMS, Context, SliceBench, hold_walks, value  # noqa: E402
 
 ROW_BITS = PARAMS["L2_ROWS"].bit_length() - 1
 TAG_LSB = ROW_BITS + 1
@@ -106,19 +106,6 @@ async def lookup(bench, ctx, vpn):
     return last_answer(bench, ctx, vpn), bench.hits == hits + 1, len(bench.walker.walked) > walked
 
 
-async def hold_walks(bench, vpns, ends):
-    """Wait until the walks of vpns are accepted, then end each one in its given cycle."""
-    for _ in range(100):
-        engines = {walk["req"]["vpn"]: walk for walk in bench.walker.engines}
-        if all(vpn in engines for vpn in vpns):
-            break
-        await bench.cycles(1)
-    else:
-        raise AssertionError(f"walks of {[hex(v) for v in vpns]} were not all accepted")
-    for vpn, end in zip(vpns, ends):
-        engines[vpn]["end"] = end
-
-
 @cocotb.test()
 async def test_range_fill_next_to_install(dut):
     """A global 4 KiB fill of another ASID inside a NAPOT range ends a few cycles before or after the
@@ -208,8 +195,9 @@ async def test_old_result_installed(dut):
 async def test_old_result_hashed_context(dut):
     """A NAPOT walk result waits to be taken while twelve fences start in the slice. When a fence older than the
     last eight has the result's V and its VMID or ASID hash, the install is dropped: the waiting miss is still
-    answered with the walk's translation, and the next miss to the range walks again. When such fences are only
-    among the last eight, which are compared in full, the result is installed."""
+    answered with the walk's translation, and the next miss to the range walks again. This holds for by-address
+    fences too, whose address the short form does not keep. When such fences are only among the last eight,
+    which are compared in full, the result is installed."""
     bench = SliceBench(dut, 65)
     await bench.start()
     bench.walker.nocache_rate = 0.0
@@ -220,11 +208,22 @@ async def test_old_result_hashed_context(dut):
     vmid_twin = dict(virt=1, vmid=0x115, type=1)
     other = dict(use_asid=1, asid=CTX_B.fields["asid"])
     assert asid_hash(0x111) == asid_hash(CTX_A.fields["asid"]) and vmid_hash(0x115) == vmid_hash(5)
+
+    # By-address SFENCE.VMA with an ASID: one on a page of the range under the result's own ASID, and one
+    # outside the range under an ASID of the same hash
+    def by_address(round_index, inside, asid):
+        vpn = 0x540000 + 0x100 * round_index + (7 if inside else 0x80)
+        return dict(use_addr=1, vpn=vpn, use_asid=1, asid=asid)
+
     variants = [
         ("ASID hash among the older fences", CTX_A, [asid_twin] * 4 + [other] * 8, True),
         ("ASID hash among the last eight", CTX_A, [other] * 4 + [asid_twin] * 8, False),
         ("VMID hash among the older fences", guest, [vmid_twin] * 4 + [other] * 8, True),
         ("VMID hash among the last eight", guest, [other] * 4 + [vmid_twin] * 8, False),
+        ("by-address fence of the range among the older fences", CTX_A,
+         [by_address(4, True, CTX_A.fields["asid"])] + [other] * 11, True),
+        ("by-address fence with the ASID hash among the older fences", CTX_A,
+         [by_address(5, False, 0x111)] + [other] * 11, True),
     ]
     for round_index, (name, ctx, fences, dropped) in enumerate(variants):
         region = 0x540000 + 0x100 * round_index
