@@ -7,7 +7,10 @@ concrete case and the design was changed as the table says. The first table
 holds the first review and the second table the later review of the same plan.
 The third table holds the review of the NAPOT install without scrubs, which
 replaced the scrub sequence of the L2 and was reviewed from its
-specification before its RTL was written.
+specification before its RTL was written. The fourth table holds the review
+of the arrival-order parking of L2 misses and the short-form rule-3 check,
+which was made from the interface and design documents after their RTL had
+been written.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
 
@@ -345,3 +348,122 @@ NAPOT install review
      - The interface says that unwritten data is read but never used,
        because the valid flops gate it.
      - ``dv/unit/slice/test_slice.py`` test_reset_mid_traffic
+
+Park order and short-form review
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A walk result waits to be taken while a fence of another ASID with the
+       same hash finishes. A request R of the walk's page is accepted after
+       that done and joins the walk, which is still in WALK. The install is
+       then dropped by the short form of that fence, which is not among the
+       8 fences accepted after R, so a later request walks although the
+       interface promised to keep the translation.
+     - medium
+     - The interface counts the fences of that exception from the end of
+       the walk when R joined a walk that had already ended. The design
+       document states that a leader can be joined until its result is taken
+       and that the joiner's answer then carries the older FILL_SEQ.
+     - None. The slice testbench rejects an answer stamped older than its
+       miss's number, so a joiner of a presented result needs that check
+       changed first (known issue)
+   * - 2
+     - The interface said a walk result enters the fill queue with the
+       finished count and is at most 16 fences behind at P1, while its stamp
+       is fixed when the MSHR is first shown it and it can wait there for
+       any number of fences, as with ``fill_ready`` held low.
+     - medium
+     - The interface derives the real bound: at most 70 behind when the MSHR
+       takes it, one more fence started then and six in the 18 cycles to P1,
+       so at most 77, below 128. No checker asserted 16.
+     - ``u_age_engine_sva`` asserts less than 96 at the walk engine in every
+       top-level test. No checker measures the gap at P1 (known issue)
+   * - 3
+     - Two parked misses wake on one free MSHR entry, and a new miss reaches
+       P3 between them. The second finds no entry and parks behind the new
+       miss, so a newer miss takes an entry first and the ``Ttry`` premise
+       of arrival order fails.
+     - medium
+     - The parked head wakes only while ``mshr_free_count``, a flop in the
+       MSHR, exceeds the parked misses in P1 to P3, so each woken miss has
+       its own entry. A head parked ahead of its slice still wakes on its
+       fence alone and takes its place when looked up again.
+     - ``dv/unit/slice/test_slice.py`` test_park_arrival_order, which sweeps
+       the new miss and a probe around the first free entry and fails with
+       the earlier wake rule, and ``a_free_count`` in ``bsw_mshr_sva``
+   * - 4
+     - The text did not say which short forms drop a fill. Had one
+       comparator of rs1=x0 forms been shared with rule 3, an older
+       by-address SFENCE.VMA of the fill's page and ASID would not drop it,
+       and the stale entry would hit after done.
+     - high
+     - The RTL already counted every live form for fills and only rs1=x0
+       forms for rule 3. The design document states both, and that a
+       by-address form covers every page of its context in short form.
+     - ``dv/unit/slice/test_slice_range.py`` test_old_result_hashed_context,
+       with a by-address fence of the range and one outside it with the
+       ASID hash, both older than the last 8
+   * - 5
+     - The design text judged fills and lookups by V, VMID and ASID, so a
+       V=0 miss or fill might be compared with the VMID of a V=0 fence,
+       and a V=0 ASID fence issued under another VMID would not cover it.
+     - high
+     - The RTL already ignored the VMID fields for V=0 in the full and the
+       short-form compares. Both documents now say so.
+     - ``dv/unit/slice/test_slice_range.py`` test_old_result_hashed_context,
+       with a V=0 fence of the ASID hash and another VMID hash. Lookups have
+       no such case (known issue)
+   * - 6
+     - The room rule did not say whether the parked head needs room in the
+       park buffer. Read that way, a full park buffer could never issue its
+       head and the slice would hang.
+     - high
+     - The RTL already exempted the head. The design document gives the room
+       rule of each source and the resulting limit of 4 on occupancy plus
+       lookups in P1 to P3.
+     - ``dv/unit/slice/test_slice.py`` test_parked_full_mshr with the park
+       overflow and underflow checks of ``bsw_l2_sva``
+   * - 7
+     - The text said that a new miss that needs a walk parks behind parked
+       misses. A miss that would join a walk might bypass them and take the
+       entry that woke the parked head.
+     - low
+     - The RTL decides at P3 without knowing about joins, so joiners park
+       too. The design document says so.
+     - No dedicated case
+   * - 8
+     - A head parked ahead of its slice makes every later miss that goes to
+       the MSHR park, and once the park buffer is full ``miss_ready`` drops
+       and L2 hits wait for up to four fences. The 64 cycles of ``Ttry``
+       are not broken down, so it cannot be checked that this wait fits.
+       The text also said that such a miss leaves the MSHR.
+     - low
+     - The design document states the stall and corrects the wording. The
+       64 cycles are not broken down yet (known issue).
+     - None
+   * - 9
+     - The ``ceil((M - 1) / E)`` premise of ``Ttry`` rests on arrival order
+       at the slice, but the network's arbitration of misses held while
+       ``miss_ready`` is low and the round-robin over HOLD entries are not
+       argued. No full-size break was shown.
+     - low
+     - None yet. The argument or E walks of slack are still to be added
+       (known issue).
+     - None
+   * - 10
+     - The two 128-entry short-form compares, in P1 and P2, have not been
+       synthesized, and the slice's last figures had +180 ps of slack.
+     - low
+     - The Timing section of the design document lists them, with the
+       park wake count, among the changes since the last synthesis. The
+       slice has not been synthesized again (known issue).
+     - None, ``make synth SYN_TOP=bsw_slice`` not run

@@ -246,7 +246,10 @@ without a page-table read. The exceptions are these:
   counting those accepted earlier and not yet done, and one of them that is
   not among the last 8 has the translation's V, for V=1 its VMID or all
   VMIDs, and no ASID or, unless the translation is global, an ASID, where
-  the VMID and the ASID are compared by their 4-bit hashes.
+  the VMID and the ASID are compared by their 4-bit hashes. Any fence form
+  counts here, by-address forms included. R can also join a miss whose walk
+  ended before R was accepted, and the fences are then counted from the end
+  of that walk.
 * A later walk result of the slice replaced the entry, as the victim of its
   row or as an overlapping translation, or a NAPOT install removed it (see
   below).
@@ -430,7 +433,7 @@ Every miss carries the number of fences its L1 had applied when the request
 was accepted, and every fill and walk result carries the count at which its
 data is known to be current. These numbers are ``BSW_SEQ_W`` (8) bits wide
 and are compared modulo 256, which is exact only while fewer than 128 fences
-separate the two. The block keeps every compared distance at most 71.
+separate the two. The block keeps every compared distance at most 77.
 
 Every place where a miss, a fill or a walk result can wait for a time that
 depends on other traffic compares the number it holds with its own unit's
@@ -477,8 +480,9 @@ A walk engine takes the number of every fence that finishes without covering
 its walk, so only a result that the MSHR has been shown and has not yet taken
 can fall behind. The places that do not report are pipeline registers that
 hold a number for at most four cycles after a reporting place, and the L2
-fill queue, which a walk result enters with the finished count and leaves
-within 32 cycles.
+fill queue. A walk result keeps in the fill queue the number it had when the
+slice's MSHR was first shown it, and reaches the L2 pipeline 18 cycles
+after the MSHR takes it at the latest.
 
 The worst case follows from three facts. A unit's count is never more than
 four fences behind the last number broadcast, because at most four fences
@@ -488,9 +492,13 @@ broadcast. An entry that waits in a reporting place is therefore at most
 64 + 4 + 2 = 70 fences behind the last number broadcast. At most one fence is
 broadcast per cycle, so an entry that leaves a reporting place not yet aged
 and crosses up to four cycles of pipeline registers is at most
-63 + 4 + 4 = 71 behind when it is compared. A slice starts at most one fence
-in three cycles, so a fill that crosses the L2 fill queue is at most
-1 + 4 + 11 = 16 behind. The bound checkers assert at every reporting place
+63 + 4 + 4 = 71 behind when it is compared. A walk result waits in its walk
+engine, a reporting place, until the MSHR takes it, so it is then at most 70
+behind the slice's finished count. One more fence can have started when it
+is taken, and a slice starts at most one fence in three cycles, so at most
+six more start in the 18 cycles to the L2 pipeline. A fill is therefore at
+most 70 + 1 + 6 = 77 behind the slice's started count when it is compared.
+The bound checkers assert at every reporting place
 and at the arrival of every fill at an L1 that a number is less than 96
 fences behind the count it meets and at most eight fences ahead of it. Since a
 count moves by one fence at a time, a number that wrapped would have to pass
@@ -1392,6 +1400,10 @@ wake-up::
 
    Ttry = (ceil((M - 1) / E) + 1) * Twalk + 64
 
+A miss that its slice parked because it was ahead of the slice's fences
+takes its place in that order only when it is looked up again, after the
+slice has finished those fences.
+
 A lost compare starts its walk again in the same engine. That adds at most
 ``Twalk`` to the walk and to every walk queued behind it in the slice, so each
 of the ``C`` lost compares adds at most ``Twalk`` to the request's wait. A
@@ -1409,7 +1421,8 @@ fence that may cover its V, VMID and ASID and that started at its slice after
 the miss's count. Fences of other contexts can retry a request in two cases
 only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
 and VMID, so a miss that waited across more than eight fences is retried for
-an older rs1 = x0 fence of its V whose hashes equal its own. An L1 keeps the filters of its last
+an older rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash,
+equal its own. By-address fences never retry a miss this way. An L1 keeps the filters of its last
 eight fences, so a fill that reaches it more than eight fences after the
 fill's count is dropped and its miss sent again. A miss that waits for walks,
 MSHR entries or the network is otherwise never retried, however many fences

@@ -77,8 +77,9 @@ Test files
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, fill races on one
        row, global overlap, the fill and fence race, NAPOT installs, CAM
-       superpages, ASID reuse, a fence storm, a full MSHR and reset under
-       traffic.
+       superpages, ASID reuse, a fence storm, a full MSHR, the order in which
+       two parked misses and a new one take MSHR entries when one entry
+       frees, and reset under traffic.
    * - ``dv/unit/slice/test_slice_napot.py``
      - NAPOT installs in the slice pipeline testbench, with the checkers
        bound and hot lookups in every cycle. Four NAPOT results back to back,
@@ -105,7 +106,8 @@ Test files
        current translation. A NAPOT result held behind twelve fences while
        the answers wait for ``fill_ready``, installed when no fence older
        than the last eight matches its hashed context and dropped, with the
-       waiting miss still answered and the next miss walking, when one does.
+       waiting miss still answered and the next miss walking, when one does,
+       including a by-address fence and a V=0 fence of another VMID hash.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG

@@ -211,10 +211,13 @@ issues nothing in the cycle in which a fill is in P2, because that fill writes
 its bank in the next cycle, when the newly issued operation would read it.
 Each fill therefore costs one cycle in which nothing issues.
 
-A new or parked miss issues only while the response queue (6 entries) and
-the park buffer (4 entries) have room for every lookup in P1 to P3, so the
-pipeline never stalls. ``miss_ready`` is low in reset and in the first cycle
-after it.
+A new miss issues only while the response queue (6 entries) has room for
+every lookup in P1 to P3 and for itself, and the park buffer (4 entries) has
+room for every lookup in P1 to P3 and for itself. The parked head needs the
+same room in the response queue but none in the park buffer, because it
+frees its own slot when it issues. The park buffer's occupancy plus the
+lookups in P1 to P3 is therefore never more than 4, and the pipeline never
+stalls. ``miss_ready`` is low in reset and in the first cycle after it.
 
 An L2 hit on an idle slice is answered four cycles after its miss is accepted:
 P3 loads the answer straight into the ``fill_*`` output register when the
@@ -250,14 +253,30 @@ D bit for a store, would need an update at either stage is therefore never
 answered from the array. It walks, and a joined miss that the walk result does
 not qualify leads a walk of its own.
 
-Parked misses take free MSHR entries in arrival order. A new miss that needs
-a walk parks behind any miss in the park buffer or in P1 and P2 on its way
-back from it, even when an entry is free. Without this rule a new miss
-already in P1 or P2 takes the entry whose release woke the parked head,
-which then goes back to the tail, and under steady traffic a parked miss can
-lose every time. The cost is that a new miss parks behind a miss that waits
-for its fence, which leaves the MSHR only while fences already broadcast
-finish.
+Parked misses take free MSHR entries in arrival order. Every miss that goes
+to the MSHR, to lead a walk or to join one, parks behind any miss in the park
+buffer or in P1 and P2 on its way back from it, even when an entry is free. A
+parked miss chosen in P0 still counts in the park buffer in that cycle.
+Without this rule a new miss already in P1 or P2 takes the entry whose
+release woke the parked head, which then goes back to the tail, and under
+steady traffic a parked miss can lose every time.
+
+The parked head wakes only while ``mshr_free_count``, a flop in ``bsw_mshr``,
+is larger than the number of parked misses in P1 to P3. Every parked miss on
+its way back therefore has a free entry of its own, which no new miss can
+take, so a woken miss never returns to the tail. Waking on any free entry
+would let two parked misses leave for one entry, and a new miss that reached
+P3 between them would park ahead of the second.
+
+A head parked because it was ahead of its slice wakes once ``sf_seq``
+reaches its number, whatever the count, because it may hit. If it then needs
+an entry and none is free, it parks again at the tail. Such a miss takes its
+place in arrival order when it is looked up again, not when it first
+arrived. While it waits for its fence it holds back every miss behind it.
+Misses that go to the MSHR park behind it even while entries are free, and
+once the park buffer is full ``miss_ready`` stays low, so L2 hits wait too.
+This lasts until the slice finishes the fences already broadcast, at most
+four.
 
 FILL_SEQ of an L2 answer is the finished count sampled in P1. Each accepted
 miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
@@ -388,8 +407,10 @@ because the walk engine restamps its walk at every finish until then. P1
 checks the fences in the filter history, and P1 and P2 each check a fence
 starting in that cycle. Each of these checks compares the full VMID and ASID
 of the fill, and a by-address fence under the page size of the fill (64 KiB
-for a NAPOT result). A fill that fails the check is dropped, since its
-waiters are answered by the MSHR in any case.
+for a NAPOT result). For a V=0 fill, and in every other fence compare of the
+slice for V=0, the VMID and ALL_VMID fields are ignored. A fill that fails
+the check is dropped, since its waiters are answered by the MSHR in any
+case.
 
 A walk result waits at most 17 cycles from the MSHR taking it to P1, in
 which fences start at most one in three cycles, so a gap of more than 8
@@ -398,14 +419,20 @@ bounded by the slice, because the MSHR answers one waiter per cycle and its
 answers wait for ``fill_ready``. For such a fill P1 also checks a short form
 of the last 128 fences, kept in flops by the low seven bits of their
 sequence numbers: live, rs1=x0, V, ASID-filtered, all VMIDs and 4-bit hashes
-of the ASID and VMID, without the address. The fill is dropped if a fence since
-its stamp and older than the last 8 may cover its context by these fields,
-which is a superset of coverage. The last 8 are compared in full from the
-history as before, so a fence among them drops the fill only if it covers it.
-A gap of 128 or more cannot arise, because the aged hold stops new fences
-first. The rule 3 check of a lookup in P2 reads the same short forms by the
-same rule (see `Fence sequencing`_). The short forms cost 1,664 flops per
-slice, and the two checks each compare all 128 of them.
+of the ASID and VMID, without the address. Every live form counts for a
+fill, that is every form but NOP, by-address forms included. Their address
+is not kept, so a by-address form is taken to cover every page of its
+context, and an HFENCE.GVMA by guest-physical address every V=1 fill of its
+VMID hash. The fill is dropped if a fence since its stamp and older than the
+last 8 has the fill's V, for V=1 the fill's VMID hash or all VMIDs, and no
+ASID filter or, unless the fill is global, the fill's ASID hash. This is a
+superset of coverage. The last 8 are compared in full from the history as
+before, so a fence among them drops the fill only if it covers it. The gap
+at P1 is at most 77 fences (see "Sequence-number limit" in the interface
+document), so the seven-bit index never wraps within it. The rule 3 check of
+a lookup in P2 reads the same short forms, but only those of rs1=x0 forms
+(see `Fence sequencing`_). The short forms cost 1,664 flops per slice, and
+the two checks each compare all 128 of them.
 
 MSHR
 ----
@@ -415,7 +442,12 @@ walk request is accepted and then in WALK. A miss to the same 4 KiB VPN with
 the same V, stage modes and roots, ASID, VMID, ADUE and PBMTE bits and SPACE
 joins the leader and waits in JOIN. The P2 compare runs against every leader
 and against the miss allocated in the cycle before, and P3 takes the free
-entry named by a one-hot pointer in flops.
+entry named by a one-hot pointer in flops. A leader stays in WALK until the
+MSHR takes its walk result, so a miss can join a walk whose result is
+already presented and waits to be taken. The joined miss is answered with
+that result and its FILL_SEQ, which can then be older than the miss's own
+number. The L1 checks such a fill against more fences, or drops it and sends
+the miss again when it is more than 8 fences behind.
 
 ``bsw_mshr`` accepts one walk result at a time, only while the fill queue has
 room, and answers its waiters one per cycle, freeing each entry. The leader
@@ -503,10 +535,12 @@ A miss that arrives after a covering rs1=x0 fence has started, counted from
 its BSW_MISS_SEQ, is retried instead of walked (rule 3). The fences in the
 filter history are compared in full. When more than 8 fences separate the
 miss from the started count, the older ones are judged by their short forms
-(see `Fills <l2-fills_>`_), and the miss is retried if any rs1=x0 fence among
-them may cover its V, VMID and ASID by those fields. A miss therefore waits in the park
-buffer, the network or its L1 for any number of fences of other contexts
-without being retried. Its count cannot wrap, because the aged hold stops
+(see `Fills <l2-fills_>`_). The miss is retried if any rs1=x0 fence among
+them has its V, for V=1 its VMID hash or all VMIDs, and no ASID filter or its
+ASID hash. By-address forms never retry a lookup, neither from the history
+nor by their short forms, and for a V=0 miss the VMID fields are ignored. A
+miss therefore waits in the park buffer, the network or its L1 for any
+number of fences of other contexts without being retried. Its count cannot wrap, because the aged hold stops
 new fences when it is 64 behind.
 
 Checkers
@@ -580,7 +614,8 @@ These are post-synthesis figures with an ideal clock and no wire delay.
 Placement and routing have not been run. They were taken before the aged
 flags of the L2, MSHR and walk engines, the NAPOT range clear (7 flops and
 one comparator per bank entry), ``look_due``, the short forms of old fences
-(1,536 flops) and the split of the walk engine were added. The slice netlist
+(1,664 flops) with their two 128-entry compares in P1 and P2, the wake count
+of the park buffer and the split of the walk engine were added. The slice netlist
 of the full-size top in the README had the aged flags of the MSHR and walk
 engines and none of the others, and the slice has not been synthesized since
 then. The port budgets are those of ``syn/constraint.sdc``, so a path that
@@ -679,6 +714,11 @@ fixed seed, and every case passes.
      - Fences of every form at 30 % of cycles under traffic
    * - parked
      - Walks of 60 to 120 cycles with four MSHR entries
+   * - park arrival order
+     - Two misses parked on a full MSHR when one entry frees, with a new
+       miss and the probe of a by-address fence of another ASID swept around
+       that cycle. The walks must start in the order the slice accepted the
+       three misses.
    * - reset mid-traffic
      - Reset under traffic and a miss in the first cycle after it
 
@@ -687,7 +727,8 @@ flash clear removed, rule-2 check removed in P1 or in P2, row interlock
 removed, RAM bubble removed, NAPOT eviction by a 4 KiB fill removed, CAM
 overlap clear removed, probe clear removed, MSHR abandonment removed,
 rule 3 removed, ahead parking removed, coalescing key without the context,
-and hit without the permission check. The NAPOT range clear removed fails
+and hit without the permission check. Waking the parked head on any free
+MSHR entry, instead of by the free count, fails the park arrival order case. The NAPOT range clear removed fails
 only the case with 4 KiB entries of the range in the L2 below, through the
 overlap check, because the NAPOT cases above fence the 4 KiB entries away
 before the install. In ``test_slice_range.py`` it fails the fill next to
@@ -763,4 +804,8 @@ one simulation of about 6,400 cycles.
        ASID hash (or VMID hash) before eight of another ASID, after which the
        waiting miss gets the walk's translation and the next miss to the
        range must walk, and with the eight last fences of the matching hash,
-       after which the range must hit.
+       after which the range must hit. Three more rounds put one fence
+       before eleven of another ASID: a by-address SFENCE.VMA of the range
+       with the result's ASID, one outside the range with an ASID of the
+       same hash, and a V=0 ASID fence of the same hash with another VMID
+       hash. Each must drop the install.

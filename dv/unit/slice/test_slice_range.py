@@ -224,6 +224,8 @@ async def test_old_result_hashed_context(dut):
          [by_address(4, True, CTX_A.fields["asid"])] + [other] * 11, True),
         ("by-address fence with the ASID hash among the older fences", CTX_A,
          [by_address(5, False, 0x111)] + [other] * 11, True),
+        ("V=0 fence with the ASID hash and another VMID hash among the older fences", CTX_A,
+         [dict(asid_twin, vmid=0x3)] + [other] * 11, True),
     ]
     for round_index, (name, ctx, fences, dropped) in enumerate(variants):
         region = 0x540000 + 0x100 * round_index
