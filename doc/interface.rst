@@ -480,9 +480,9 @@ A walk engine takes the number of every fence that finishes without covering
 its walk, so only a result that the MSHR has been shown and has not yet taken
 can fall behind. The places that do not report are pipeline registers that
 hold a number for at most four cycles after a reporting place, and the L2
-fill queue. A walk result keeps in the fill queue the number it had when the
-slice's MSHR was first shown it, and reaches the L2 pipeline 18 cycles
-after the MSHR takes it at the latest.
+fill queue. A walk result in the fill queue keeps the number it had when it
+was first presented to the slice's MSHR, and reaches the L2 pipeline at most
+18 cycles after the MSHR takes it.
 
 The worst case follows from three facts. A unit's count is never more than
 four fences behind the last number broadcast, because at most four fences

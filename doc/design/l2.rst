@@ -533,15 +533,15 @@ by the RETRY result of the walk.
 
 A miss that arrives after a covering rs1=x0 fence has started, counted from
 its BSW_MISS_SEQ, is retried instead of walked (rule 3). The fences in the
-filter history are compared in full. When more than 8 fences separate the
-miss from the started count, the older ones are judged by their short forms
-(see `Fills <l2-fills_>`_). The miss is retried if any rs1=x0 fence among
-them has its V, for V=1 its VMID hash or all VMIDs, and no ASID filter or its
-ASID hash. By-address forms never retry a lookup, neither from the history
-nor by their short forms, and for a V=0 miss the VMID fields are ignored. A
-miss therefore waits in the park buffer, the network or its L1 for any
-number of fences of other contexts without being retried. Its count cannot wrap, because the aged hold stops
-new fences when it is 64 behind.
+filter history are compared in full. When more than 8 fences separate the miss
+from the started count, the older ones are judged by their short forms (see
+`Fills <l2-fills_>`_). The miss is retried if any rs1=x0 fence among them has
+its V, for V=1 its VMID hash or all VMIDs, and no ASID filter or its ASID
+hash. By-address forms never retry a lookup, neither from the history nor by
+their short forms, and for a V=0 miss the VMID fields are ignored. A miss
+therefore waits in the park buffer, the network or its L1 for any number of
+fences of other contexts without being retried. Its count cannot wrap, because
+the aged hold stops new fences when it is 64 behind.
 
 Checkers
 --------
@@ -611,12 +611,12 @@ figures below with these commands:
    make sta SYN_TOP=bsw_slice STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay.
-Placement and routing have not been run. They were taken before the aged
-flags of the L2, MSHR and walk engines, the NAPOT range clear (7 flops and
-one comparator per bank entry), ``look_due``, the short forms of old fences
-(1,664 flops) with their two 128-entry compares in P1 and P2, the wake count
-of the park buffer and the split of the walk engine were added. The slice netlist
-of the full-size top in the README had the aged flags of the MSHR and walk
+Placement and routing have not been run. They were taken before the aged flags
+of the L2, MSHR and walk engines, the NAPOT range clear (7 flops and one
+comparator per bank entry), ``look_due``, the short forms of old fences (1,664
+flops) with their two 128-entry compares in P1 and P2, the wake count of the
+park buffer and the split of the walk engine were added. The slice netlist of
+the full-size top in the README had the aged flags of the MSHR and walk
 engines and none of the others, and the slice has not been synthesized since
 then. The port budgets are those of ``syn/constraint.sdc``, so a path that
 ends at an output has only 70 % of the period.
@@ -725,17 +725,20 @@ fixed seed, and every case passes.
 Each of these one-line faults, applied to a copy, fails at least one case:
 flash clear removed, rule-2 check removed in P1 or in P2, row interlock
 removed, RAM bubble removed, NAPOT eviction by a 4 KiB fill removed, CAM
-overlap clear removed, probe clear removed, MSHR abandonment removed,
-rule 3 removed, ahead parking removed, coalescing key without the context,
-and hit without the permission check. Waking the parked head on any free
-MSHR entry, instead of by the free count, fails the park arrival order case. The NAPOT range clear removed fails
-only the case with 4 KiB entries of the range in the L2 below, through the
-overlap check, because the NAPOT cases above fence the 4 KiB entries away
-before the install. In ``test_slice_range.py`` it fails the fill next to
-install and fill meets install cases through the overlap check, and the hash
-collision case by its count of range clears. With the short-form check
-reaching the last 8 fences as well, the case of an old result with a hashed
-context fails on its round with the matching fences among the last 8.
+overlap clear removed, probe clear removed, MSHR abandonment removed, rule 3
+removed, ahead parking removed, coalescing key without the context, and hit
+without the permission check. Waking the parked head on any free MSHR entry,
+instead of by the free count, fails the park arrival order case. The NAPOT
+range clear removed fails only the case with 4 KiB entries of the range in the
+L2 below, through the overlap check, because the NAPOT cases above fence the
+4 KiB entries away before the install. In ``test_slice_range.py`` it fails the
+fill next to install and fill meets install cases through the overlap check,
+and the hash collision case by its count of range clears. With the short-form
+check reaching the last 8 fences as well, the case of an old result with a
+hashed context fails on its round with the matching fences among the last 8.
+The same case fails on its by-address rounds when the short-form fill check
+counts only rs1=x0 forms, and on its V=0 round when it compares the VMID hash
+of V=0 fills.
 
 ``dv/unit/slice/test_slice_napot.py`` runs the NAPOT install cases on the
 same testbench, with three 4 KiB pages looked up in every cycle. Each NAPOT
