@@ -376,7 +376,7 @@ with 4 threads (4.3 GB peak).
 | Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
-| The synthesis and gate-level figures predate the last L2 changes | `make synth-top`, `make sta-top` and `make gate` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses and the short-form lookup check in P2 of the L2, merged after it, were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on them. |
+| The synthesis and gate-level figures predate the last L2 changes | `make synth-top`, `make sta-top` and `make gate` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 of the L2 and the park wake count on `mshr_free_count` (which is in the cone of `miss_ready`), merged after it, were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on them. |
 | Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +155 ps in 20 levels in the slice alone, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top. Every other path of the slice alone has +445 ps or more. The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` (+78 ps) and the memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) were timed against the port budgets of those units alone, before the walk engine split, and have not been timed alone since. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
@@ -384,6 +384,12 @@ with 4 threads (4.3 GB peak).
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. A busy L1 slot reports its count from acceptance until the answer, so while a slice is saturated with walks the hold stays raised for most of a fence stream. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, 160 local fences of an unused ASID) the hold was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and the fences that met it reached done up to 2,412, 2,253 and 4,056 cycles after acceptance. Without the cycles of the hold, every fence was done within 33 cycles of its presentation, against 258 from the interface specification (Fence wait and recovery). |
 | Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (14,100 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,665 cycles after the release. A third case holds misses 64 fences in the network itself. |
+| A miss that joins a walk whose result waits to be taken gets the result's older FILL_SEQ, and no slice case covers it | A leader can be joined until the MSHR takes its result, so the joiner's answer can carry a FILL_SEQ older than its own number. The L1 checks such a fill against more fences or drops it, and the interface counts the kept-translation exception from the walk's end. The slice testbench rejects any answer stamped older than its miss's number, so that check must be relaxed before a case of this join can be added. |
+| No checker asserts the 77-fence bound of a fill at the L2 pipeline | The interface derives it: at most 70 behind when the MSHR takes the result, one fence in progress, and six starts before P1. The walk engine's age checker asserts less than 96 while the result waits, but nothing measures the gap in P1. |
+| Rule 3 for a V=0 miss and a V=0 fence of another VMID has no case | The RTL ignores the VMID for V=0 in the full and short-form lookup compares. The slice case covers this for fills only. |
+| The 64 cycles of `Ttry` in the answer bound are not broken down, and its arrival-order premise is not argued beyond the slice | A head parked ahead of its slice makes later misses park, and with the park buffer full `miss_ready` stays low until the slice finishes up to four fences. It has not been shown that this wait fits in the 64 cycles. Nor is it shown that the network's arbitration of misses held while `miss_ready` is low and the round-robin over HOLD entries, which can grant a newer entry first, keep the `ceil((M - 1) / E)` walks. No full-size case breaks the bound. |
+| The reference model is too strict on root changes and too lenient on HFENCE.GVMA | It tries walks only under the request's own contexts, while the interface lets old-root entries under the same ASID or VMID serve requests until the fence is done (no false failure was seen). It judges fences stage by stage, so it would accept a stale VS-stage value after an HFENCE.GVMA without an address, which the interface says covers every V=1 translation of the VMID. Only `hyper_gvma` in `dv/top/test_top_hyper.py` checks that removal directly, and the rule that faults are never cached is checked only by directed cases. |
+| Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer in the guest rewrite tests was 3,326 cycles (`dv/top/test_top_hyper.py`, seed 7, memory latency 30 to 90 cycles, after a reset) and 2,020 cycles at seed 1, far inside the answer bound. It looks like queueing of nested walks on the two walk engines of a reduced slice and was not investigated further. |
 | The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, short of a fence with a nested walk | `make formal` checks the formal top (one hart with its two L1s, two slices, one walk engine) for 14 cycles after reset. Outside CI, with every ready high and memory and PMA/PMP answering in every cycle, the deepest runs reached 17 cycles with free stimulus (`top deep`) and 24 cycles with only one request, one fence and nested Sv39 contexts (`top nest`), with steps past 20 taking several minutes each. No run with a fence, a complete nested walk with its A/D update and a fill was found in the first 63 cycles even with the stimulus at its earliest (`top timed`), and none has been found at any depth. No check therefore reaches the depth that the requirements ask for, and the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. |
 | Single match in the L2 banks is not proved | `make formal` checks the banks only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches. For the banks, the lemmas that would make the check inductive are written, and their twins run in every top-level test. The port rules of the banks are proved on the formal top (`top_match match`) and the row lemmas on `bsw_l2_sa` (`l2_sa lemmas`). The induction step with the entry lemmas and the pair check (`l2_sa ind`, run by hand) was stopped unfinished after 21 minutes of CPU time, and `abc pdr` did not converge with or without lemmas. No counterexample to induction was found. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
