@@ -67,8 +67,8 @@ configuration is named.
   the L2 within 24 cycles of its answer unless a fence covers it or a fence
   older than the last 8 since its stamp matches its hashed context (see
   known issues, `dv/unit/slice/test_slice_napot.py`).
-  Under steady traffic to NAPOT pages a slice looks up 0.904 misses per cycle
-  against 0.889 on 4 KiB pages, and no NAPOT page is walked again after
+  Under steady traffic to NAPOT pages a slice looks up 0.892 misses per cycle
+  against 0.899 on 4 KiB pages, and no NAPOT page is walked again after
   warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
   configuration, seed 1).
 - VS-stage-only translation with HLV and HLVX, G-stage-only Sv39x4 and
@@ -175,10 +175,10 @@ of up to 16 cycles.
 |---|---|---|---|
 | L1 hit latency | 2 cycles | 2 cycles | `make test` |
 | L1 miss, L2 hit, idle cluster | 12 cycles | 11 cycles | `make test` |
-| Broadcast by-address fence, done after acceptance | 96 cycles | 20 cycles (mean 14.4) | `make test` |
-| Full flush, done after acceptance | 128 cycles | 15 cycles (mean 10.1) | `make test` |
+| Broadcast by-address fence, done after acceptance | 96 cycles | 23 cycles (mean 14.5) | `make test` |
+| Full flush, done after acceptance | 128 cycles | 14 cycles (mean 9.8) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,085 reads for 1,500 misses) | `make test` |
-| Line and branch coverage | 90% | 98.2% of lines, 98.6% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
 | Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
