@@ -257,6 +257,16 @@ netlists kept their cell counts. Both runs of the flat netlist found no path
 from `rst_n` to an output. The fast-corner run had been stopped in that step
 by the machine's memory limit on the RTL of commit 4311892.
 
+The slice was synthesized and timed alone again on the RTL of commit cc29fc4,
+the RTL of this release, which adds the arrival-order parking of L2 misses,
+the short-form lookup check in P2 and the park wake count on
+`mshr_free_count` (`make synth SYN_TOP=bsw_slice`, then `make sta
+SYN_TOP=bsw_slice` with and without `STA_CORNER=FF`). It has 333,644 cells,
++143.7 ps of setup slack in 17 levels on the same path from the fence queue's
+read pointer to `miss_ready`, and -48.9 ps of hold slack on the flop into the
+macro's write data, as before. The joined full-size netlist was not built
+again for it.
+
 ### Reduced top and gate-level checks
 
 The reduced top of the top-level tests (2 harts, 2 slices, 2 walk engines,
@@ -285,18 +295,17 @@ match the reduced size, or an unknown output.
 
 | Result | Measured | Make target |
 |---|---|---|
-| Reduced top, cells | 369,944 | `make gate` (synthesis step) |
-| Reduced top, worst setup slack, slow corner | +393.6 ps, 14 levels (`s_apb_paddr` into the counter read of `bsw_regs`) | `make sta BUILD_DIR=build/reduced` |
+| Reduced top, cells | 375,406 | `make gate` (synthesis step) |
+| Reduced top, worst setup slack, slow corner | +340.7 ps, 15 levels (an L1's fence count to `treq_ready`) | `make sta BUILD_DIR=build/reduced` |
 | Reduced top, worst hold slack, fast corner | -48.9 ps (flop into the L2 macro's write data) | `make sta BUILD_DIR=build/reduced STA_CORNER=FF` |
 | Reset from X | every control output known in reset and 16 cycles after | `make gate` |
 | `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
 
-These figures come from the RTL of commit f4de4eb, with the scrub-free NAPOT
-install, the fence short forms of the L2 fill check and the walk engine
-split. The reduced top grew by about 39,000 cells over the RTL of commit
-4311892 (330,531 cells), and its worst setup path moved from an L1's fill
-buffer to `treq_ready` (+373 ps then, +464 ps now) to the register read
-above. The testbench's observation wires (`obs_aged_hold`, `obs_net_aged`)
+These figures come from the RTL of commit cc29fc4, the RTL of this release.
+On the RTL of commit f4de4eb, before the L2 park and short-form lookup
+changes, the reduced top had 369,944 cells, +393.6 ps of setup slack and
+-48.9 ps of hold slack, and passed both checks. Neither run found a path
+from `rst_n` to an output. The testbench's observation wires (`obs_aged_hold`, `obs_net_aged`)
 read nets inside the top by their hierarchical names, which the flattened
 netlist does not keep, so `make gate` ties them to zero in its copy of the
 testbench. The gate-level case reads neither of them.
@@ -376,7 +385,7 @@ with 4 threads (4.3 GB peak).
 | Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
 | `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
 | The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
-| The synthesis and gate-level figures predate the last L2 changes | `make synth-top`, `make sta-top` and `make gate` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 of the L2 and the park wake count on `mshr_free_count` (which is in the cone of `miss_ready`), merged after it, were not synthesized, so the slice's timing with them is not known, and `make gate` has not been run on them. |
+| The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the release RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
 | Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +155 ps in 20 levels in the slice alone, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top. Every other path of the slice alone has +445 ps or more. The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` (+78 ps) and the memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) were timed against the port budgets of those units alone, before the walk engine split, and have not been timed alone since. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
