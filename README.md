@@ -336,15 +336,15 @@ configuration adds a short script to the flow's final report
 over both corners together.
 
 A unit of more than 40,000 cells is laid out at a reduced size, chosen by
-parameters only.
+parameters only. The cell counts are those of `make synth` on the current RTL.
 
 | Unit | Full size (cells, `make synth`) | Laid out at (`SYN_PARAMS`) | Cells | Why this size |
 |---|---|---|---|---|
-| `bsw_l1` | 59,065 (`ENTRIES 48`), 47,284 (`ENTRIES 32`) | `ENTRIES 16` | 35,982 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
+| `bsw_l1` | 59,863 (`ENTRIES 48`), 46,839 (`ENTRIES 32`) | `ENTRIES 16` | 34,785 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
 | `bsw_net` | 55,323 | `NUM_L1 8` | 30,729 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
 | `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
-| `bsw_l2` | 142,542 | not laid out | 50,502 at `L2_WAYS 2 L2_CAM 16` | No size with the `fakeram7_64x256` bank macros is under 40,000 cells (see known issues) |
-| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,301, 27,769, 8,381, 19,730, 5,342 | full size | as synthesized | Under 40,000 cells |
+| `bsw_l2` | 142,542 (before the fence short forms) | its bank array `bsw_l2_sa` at `L2_WAYS 2` | 33,627 | The smallest legal `bsw_l2` with its `fakeram7_64x256` macros (`L2_WAYS 2 L2_CAM 4`) has 63,580 cells, and `L2_ROWS` must stay 64 for the macros. The bank array alone keeps the four macros, the row interlock, the range clear and the tag compare of two ways |
+| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,378, 28,910, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
 
 Inputs that go straight to a flop need about 150 ps of padding at the slow
 corner once the clock tree is in, because the external delay is taken from the
@@ -355,22 +355,45 @@ the resizer's buffer limit. The configuration therefore allows the hold
 buffers in the layout steps (synthesis keeps the platform's list) and repairs
 hold to 10 ps above zero. Hold buffers add about 10% to the area of a unit.
 
-The figures below come from the RTL of commit 0749cf0 and the configuration of
-commit 87dee25, on a machine shared with other builds. A unit that did not
-finish is listed with the last stage it reached, and its figures after clock
-tree synthesis come from the flow's `4_cts_final.rpt`.
+The `bsw_regs` and `bsw_mem` figures come from the RTL of commit 0749cf0,
+whose two units have not changed since, and the configuration of commit
+87dee25, which is the current one. The other units were run again on the RTL
+of commit f4de4eb (before the park wake count, which adds a free-entry count
+to `bsw_mshr`), the second run of each, on a machine shared with the
+tests and proofs of other work, where every step ran at a third of its usual
+speed or less. Those that did not finish are listed with the last stage they
+reached and the worst setup slack at the slow corner from that stage's report
+(`4_cts_final.rpt`, `5_global_route.rpt` or `3_detailed_place.rpt`), which is
+their best figure. The runs still in progress were stopped to give the
+machine to the CI run.
 
 | Unit (`SYN_PARAMS`) | Cells | Area (µm²) | Routed nets | DRC | Setup, slow (ps) | Hold, slow (ps) | Setup, fast (ps) | Hold, fast (ps) | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `bsw_regs` | 6,919 | 911 | 6,956 of 6,956 | 0 | +278.9 | +74.7 | +749.7 | +5.8 | met |
 | `bsw_mem` | 10,900 | 1,427 | 11,329 of 11,329 | 0 | +51.8 | +74.8 | +360.6 | +7.2 | met |
-| `bsw_mshr` | | | | | +0.9 after CTS | | | +10.0 after CTS | not finished (in global route) |
-| `bsw_l1` (`ENTRIES 16`) | | | | | +12.9 after CTS | | | +10.0 after CTS | not finished (in global route) |
-| `bsw_net` (`NUM_L1 8`), `bsw_walk`, `bsw_pwc` (`PWC_ENTRIES 16`) | | | | | | | | | not finished (in global placement) |
-| `bsw_shoot` | | | | | | | | | not run |
-| `bsw_l2` | | | | | | | | | not run (see known issues) |
+| `bsw_shoot` | 19,838 | | | | -15.0 after global route | | | | stopped in detailed route |
+| `bsw_mshr` | 32,378 | | | | -15.5 after global route | | | | stopped in detailed route |
+| `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | stopped in detailed route |
+| `bsw_walk` | 28,910 | | | | -113.7 after global route | | | | stopped in detailed route |
+| `bsw_net` (`NUM_L1 8`) | 30,729 | | | | +0.02 after CTS | | | | stopped in global route |
+| `bsw_pwc` (`PWC_ENTRIES 16`) | 34,691 | | | | +0.01 after CTS | | | | stopped in global route |
+| `bsw_l2_sa` (`L2_WAYS 2`) | 33,627 | | | | -305.7 after placement | | | | stopped in clock tree synthesis |
 
-The `bsw_regs` and `bsw_mem` figures are printed by `make pnr-report`. The
+The failing paths after global route are these. In `bsw_walk` the worst path
+runs from the fence message input (`sf_msg`) through an engine's cover compare
+to `walk_rsp_msg`, a path from input to output that gets 617 ps between the
+two 30% port budgets. In the slice it runs between registers of the L2 and the
+MSHR, and the slice alone has +155 ps after synthesis. In `bsw_mshr` it runs
+from an engine mask flop to the register of `mshr_rsp_msg`, in `bsw_shoot`
+from `fence_valid` into a hart's fence queue. In `bsw_l2_sa` the worst path
+after placement runs from the P2 VPN input through the tag compare to the
+P2 entry output, which inside `bsw_l2` runs between registers, so the figure
+of the bank array alone reflects the port budgets more than the layout. The
+macro placement and the path from the P3 row register into a macro's write
+data (-40.6 ps after placement) are the figures of the bank array that carry
+over to the L2.
+
+The `bsw_regs` and `bsw_mem` figures were printed by `make pnr-report`. The
 6,919 cells of `bsw_regs` contain 1,079 hold and repair buffers, and the
 10,900 of `bsw_mem` contain 2,779. The flow took 2 hours 7 minutes for
 `bsw_regs` with 2 threads (3.8 GB peak) and 1 hour 6 minutes for `bsw_mem`
@@ -381,12 +404,11 @@ with 4 threads (4.3 GB peak).
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs` and `bsw_mem` only | The flow ran on a shared machine, where `bsw_regs` alone took over two hours, so the other runs were stopped unfinished and none of them is a pass. `bsw_mshr` and `bsw_l1` (`ENTRIES 16`) in global route, and `bsw_net`, `bsw_walk` and `bsw_pwc` in global placement. `bsw_shoot` was not started. Run them again with `make pnr`. |
-| Paths to watch in layout | After clock tree synthesis, the MSHR's `walk_req_msg` output (a 16-entry select) has +0.9 ps of setup slack and the L1's `req_ready` output +12.9 ps. The memory unit's input-to-output path from `mem_req_valid` to `mem_req_ready`, with 30% of the period outside at each end, had +28.2 ps after global route, and the unit's worst setup slack after layout is +51.8 ps. |
-| `bsw_l2` is not laid out | No size that keeps the `fakeram7_64x256` bank macros is under 40,000 cells. `L2_ROWS` must stay 64 for the macro mapping, `L2_WAYS 2 L2_CAM 16` gives 50,502 cells, and `L2_WAYS 1` is not a legal size, because the bank index of `bsw_l2_sa` assumes at least two ways. |
-| The `bsw_mshr` figures after clock tree synthesis come from an earlier configuration up to placement | Its floorplan and placement ran with a 20 ps setup repair margin and the platform's dont-use list, and clock tree synthesis with the configuration of commit 87dee25. |
+| Layout has finished for `bsw_regs` and `bsw_mem` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route. Best figures, worst setup slack at the slow corner: `bsw_shoot` -15.0 ps and `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No unit other than `bsw_regs` and `bsw_mem` has reached every net routed with its slack known. |
+| Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, and `bsw_shoot` by 15.0 ps from `fence_valid` into a hart's fence queue, both after global route, before detailed route's repair. In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
+| `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
 | The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the release RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
-| Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +155 ps in 20 levels in the slice alone, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top. Every other path of the slice alone has +445 ps or more. The walk unit's input-to-output path from the fence message through an engine's cover compare to `walk_rsp_msg` (+78 ps) and the memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) were timed against the port budgets of those units alone, before the walk engine split, and have not been timed alone since. |
+| Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the release RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
