@@ -181,7 +181,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
-| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The other units did not finish layout (see known issues) | `make pnr`, `make pnr-report` |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The second runs of the other units were stopped before the end of detailed route, with `bsw_walk` at -113.7 ps, `bsw_mshr` at -15.5 ps and `bsw_shoot` at -15.0 ps of setup slack after global route (see Layout and known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured with OpenSTA on the synthesized netlists, setup at the slow corner
@@ -336,7 +336,8 @@ configuration adds a short script to the flow's final report
 over both corners together.
 
 A unit of more than 40,000 cells is laid out at a reduced size, chosen by
-parameters only. The cell counts are those of `make synth` on the current RTL.
+parameters only. The full-size cell counts come from `make synth`, and the
+laid-out counts from the runs below.
 
 | Unit | Full size (cells, `make synth`) | Laid out at (`SYN_PARAMS`) | Cells | Why this size |
 |---|---|---|---|---|
@@ -383,7 +384,8 @@ The failing paths after global route are these. In `bsw_walk` the worst path
 runs from the fence message input (`sf_msg`) through an engine's cover compare
 to `walk_rsp_msg`, a path from input to output that gets 617 ps between the
 two 30% port budgets. In the slice it runs between registers of the L2 and the
-MSHR, and the slice alone has +155 ps after synthesis. In `bsw_mshr` it runs
+MSHR, and the slice alone has +143.7 ps after synthesis on the release RTL.
+In `bsw_mshr` it runs
 from an engine mask flop to the register of `mshr_rsp_msg`, in `bsw_shoot`
 from `fence_valid` into a hart's fence queue. In `bsw_l2_sa` the worst path
 after placement runs from the P2 VPN input through the tag compare to the
