@@ -405,6 +405,7 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
+| Release 1.0 is not made | A release must pass `make pnr` on every unit, and after two runs of each only `bsw_regs` and `bsw_mem` have every net routed with no negative slack, while `bsw_walk` has a failing path to fix in the RTL (see the rows above). The gate-level checks pass on the release RTL, and no known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs` and `bsw_mem` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route. Best figures, worst setup slack at the slow corner: `bsw_shoot` -15.0 ps and `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No unit other than `bsw_regs` and `bsw_mem` has reached every net routed with its slack known. |
 | Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, and `bsw_shoot` by 15.0 ps from `fence_valid` into a hart's fence queue, both after global route, before detailed route's repair. In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
