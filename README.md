@@ -258,7 +258,7 @@ from `rst_n` to an output. The fast-corner run had been stopped in that step
 by the machine's memory limit on the RTL of commit 4311892.
 
 The slice was synthesized and timed alone again on the RTL of commit cc29fc4,
-the RTL of this release, which adds the arrival-order parking of L2 misses,
+the current RTL, which adds the arrival-order parking of L2 misses,
 the short-form lookup check in P2 and the park wake count on
 `mshr_free_count` (`make synth SYN_TOP=bsw_slice`, then `make sta
 SYN_TOP=bsw_slice` with and without `STA_CORNER=FF`). It has 333,644 cells,
@@ -301,7 +301,7 @@ match the reduced size, or an unknown output.
 | Reset from X | every control output known in reset and 16 cycles after | `make gate` |
 | `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
 
-These figures come from the RTL of commit cc29fc4, the RTL of this release.
+These figures come from the RTL of commit cc29fc4, the current RTL.
 On the RTL of commit f4de4eb, before the L2 park and short-form lookup
 changes, the reduced top had 369,944 cells, +393.6 ps of setup slack and
 -48.9 ps of hold slack, and passed both checks. Neither run found a path
@@ -384,7 +384,7 @@ The failing paths after global route are these. In `bsw_walk` the worst path
 runs from the fence message input (`sf_msg`) through an engine's cover compare
 to `walk_rsp_msg`, a path from input to output that gets 617 ps between the
 two 30% port budgets. In the slice it runs between registers of the L2 and the
-MSHR, and the slice alone has +143.7 ps after synthesis on the release RTL.
+MSHR, and the slice alone has +143.7 ps after synthesis on the current RTL.
 In `bsw_mshr` it runs
 from an engine mask flop to the register of `mshr_rsp_msg`, in `bsw_shoot`
 from `fence_valid` into a hart's fence queue. In `bsw_l2_sa` the worst path
@@ -405,13 +405,13 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit, and after two runs of each only `bsw_regs` and `bsw_mem` have every net routed with no negative slack, while `bsw_walk` has a failing path to fix in the RTL (see the rows above). The gate-level checks pass on the release RTL, and no known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit, and after two runs of each only `bsw_regs` and `bsw_mem` have every net routed with no negative slack, while `bsw_walk` has a failing path to fix in the RTL (see the rows above). The gate-level checks pass on the current RTL, and no known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs` and `bsw_mem` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route. Best figures, worst setup slack at the slow corner: `bsw_shoot` -15.0 ps and `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No unit other than `bsw_regs` and `bsw_mem` has reached every net routed with its slack known. |
 | Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, and `bsw_shoot` by 15.0 ps from `fence_valid` into a hart's fence queue, both after global route, before detailed route's repair. In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
-| The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the release RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
-| Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the release RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
+| The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
+| Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
