@@ -430,4 +430,4 @@ with 4 threads (4.3 GB peak).
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=4` on 8 cores, with layout runs and syntheses sharing the machine) passed in 4,878 s: lint 204 s, test 2,381 s (177 passed, 4 expected failures), elab 174 s, coverage 3 s, formal 212 s, mutants 1,899 s. The run before it, with all 8 cores and fewer tests, took 2,410 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`, the other six cores busy) `.ci/run` took 4,338 s (72 minutes) on the tree before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top. The current tree, with the guest rewrite tests, the slice cases of this release and the L2 bank lemmas added, has not been run on two cores. From their CPU time it should take about 85 minutes there, inside the 120-minute limit, but this was not measured. |
+| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=4` on 8 cores, with layout runs and syntheses sharing the machine) passed in 4,878 s: lint 204 s, test 2,381 s (177 passed, 4 expected failures), elab 174 s, coverage 3 s, formal 212 s, mutants 1,899 s. The run before it, with all 8 cores and fewer tests, took 2,410 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`, the other six cores busy) `.ci/run` took 4,338 s (72 minutes) on the tree before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top. The current tree, with the guest rewrite tests, the new slice cases and the L2 bank lemmas added, has not been run on two cores. From their CPU time it should take about 90 minutes there, inside the 120-minute limit, but this was not measured. |
