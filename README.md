@@ -365,15 +365,17 @@ tests and proofs of other work, where every step ran at a third of its usual
 speed or less. Those that did not finish are listed with the last stage they
 reached and the worst setup slack at the slow corner from that stage's report
 (`4_cts_final.rpt`, `5_global_route.rpt` or `3_detailed_place.rpt`), which is
-their best figure. The runs still in progress were stopped to give the
-machine to the CI run.
+their best figure. The detailed route of `bsw_mshr` was killed by the
+machine's memory limit, with two other detailed routes and the CI run
+sharing the 23 GB, and the other runs still in progress were stopped to give
+the machine to the CI run.
 
 | Unit (`SYN_PARAMS`) | Cells | Area (µm²) | Routed nets | DRC | Setup, slow (ps) | Hold, slow (ps) | Setup, fast (ps) | Hold, fast (ps) | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `bsw_regs` | 6,919 | 911 | 6,956 of 6,956 | 0 | +278.9 | +74.7 | +749.7 | +5.8 | met |
 | `bsw_mem` | 10,900 | 1,427 | 11,329 of 11,329 | 0 | +51.8 | +74.8 | +360.6 | +7.2 | met |
 | `bsw_shoot` | 19,838 | | | | -15.0 after global route | | | | stopped in detailed route |
-| `bsw_mshr` | 32,378 | | | | -15.5 after global route | | | | stopped in detailed route |
+| `bsw_mshr` | 32,378 | | | | -15.5 after global route | | | | killed by the machine's memory limit in detailed route (7.8 GB) |
 | `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | stopped in detailed route |
 | `bsw_walk` | 28,910 | | | | -113.7 after global route | | | | stopped in detailed route |
 | `bsw_net` (`NUM_L1 8`) | 30,729 | | | | +0.02 after CTS | | | | stopped in global route |
@@ -407,7 +409,7 @@ with 4 threads (4.3 GB peak).
 |---|---|
 | Release 1.0 is not made | A release must pass `make pnr` on every unit, and after two runs of each only `bsw_regs` and `bsw_mem` have every net routed with no negative slack, while `bsw_walk` has a failing path to fix in the RTL (see the rows above). The gate-level checks pass on the current RTL, and no known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs` and `bsw_mem` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route. Best figures, worst setup slack at the slow corner: `bsw_shoot` -15.0 ps and `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No unit other than `bsw_regs` and `bsw_mem` has reached every net routed with its slack known. |
+| Layout has finished for `bsw_regs` and `bsw_mem` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route, and the detailed route of `bsw_mshr` was killed by the memory limit. Best figures, worst setup slack at the slow corner: `bsw_shoot` -15.0 ps and `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No unit other than `bsw_regs` and `bsw_mem` has reached every net routed with its slack known. |
 | Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, and `bsw_shoot` by 15.0 ps from `fence_valid` into a hart's fence queue, both after global route, before detailed route's repair. In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
 | The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
