@@ -428,7 +428,7 @@ with 4 threads (4.3 GB peak).
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer in the guest rewrite tests was 3,326 cycles (`dv/top/test_top_hyper.py`, seed 7, memory latency 30 to 90 cycles, after a reset) and 2,020 cycles at seed 1, far inside the answer bound. It looks like queueing of nested walks on the two walk engines of a reduced slice and was not investigated further. |
 | The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, short of a fence with a nested walk | `make formal` checks the formal top (one hart with its two L1s, two slices, one walk engine) for 14 cycles after reset. Outside CI, with every ready high and memory and PMA/PMP answering in every cycle, the deepest runs reached 17 cycles with free stimulus (`top deep`) and 24 cycles with only one request, one fence and nested Sv39 contexts (`top nest`), with steps past 20 taking several minutes each. No run with a fence, a complete nested walk with its A/D update and a fill was found in the first 63 cycles even with the stimulus at its earliest (`top timed`), and none has been found at any depth. No check therefore reaches the depth that the requirements ask for, and the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. |
 | Single match in the L2 banks is not proved | `make formal` checks the banks only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches. For the banks, the lemmas that would make the check inductive are written, and their twins run in every top-level test. The port rules of the banks are proved on the formal top (`top_match match`) and the row lemmas on `bsw_l2_sa` (`l2_sa lemmas`). The induction step with the entry lemmas and the pair check (`l2_sa ind`, run by hand) was stopped unfinished after 21 minutes of CPU time, and `abc pdr` did not converge with or without lemmas. No counterexample to induction was found. |
-| The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of seed 1 and do not have that hold. |
+| The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of one fixed seed each and do not have that hold. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
