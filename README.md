@@ -181,7 +181,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
-| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs` and `bsw_mem`: setup +51.8 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The second runs of the other units were stopped before the end of detailed route, with `bsw_walk` at -113.7 ps, `bsw_mshr` at -15.5 ps and `bsw_shoot` at -15.0 ps of setup slack after global route (see Layout and known issues) | `make pnr`, `make pnr-report` |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. The second runs of the other units were stopped before the end of detailed route, with `bsw_walk` at -113.7 ps and `bsw_mshr` at -15.5 ps of setup slack after global route (see Layout and known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured with OpenSTA on the synthesized netlists, setup at the slow corner
@@ -374,7 +374,7 @@ the machine to the CI run.
 |---|---|---|---|---|---|---|---|---|---|
 | `bsw_regs` | 6,919 | 911 | 6,956 of 6,956 | 0 | +278.9 | +74.7 | +749.7 | +5.8 | met |
 | `bsw_mem` | 10,900 | 1,427 | 11,329 of 11,329 | 0 | +51.8 | +74.8 | +360.6 | +7.2 | met |
-| `bsw_shoot` | 19,838 | | | | -15.0 after global route | | | | stopped in detailed route |
+| `bsw_shoot` | 25,285 | 3,366 | 25,598 of 25,598 | 0 | +25.1 | +73.7 | +642.3 | +6.6 | met |
 | `bsw_mshr` | 32,378 | | | | -15.5 after global route | | | | killed by the machine's memory limit in detailed route (7.8 GB) |
 | `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | stopped in detailed route |
 | `bsw_walk` | 28,910 | | | | -113.7 after global route | | | | stopped in detailed route |
@@ -388,8 +388,9 @@ to `walk_rsp_msg`, a path from input to output that gets 617 ps between the
 two 30% port budgets. In the slice it runs between registers of the L2 and the
 MSHR, and the slice alone has +143.7 ps after synthesis on the current RTL.
 In `bsw_mshr` it runs
-from an engine mask flop to the register of `mshr_rsp_msg`, in `bsw_shoot`
-from `fence_valid` into a hart's fence queue. In `bsw_l2_sa` the worst path
+from an engine mask flop to the register of `mshr_rsp_msg`. In `bsw_shoot`
+the path from `fence_valid` into a hart's fence queue had -15.0 ps after
+global route and was repaired in detailed route. In `bsw_l2_sa` the worst path
 after placement runs from the P2 VPN input through the tag compare to the
 P2 entry output, which inside `bsw_l2` runs between registers, so the figure
 of the bank array alone reflects the port budgets more than the layout. The
@@ -397,8 +398,11 @@ macro placement and the path from the P3 row register into a macro's write
 data (-40.6 ps after placement) are the figures of the bank array that carry
 over to the L2.
 
-The `bsw_regs` and `bsw_mem` figures were printed by `make pnr-report`. The
-6,919 cells of `bsw_regs` contain 1,079 hold and repair buffers, and the
+The `bsw_regs`, `bsw_mem` and `bsw_shoot` figures were printed by `make
+pnr-report`. The RTL of `bsw_shoot` has not changed since commit f4de4eb, and
+its layout has 5,447 cells more than its synthesis, nearly all of them hold
+and repair buffers. It took 4 hours 5 minutes with 2 threads (7.0 GB peak).
+The 6,919 cells of `bsw_regs` contain 1,079 hold and repair buffers, and the
 10,900 of `bsw_mem` contain 2,779. The flow took 2 hours 7 minutes for
 `bsw_regs` with 2 threads (3.8 GB peak) and 1 hour 6 minutes for `bsw_mem`
 with 4 threads (4.3 GB peak).
@@ -407,10 +411,10 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit, and after two runs of each only `bsw_regs` and `bsw_mem` have every net routed with no negative slack, while `bsw_walk` has a failing path to fix in the RTL (see the rows above). The gate-level checks pass on the current RTL, and no known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit, and after two runs of each only `bsw_regs`, `bsw_mem` and `bsw_shoot` have every net routed with no negative slack, while `bsw_walk` has a failing path to fix in the RTL (see the rows above). The gate-level checks pass on the current RTL, and no known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs` and `bsw_mem` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route, and the detailed route of `bsw_mshr` was killed by the memory limit. Best figures, worst setup slack at the slow corner: `bsw_shoot` -15.0 ps and `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No unit other than `bsw_regs` and `bsw_mem` has reached every net routed with its slack known. |
-| Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, and `bsw_shoot` by 15.0 ps from `fence_valid` into a hart's fence queue, both after global route, before detailed route's repair. In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
+| Layout has finished for `bsw_regs`, `bsw_mem` and `bsw_shoot` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route, and the detailed route of `bsw_mshr` was killed by the memory limit. `bsw_shoot` finished and met every figure. Best figures of the others, worst setup slack at the slow corner: `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No other unit has reached every net routed with its slack known. |
+| Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, after global route, before detailed route's repair (in `bsw_shoot` a path of -15.0 ps after global route was repaired in detailed route). In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
 | The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
 | Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
