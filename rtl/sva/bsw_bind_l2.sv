@@ -47,7 +47,10 @@ bind bsw_l2 bsw_l2_sva #(
     .fill_issue      (issue_fill),
     .fill_napot      (fq_is_napot),
     .look_due        (look_due),
-    .sa_flash        (fence_flash)
+    .sa_flash        (fence_flash),
+    .fill_p1         (p1_valid && p1_fill_op),
+    .fill_seq_p1     (p1_seq),
+    .started_seq     (fence_started_seq)
 );
 
 bind bsw_mshr bsw_mshr_sva #(

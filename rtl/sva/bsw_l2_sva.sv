@@ -55,7 +55,10 @@ module bsw_l2_sva #(
     input logic                                                       fill_issue,
     input logic                                                       fill_napot,
     input logic                                                       look_due,
-    input logic                                                       sa_flash
+    input logic                                                       sa_flash,
+    input logic                                                       fill_p1,
+    input logic [                                      BSW_SEQ_W-1:0] fill_seq_p1,
+    input logic [                                      BSW_SEQ_W-1:0] started_seq
 );
 
   `include "bsw_defs.vh"
@@ -287,6 +290,25 @@ module bsw_l2_sva #(
   a_fill_wait :
   assert property (@(posedge clk) disable iff (!rst_n) fill_wait <= BSW_L2_FILL_WAIT)
   else $error("bsw_l2: fill waited %0d cycles at the head of the fill queue", fill_wait);
+
+  // Fill number against the started count in P1
+  // The interface derives the limit: 70 fences behind when the MSHR takes the result, one fence in
+  // progress, and six more starts on the way to P1. A number ahead of the count wraps above it.
+  localparam int FILL_BEHIND_LIMIT = 77;
+  wire [BSW_SEQ_W-1:0] fill_behind_p1 = started_seq - fill_seq_p1;
+  a_fill_age_p1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_p1 |-> int'(fill_behind_p1) <= FILL_BEHIND_LIMIT)
+  else
+    $error(
+        "bsw_l2: fill stamped %0d in P1, %0d fences behind the started count %0d",
+        fill_seq_p1,
+        fill_behind_p1,
+        started_seq
+    );
+  c_fill_past_history :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_p1 && int'(fill_behind_p1) > BSW_L2_HIST && int'(fill_behind_p1) <= FILL_BEHIND_LIMIT);
 
   // NAPOT installs and lookups sharing the P0 slot
   c_napot_over_lookup :
