@@ -114,6 +114,13 @@ NAPOT_INSTALL_BOUND = 300
 INSTALL_BOUND = 24
 WALK_WINDOW = 300
 
+# Fences an L1 judges a fill against in full; it drops a fill stamped further behind its count
+L1_FENCE_HISTORY = 8
+
+# Miss fields that must match for a miss to join another's walk
+WALK_KEY = ("vpn", "virt", "s1_mode", "s1_ppn", "asid", "s2_mode", "s2_ppn", "vmid", "s1_adue", "s1_pbmte",
+            "s2_adue", "s2_pbmte", "space")
+
 
 def page_cause(acc):
     return {ACC_READ: D["BSW_CAUSE_LOAD_PAGE"], ACC_WRITE: D["BSW_CAUSE_STORE_PAGE"],
@@ -241,6 +248,29 @@ def fence_may_retry(fence, req):
     return True
 
 
+def fence_covers_fill(fence, fill, req):
+    """Rule 1 at the L1: coverage of a fill's own translation, with a fault taken as a 512 GiB page."""
+    if fill["kind"] == KIND_FAULT:
+        span, glob = SIZE_BITS[SIZE_512G], False
+    else:
+        span, glob = max(SIZE_BITS[fill["size"]], SIZE_BITS[fill["vs_size"]]), fill["s1_g"]
+    if fence["nop"] or fence["virt"] != req["virt"]:
+        return False
+    if req["virt"] and not fence["all_vmid"] and fence["vmid"] != req["vmid"]:
+        return False
+    if fence["gstage"]:
+        return True
+    if fence["use_asid"] and (glob or fence["asid"] != req["asid"]):
+        return False
+    if fence["use_addr"]:
+        return (fence["vpn"] >> span) == (req["vpn"] >> span)
+    return True
+
+
+def walk_key(req):
+    return tuple(req[name] for name in WALK_KEY)
+
+
 def walk_covered(fence, req):
     """Walker model: abandon on any fence of the context, and on a by-address fence of the same 1 GiB."""
     if not fence_may_retry(fence, req):
@@ -309,7 +339,9 @@ class Scoreboard:
             cursor = max(cursor, died)
         return cursor <= end
 
-    def answer(self, fill, now):
+    def answer(self, fill, now, horizon=None):
+        """Check an answer against the fences up to its stamp, or up to horizon, the count of an L1 that takes
+        a fill stamped behind it."""
         if fill["id"] not in self.outstanding:
             self._error(f"cycle {now}: answer to ID {fill['id']} with nothing outstanding")
             return
@@ -328,10 +360,11 @@ class Scoreboard:
                             f"{sorted((seq, at) for seq, (_, at) in self.fences.items())})")
             return
         legal = []
+        limit = fill["seq"] if horizon is None else horizon
         for page in self.pages.candidates(req):
             start = 0
             for seq, (fence, at) in self.fences.items():
-                if self._seq_le(seq, fill["seq"]) and fence_covers_page(fence, page, req):
+                if self._seq_le(seq, limit) and fence_covers_page(fence, page, req):
                     start = max(start, at)
             if page.alive(start, now):
                 legal.append(page)

@@ -2,6 +2,7 @@
 
 import os
 import random
+import re
 import sys
 from pathlib import Path
 
@@ -56,6 +57,7 @@ class Walker:
         self.judge_presented = True
         self.fixed = {}
         self.walked = []
+        self.taken = []
 
     def ready(self, sf_start, sf_finish):
         return len(self.engines) < self.count and not sf_start and not sf_finish
@@ -115,11 +117,12 @@ class Walker:
         fields.update(kind=KIND_ENTRY, nocache=int(self.bench.rng.random() < self.nocache_rate))
         return fields
 
-    def head(self):
+    def head(self, now):
         if not self.results:
             return None
         walk = self.results[0]
         walk["shown"] = True
+        walk.setdefault("shown_at", now)
         fill = dict(walk["fill"])
         if walk["abandoned"]:
             fill = dict(kind=KIND_RETRY)
@@ -127,8 +130,10 @@ class Walker:
         word = (FILL.pack(**fill) << sm.MSHR_FIELD_W) | walk["index"]
         return word
 
-    def pop(self):
-        self.results.pop(0)
+    def pop(self, now):
+        walk = self.results.pop(0)
+        self.taken.append(dict(key=sm.walk_key(walk["req"]), stamp=walk["stamp"], shown_at=walk["shown_at"],
+                               taken_at=now))
 
 
 class SliceBench:
@@ -169,6 +174,7 @@ class SliceBench:
         self.resent = 0
         self.answer_log = []
         self.accept_log = []
+        self.old_answers = []
 
     # Stimulus helpers
     def send_miss(self, ctx, vpn, acc=ACC_READ, priv=PRIV_S, **extra):
@@ -291,23 +297,23 @@ class SliceBench:
         dut.walk_req_ready.value = int(walk_req_ready)
         if walk_req_ready and value(dut.walk_req_valid):
             self.walker.accept(value(dut.walk_req_msg), now, sf_seq)
-        head = self.walker.head()
+        head = self.walker.head(now)
         dut.walk_rsp_valid.value = int(head is not None)
         dut.walk_rsp_msg.value = head or 0
         if head is not None and value(dut.walk_rsp_ready):
-            self.walker.pop()
+            self.walker.pop(now)
 
         # Answers
         fill_ready = self.rng.random() < self.fill_ready_rate
         dut.fill_ready.value = int(fill_ready)
         if fill_ready and value(dut.fill_valid):
             fill = FILL.unpack(value(dut.fill_msg))
-            self.check_stamp(fill, now)
             req, sent_at = self.board.outstanding.get(fill["id"], (None, 0))
+            verdict = self.check_stamp(fill, req, sent_at, now)
             self.last_latency = now - sent_at
-            self.board.answer(fill, now)
+            self.board.answer(fill, now, horizon=self.l1_count(req) if verdict == "used" else None)
             self.answer_log.append((now, req, fill))
-            if fill["kind"] == KIND_RETRY and req is not None and self.resend:
+            if (fill["kind"] == KIND_RETRY or verdict == "dropped") and req is not None and self.resend:
                 self.resends.append((fill["seq"], req))
                 self.resent += 1
             else:
@@ -350,13 +356,47 @@ class SliceBench:
         else:
             dut.fence_valid.value = 0
 
-    def check_stamp(self, fill, now):
-        if fill["kind"] == KIND_RETRY:
-            return
+    def l1_count(self, req):
+        """The L1 model's applied count: the later of the miss's own number and the last acknowledged fence."""
+        if req is None:
+            return None
+        ahead = (req["seq"] - self.finished) % sm.SEQ_MOD
+        return req["seq"] if 0 < ahead < sm.SEQ_MOD // 2 else self.finished
+
+    def check_stamp(self, fill, req, sent_at, now):
+        """Check an answer's stamp against its miss's number. Return None for an answer stamped at or after it,
+        else what the L1 does with the fill, "used" or "dropped".
+
+        Only a miss that joined a walk whose result was shown and not yet taken can get a stamp older than its
+        own number: the result's, from the end of the walk. The L1 then judges the fill against the fences
+        since that stamp, and drops it and sends the miss again when one covers it or more than eight lie
+        between."""
+        if fill["kind"] == KIND_RETRY or req is None:
+            return None
         floor = self.accept_count.get(fill["id"], 0)
-        if ((fill["seq"] - floor) % sm.SEQ_MOD) >= sm.SEQ_MOD // 2:
-            self.board._error(f"cycle {now}: answer to ID {fill['id']} stamped {fill['seq']}, "
-                              f"older than the count {floor} at acceptance")
+        behind = (floor - fill["seq"]) % sm.SEQ_MOD
+        if behind == 0 or behind >= sm.SEQ_MOD // 2:
+            return None
+        key = sm.walk_key(req)
+        joined = [result for result in self.walker.taken
+                  if result["key"] == key and result["stamp"] == fill["seq"] and
+                  result["shown_at"] < result["taken_at"] and sent_at < result["taken_at"] <= now]
+        if not joined:
+            self.board._error(f"cycle {now}: answer to ID {fill['id']} stamped {fill['seq']}, older than the "
+                              f"count {floor} at acceptance, and no walk result it could join carries that stamp")
+            return None
+
+        # Judge the fill as the L1 does
+        count = self.l1_count(req)
+        gap = (count - fill["seq"]) % sm.SEQ_MOD
+        between = [fence for seq, (fence, _) in self.board.fences.items()
+                   if 0 < (seq - fill["seq"]) % sm.SEQ_MOD <= gap]
+        covered = sorted(fence["seq"] for fence in between if sm.fence_covers_fill(fence, fill, req))
+        verdict = "dropped" if gap > sm.L1_FENCE_HISTORY or covered else "used"
+        self.log.info(f"cycle {now}: ID {fill['id']} answered with stamp {fill['seq']}, {behind} behind its "
+                      f"number and {gap} behind the L1 count, covered by {covered}: {verdict}")
+        self.old_answers.append((now, req, fill, verdict))
+        return verdict
 
     # Phases
     async def start(self):
@@ -598,6 +638,132 @@ async def test_coalesce(dut):
             bench.send_fence()
     await bench.drain()
     bench.finish("coalesce")
+
+
+MSHR_STATES = {name: int(code) for name, code in re.findall(
+    r"localparam \[2:0\] S_(\w+) = 3'd(\d+);", (HERE.parents[2] / "rtl" / "mshr" / "bsw_mshr.v").read_text())}
+
+
+class JoinWatch:
+    """Records every miss that joins a leader whose walk result is shown and not taken in the same cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.joins = []
+        self.states = [MSHR_STATES["FREE"]] * PARAMS["MSHR_ENTRIES"]
+        step = bench.step
+
+        # Sample the state the last rising edge wrote, before the bench drives the next cycle
+        def watched():
+            self.sample()
+            step()
+
+        bench.step = watched
+
+    def sample(self):
+        dut, mshr = self.bench.dut, self.bench.dut.u_mshr
+        states = [value(mshr.ent_state[i]) for i in range(PARAMS["MSHR_ENTRIES"])]
+        shown = value(dut.walk_rsp_valid)
+        shown_index = value(dut.walk_rsp_msg) & ((1 << sm.MSHR_FIELD_W) - 1)
+        for index, state in enumerate(states):
+            if state != MSHR_STATES["JOIN"] or self.states[index] == MSHR_STATES["JOIN"]:
+                continue
+            leader = value(mshr.ent_leader[index])
+            if shown and shown_index == leader and states[leader] == MSHR_STATES["WALK"]:
+                joiner = MISS.unpack(value(mshr.ent_miss[index]))["id"]
+                self.joins.append((self.bench.cycle, joiner))
+                self.bench.log.info(f"cycle {self.bench.cycle}: miss ID {joiner} joined entry {leader}, "
+                                    "whose walk result waits to be taken")
+        self.states = states
+
+
+@cocotb.test()
+async def test_join_waiting_result(dut):
+    """A miss joins a walk whose result is shown and waits to be taken, after fences of another ASID have finished,
+    so its answer carries the result's older stamp. The L1 uses it when it is at most eight fences behind and no
+    fence since covers it. It drops it, and the miss is sent again, when nine fences lie between or when a
+    covering fence comes after the join."""
+    bench = SliceBench(dut, 31)
+    await bench.start()
+    bench.walker.nocache_rate = 0.0
+    bench.walker.count = 4
+    bench.walker.judge_presented = False
+    watch = JoinWatch(bench)
+    other = dict(use_asid=1, asid=CTX_B.fields["asid"])
+    variants = [
+        ("one fence of another ASID", 1, False, True, "used"),
+        ("eight fences of another ASID", 8, False, True, "used"),
+        ("nine fences of another ASID", 9, False, True, "dropped"),
+        ("a covering fence after the join", 1, True, True, "dropped"),
+        ("a fault result", 3, False, False, "used"),
+    ]
+    for round_index, (name, count, cover, mapped, expected) in enumerate(variants):
+        small = [bench.map_page(CTX_A, 0x680000 + 0x40 * round_index + 0x20 * k, SIZE_4K,
+                                0x3D00000 + 0x10 * round_index + k) for k in range(3)]
+        vpn = 0x690000 + 0x100 * round_index + 2
+        page = bench.map_page(CTX_A, vpn, SIZE_4K, 0x3E00000 + round_index) if mapped else None
+
+        answered = len(bench.answer_log)
+        judged = len(bench.old_answers)
+
+        # Hold the answers: the first two fill the output registers and the third keeps the MSHR busy,
+        # so the last walk's result waits as shown
+        bench.fill_ready_rate = 0.0
+        bench.walker.fixed = {small[0].vpn: 3, small[1].vpn: 4, small[2].vpn: 5, vpn: 14}
+        for other_page in small:
+            bench.send_miss(CTX_A, other_page.vpn)
+        bench.send_miss(CTX_A, vpn)
+        leader = bench.misses[-1]["id"]
+        await bench.cycles(30)
+        waiting = bench.walker.results[0] if bench.walker.results else None
+        assert waiting is not None and waiting["req"]["vpn"] == vpn and waiting.get("shown"), \
+            f"{name}: the walk result of {vpn:#x} is not waiting to be taken"
+
+        # Finish fences of another ASID, then send the joining miss with the newer count
+        for _ in range(count):
+            bench.send_fence(**other)
+        while bench.fences or bench.unacked:
+            await bench.cycles(1)
+        joins = len(watch.joins)
+        bench.send_miss(CTX_A, vpn)
+        joiner = bench.misses[-1]["id"]
+        number = bench.misses[-1]["seq"]
+        for _ in range(20):
+            if len(watch.joins) > joins:
+                break
+            await bench.cycles(1)
+        assert [miss for _, miss in watch.joins[joins:]] == [joiner], \
+            f"{name}: miss ID {joiner} did not join the waiting result ({watch.joins[joins:]})"
+
+        # Remap the page and fence it while the joined miss waits
+        if cover:
+            page = bench.remap(page)
+            bench.send_fence(use_addr=1, vpn=vpn)
+            while bench.fences or bench.unacked:
+                await bench.cycles(1)
+        bench.fill_ready_rate = 1.0
+        await bench.drain()
+        bench.walker.fixed = {}
+
+        # Expect the joined answer stamped with the result's number, and the L1's verdict on it
+        old = [(fill, verdict) for _, req, fill, verdict in bench.old_answers[judged:] if fill["id"] == joiner]
+        assert len(old) == 1, f"{name}: the joined miss got {len(old)} answers stamped older than its number {number}"
+        fill, verdict = old[0]
+        leader_fill = next(fill for _, req, fill in bench.answer_log[answered:] if fill["id"] == leader)
+        bench.log.info(f"round {round_index}, {name}: joined miss numbered {number} answered with stamp "
+                       f"{fill['seq']}, {verdict} by the L1")
+        assert fill["seq"] == leader_fill["seq"], \
+            f"{name}: joined answer stamped {fill['seq']}, the leader's {leader_fill['seq']}"
+        assert fill["kind"] == (KIND_ENTRY if mapped else KIND_FAULT), f"{name}: joined miss answered {fill}"
+        assert verdict == expected, f"{name}: the L1 model {verdict} the joined answer, expected it {expected}"
+        assert bench.walker.walked.count(vpn) == (2 if cover else 1), \
+            f"{name}: {vpn:#x} walked {bench.walker.walked.count(vpn)} times"
+
+        for other_page in small + ([page] if page else []):
+            bench.unmap(other_page)
+        bench.send_fence()
+        await bench.drain()
+    bench.finish("join waiting result")
 
 
 @cocotb.test()
