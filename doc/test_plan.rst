@@ -144,11 +144,14 @@ Test files
    * - ``dv/unit/slice/test_slice.py``
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
-       a miss stamped with an unfinished fence, coalescing, fill races on one
+       a miss stamped with an unfinished fence, coalescing, a miss that joins
+       a walk whose result waits to be taken and gets the result's older
+       stamp, which the L1 model uses or drops by rule 1, fill races on one
        row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR, the order in which
        two parked misses and a new one take MSHR entries when one entry
-       frees, and reset under traffic.
+       frees, and reset under traffic. An answer stamped before its miss's
+       number is accepted only from such a join.
    * - ``dv/unit/slice/test_slice_napot.py``
      - NAPOT installs in the slice pipeline testbench, with the checkers
        bound and hot lookups in every cycle. Four NAPOT results back to back,
@@ -583,6 +586,10 @@ at the top level.
      - ``bsw_l2_sva``
      - A NAPOT install's range clear removes a 4 KiB entry that does not
        overlap it, by a collision of the range hash and the context hashes
+   * - ``c_fill_past_history``
+     - ``bsw_l2_sva``
+     - A fill reaches P1 more than 8 fences behind the slice's started count,
+       so the short forms of old fences judge it
    * - ``c_twin_top_fence``
      - ``bsw_formal_twin_top``
      - A covered request of the fence twin's round is answered, without a
@@ -592,7 +599,9 @@ In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
 ``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
 also hit ``c_orphan_read``. ``dv/unit/slice/test_slice_range.py`` hits
-``c_napot_after_fill`` and ``c_napot_range_collision``.
+``c_napot_after_fill``, ``c_napot_range_collision`` and
+``c_fill_past_history``, which the join case of
+``dv/unit/slice/test_slice.py`` also hits.
 
 Answer bound of the checkers
 ----------------------------
@@ -691,6 +700,15 @@ check. The instances are listed below.
    * - ``u_age_engine_sva``
      - Busy walk engines
      - The slice's finished count
+
+A fill is compared with a count once more, in P1 of the L2 pipeline, after
+it has left the walk engine. ``a_fill_age_p1`` in ``bsw_l2_sva`` checks that
+every fill in P1 is at most 77 fences behind the slice's started count, the
+bound that Sequence-number limit in the interface specification derives, and
+never ahead of it. The limit is the checker's ``FILL_BEHIND_LIMIT``. A
+temporary case of the slice testbench, which has no aged hold, kept a walk
+result waiting to be taken while 77 fences finished, and the fill passed the
+check. With 78 fences it failed.
 
 ``bsw_shoot_sva`` checks that every aged flag raises the hold in the next
 cycle, that no fence is broadcast and no fence port is open in the cycle

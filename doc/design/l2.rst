@@ -571,6 +571,10 @@ Checkers
    * - Fill queue
      - No walk result is pushed into a full fill queue, and the head issues
        within ``BSW_L2_FILL_WAIT`` cycles
+   * - Fill age in P1
+     - A fill in P1 is at most 77 fences behind the started count, the bound
+       that Sequence-number limit in the interface specification derives
+       (``a_fill_age_p1``, limit in ``FILL_BEHIND_LIMIT``)
    * - Fence coverage
      - In the ``fence_ack`` cycle no valid entry of either array is covered
        by the acknowledged fence (tags kept in a shadow of the RAM writes)
@@ -583,8 +587,9 @@ Checkers
        with a walk, the free pointer names one free entry
 
 The L2 checker also covers a NAPOT install that takes the P0 slot while a new
-miss waits (``c_napot_over_lookup``) and a fill held back for a lookup by
-``look_due`` (``c_look_due``).
+miss waits (``c_napot_over_lookup``), a fill held back for a lookup by
+``look_due`` (``c_look_due``) and a fill that reaches P1 more than 8 fences
+behind the started count (``c_fill_past_history``).
 
 For NAPOT installs the L2 checker rebuilds the entry of every bank write from
 the written row. ``napot_meet`` is high in the cycle of a bank write whose
@@ -660,10 +665,21 @@ fences unacknowledged, and a walker model with two to four engines and random
 or fixed delays. ``slice_model.py`` holds the page map with the lifetime of
 every mapping, the permission rules and the fence coverage, written from the
 specification. The scoreboard accepts an answer only if it matches a mapping
-that existed after every covering fence up to its FILL_SEQ, checks every
-answer's FILL_SEQ against the miss's count, and checks that each retry has a
-fence of the miss's context. A retried miss is sent again once the L1 model
-has applied the fence named by FILL_SEQ, with the context current then.
+that existed after every covering fence up to its FILL_SEQ, and checks that
+each retry has a fence of the miss's context. A retried miss is sent again
+once the L1 model has applied the fence named by FILL_SEQ, with the context
+current then.
+
+An answer's FILL_SEQ must not be older than the miss's own number, with one
+exception. A miss that joined a walk whose result was shown to the MSHR and
+not yet taken can carry that result's FILL_SEQ. The testbench accepts such an
+answer only if a walk result of the same walk key was shown before it was
+taken, taken after the miss was accepted, and carried exactly that FILL_SEQ.
+It then judges the fill as the L1 does. When more than 8 fences lie between
+the FILL_SEQ and the L1 model's count, or a fence among them covers the
+fill's translation (a fault as a 512 GiB page), the fill is dropped and the
+miss is sent again. Otherwise the answer must match a mapping that existed
+after every covering fence up to the L1 model's count.
 
 Run it with ``pytest dv/unit/slice/test_slice.py``. The simulation takes about
 6 seconds and the Verilator build, compiled without C++ optimization, about a
@@ -686,6 +702,14 @@ fixed seed, and every case passes.
      - A miss stamped with a fence the slice has not finished
    * - coalesce
      - Four misses to one page from different IDs with different accesses
+   * - join waiting result
+     - A miss that joins a walk whose result waits to be taken, held there
+       by ``fill_ready`` low, after 1, 8 or 9 fences of another ASID, and
+       after one such fence with a covering fence that follows the join. The
+       join is read from the MSHR entry states and must occur. The joined
+       answer must carry the leader's FILL_SEQ, and the L1 model must use it
+       after 1 or 8 fences and drop it after 9 or after the covering fence.
+       A fifth round joins a fault result after 3 fences.
    * - row fills
      - Eight pages of one row refilled after each ASID fence
    * - row overlap race
@@ -739,6 +763,12 @@ hashed context fails on its round with the matching fences among the last 8.
 The same case fails on its by-address rounds when the short-form fill check
 counts only rs1=x0 forms, and on its V=0 round when it compares the VMID hash
 of V=0 fills.
+A joined miss answered with a FILL_SEQ one fence older than its walk
+result's fails the join waiting result case on its first round. An L1 model
+that uses every joined answer fails the same case on its round with nine
+fences, by the case's own check of the verdict. Without that check it fails
+on the round with the covering fence, where the scoreboard finds the old
+translation used after the fence.
 
 ``dv/unit/slice/test_slice_napot.py`` runs the NAPOT install cases on the
 same testbench, with three 4 KiB pages looked up in every cycle. Each NAPOT
