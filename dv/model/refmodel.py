@@ -196,6 +196,7 @@ class Walk:
     gpa: int = None
     implicit_updates: list = field(default_factory=list)
     update_stages: list = field(default_factory=list)
+    roots: list = field(default_factory=list)
 
 
 class _Fault(Exception):
@@ -216,13 +217,16 @@ class Translator:
 
     reader(pa, stage) returns (value, version_start, version_end). deny(pa, write) returns
     True for a PMA/PMP denial or AXI error, False, or MAYBE. choose(options) picks one of
-    several allowed results, so an explorer can try all of them.
+    several allowed results, so an explorer can try all of them. roots maps a stage to other
+    satp, vsatp or hgatp values whose tables a walk of that stage may start from instead of
+    the context's own.
     """
 
-    def __init__(self, reader, deny=None, choose=None):
+    def __init__(self, reader, deny=None, choose=None, roots=None):
         self.reader = reader
         self.deny = deny
         self.choose = choose or (lambda options: options[0])
+        self.roots = roots or {}
 
     def translate(self, request, context):
         walk = Walk(Outcome())
@@ -286,6 +290,14 @@ class Translator:
         self._walk.uses.append(use)
         return value
 
+    def _root(self, stage, atp):
+        atp &= ATP_G_FIELDS if stage == STAGE_G else ATP_S1_FIELDS
+        options = [atp] + [other for other in self.roots.get(stage, ()) if other != atp]
+        if len(options) > 1:
+            atp = self.choose(options)
+        self._walk.roots.append((stage, atp))
+        return atp
+
     def _mark_terminal(self):
         self._walk.uses[-1] = replace(self._walk.uses[-1], terminal=True)
 
@@ -316,7 +328,7 @@ class Translator:
         request, context, walk = self._request, self._context, self._walk
         virt = self._virt
         levels = MODE_LEVELS[self._s1_mode]
-        atp = context.vsatp if virt else context.satp
+        atp = self._root(STAGE_S1, context.vsatp if virt else context.satp)
         table = (atp & PTE_PPN_MASK) << 12
         page_fault = Outcome.failed(PAGE_CAUSE[request.acc])
         pbmte = context.pbmte(STAGE_S1, virt)
@@ -411,7 +423,7 @@ class Translator:
         guest_fault = Outcome.failed(GUEST_CAUSE[original_acc], gpa, int(implicit), int(implicit_write))
         if gpa >> (12 + 9 * levels + 2):
             raise _Fault(guest_fault)
-        table = (context.hgatp & PTE_PPN_MASK & ~3) << 12
+        table = (self._root(STAGE_G, context.hgatp) & PTE_PPN_MASK & ~3) << 12
         pbmte = context.pbmte(STAGE_G, True)
         adue = context.adue(STAGE_G, True)
         if implicit:
@@ -607,17 +619,27 @@ def fence_removes(fence, entry, l1_hart=None):
     return True
 
 
+def _leaf_in_page(use, address):
+    return use.terminal and (use.input_address & ~(use.span - 1)) == (address & ~(use.span - 1))
+
+
 def fence_covers_use(fence, hart, virt, context, use, global_mapping):
-    """Return True if the fence orders this PTE read for a request of the given hart."""
+    """Return True if the fence orders this PTE read for a request of the given hart.
+
+    HFENCE.GVMA without an address covers every V=1 translation of its VMIDs, so it orders the
+    VS-stage reads as well as the G-stage ones. By address it orders only the G-stage leaves whose
+    page holds the address, final or implicit. The VMA forms order only single-stage and VS-stage
+    reads. A by-address form never orders a non-leaf read or a stage root.
+    """
     if fence.nop or not fence.reaches(hart):
         return False
-    if use.stage == STAGE_G:
-        if not virt or not fence.gstage or not fence.vmid_matches(context.vmid):
+    if fence.gstage:
+        if not virt or not fence.vmid_matches(context.vmid):
             return False
         if fence.use_addr:
-            return use.terminal and (use.input_address & ~(use.span - 1)) == (fence.address & ~(use.span - 1))
+            return use.stage == STAGE_G and _leaf_in_page(use, fence.address)
         return True
-    if fence.gstage or bool(fence.on_virt) != bool(virt):
+    if use.stage == STAGE_G or bool(fence.on_virt) != bool(virt):
         return False
     if virt and not fence.vmid_matches(context.vmid):
         return False
@@ -626,7 +648,7 @@ def fence_covers_use(fence, hart, virt, context, use, global_mapping):
         if global_mapping or asid != fence.asid:
             return False
     if fence.use_addr:
-        return use.terminal and (use.input_address & ~(use.span - 1)) == (fence.address & ~(use.span - 1))
+        return _leaf_in_page(use, fence.address)
     return True
 
 
@@ -734,6 +756,50 @@ class ContextHistory:
                 result.append(context)
         return result
 
+    def spans(self, key, first, last):
+        """Return {value: (start, end)} for every value that key gives a context in force in [first, last].
+
+        Each span is the latest run of contexts with that value. end is the start of the next
+        context, or None if the run lasts past last. A key of None is skipped.
+        """
+        index = max(bisect_right(self._starts, first) - 1, 0)
+        result = {}
+        previous = None
+        for start, context in self.changes[index:]:
+            if start > last:
+                break
+            value = key(context)
+            if value == previous:
+                continue
+            if previous is not None:
+                result[previous] = (result[previous][0], start)
+            if value is not None:
+                result[value] = (start, None)
+            previous = value
+        return result
+
+
+# Stage roots
+
+ATP_S1_FIELDS = (0xF << 60) | (ASID_MASK << 44) | PTE_PPN_MASK
+ATP_G_FIELDS = (0xF << 60) | (VMID_MASK << 44) | (PTE_PPN_MASK & ~3)
+
+
+def stage_root(context, stage, virt):
+    """Return the atp value a walk of the stage starts from, without the bits the block ignores."""
+    if stage == STAGE_G:
+        return context.hgatp & ATP_G_FIELDS
+    return (context.vsatp if virt else context.satp) & ATP_S1_FIELDS
+
+
+def root_tag(context, stage, virt):
+    """Return what a cached entry of the stage is tagged with: the modes, the ASID and the VMID."""
+    if stage == STAGE_G:
+        return context.hgatp >> 60, context.vmid
+    if virt:
+        return context.vsatp >> 60, context.vasid, context.hgatp >> 60, context.vmid
+    return context.satp >> 60, context.asid
+
 
 # Acceptance
 
@@ -743,7 +809,7 @@ class _Explorer:
     def __init__(self, candidates):
         self.candidates = candidates
 
-    def run(self, request, context, deny, limit=None):
+    def run(self, request, context, deny, limit=None, roots=None):
         walks = []
         pending = [[]]
         while pending and (limit is None or len(walks) < limit):
@@ -764,7 +830,7 @@ class _Explorer:
             def choose(options):
                 return options[pick(len(options))]
 
-            walks.append(Translator(reader, deny, choose).translate(request, context))
+            walks.append(Translator(reader, deny, choose, roots).translate(request, context))
             for position in range(len(prefix), len(taken)):
                 for alternative in range(1, taken[position][1]):
                     pending.append([index for index, _ in taken[:position]] + [alternative])
@@ -779,6 +845,11 @@ class AcceptanceModel:
     done came before the response, and the response. The
     context is any one the hart held between the request's acceptance and its response, because
     a retried request is answered under the context at the retry.
+
+    A walk may also start at an older root of a stage that the hart held under the same modes,
+    ASID and VMID, because the entries made under it are tagged alike. Such a root is judged
+    like a non-leaf PTE whose version lasted as long as the hart held it, so a fence without an
+    address that covers the stage rules it out.
     """
 
     def __init__(self, memory, contexts, fences, deny=None):
@@ -796,10 +867,13 @@ class AcceptanceModel:
         history = self.contexts[hart] if isinstance(self.contexts, dict) else self.contexts
         fences = self.fences.reaching(hart, response_cycle)
         reset = self.fences.last_reset(response_cycle)
+        current = history.between(accept_cycle, response_cycle)
         legal = []
         tried = set()
-        for context in history.between(accept_cycle, response_cycle):
+        for context in current:
             floor = self._floors(fences, request.virt, context, reset)
+            old_roots, own_roots = self._roots(history, current, context, hart, request, fences, reset, response_cycle)
+            roots = {stage: own_roots[stage] + list(old_roots[stage]) for stage in own_roots}
 
             def candidates(pa, stage, floor=floor):
                 return self.memory.versions_between(pa, floor[stage], response_cycle)
@@ -814,12 +888,12 @@ class AcceptanceModel:
                 if variant in tried:
                     continue
                 tried.add(variant)
-                for walk in _Explorer(candidates).run(request, variant, self.deny):
-                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset):
+                for walk in _Explorer(candidates).run(request, variant, self.deny, roots=roots):
+                    older = [old_roots[stage][root] for stage, root in walk.roots if root in old_roots[stage]]
+                    if self._legal(walk, fences, hart, request, variant, response_cycle, reset, older):
                         legal.append(walk)
 
         # Add global mappings made under another ASID of the same modes and VMID
-        current = history.between(accept_cycle, response_cycle)
         for donor in history.between(reset, response_cycle):
             if donor in tried or not any(self._same_space(donor, context, request.virt) for context in current):
                 continue
@@ -843,11 +917,43 @@ class AcceptanceModel:
                     legal.append(walk)
         return legal
 
+    def _roots(self, history, current, context, hart, request, fences, reset, response_cycle):
+        """Return per stage the older roots as {root: pseudo PTE use} and the request's own roots as a list.
+
+        Both hold only roots that the hart held under the tag of context since the last reset. A
+        root is the request's own if the hart held it between the request's acceptance and its
+        response, because a retry may have used it, and older otherwise. An older root that a
+        fence has ruled out whatever the walk finds is left out.
+        """
+        virt = bool(request.virt) and request.priv != PRIV_M
+        accepts = [fence.accept_cycle for fence in fences]
+        older = {}
+        own = {}
+        for stage in (STAGE_S1, STAGE_G) if virt else (STAGE_S1,):
+            tag = root_tag(context, stage, virt)
+            older[stage] = {}
+            own[stage] = []
+            if tag[0] == 0:
+                continue
+
+            def key(other, stage=stage, tag=tag):
+                return stage_root(other, stage, virt) if root_tag(other, stage, virt) == tag else None
+
+            own[stage] = [root for root in dict.fromkeys(key(held) for held in current) if root is not None]
+            for root, (start, end) in history.spans(key, reset, response_cycle).items():
+                if root in own[stage]:
+                    continue
+                use = PteUse(stage, -1, (root & PTE_PPN_MASK) << 12, root, start, end, 0, False, 0)
+                if not self._stale(use, fences, accepts, hart, request, context, True, reset):
+                    older[stage][root] = use
+        return older, own
+
     @staticmethod
     def _same_space(donor, context, virt):
         """True when a global entry made under donor can serve a request under context."""
         if virt:
-            return donor.vsatp >> 60 == context.vsatp >> 60 and donor.hgatp == context.hgatp
+            return (donor.vsatp >> 60 == context.vsatp >> 60 and donor.hgatp >> 60 == context.hgatp >> 60
+                    and donor.vmid == context.vmid)
         return donor.satp >> 60 == context.satp >> 60
 
     def check(self, hart, request, accept_cycle, response_cycle, observed):
@@ -902,13 +1008,14 @@ class AcceptanceModel:
             if fence.use_addr or fence.use_asid:
                 continue
             if fence.gstage:
-                if virt and STAGE_G in wanted and fence.vmid_matches(context.vmid):
-                    floor[STAGE_G] = fence.accept_cycle
-                    wanted.discard(STAGE_G)
-            elif STAGE_S1 in wanted and bool(fence.on_virt) == bool(virt) and (
-                    not virt or fence.vmid_matches(context.vmid)):
-                floor[STAGE_S1] = fence.accept_cycle
-                wanted.discard(STAGE_S1)
+                stages = wanted if virt and fence.vmid_matches(context.vmid) else set()
+            elif bool(fence.on_virt) == bool(virt) and (not virt or fence.vmid_matches(context.vmid)):
+                stages = wanted & {STAGE_S1}
+            else:
+                stages = set()
+            for stage in stages:
+                floor[stage] = fence.accept_cycle
+            wanted = wanted - stages
         return floor
 
     def _updates_landed(self, walk, response_cycle):
@@ -927,24 +1034,27 @@ class AcceptanceModel:
                 return False
         return True
 
-    def _legal(self, walk, fences, hart, request, context, response_cycle, reset=BEFORE_TIME):
-        """Check every PTE use against the fences, which are sorted by acceptance cycle, and every update."""
+    def _legal(self, walk, fences, hart, request, context, response_cycle, reset=BEFORE_TIME, older=()):
+        """Check every PTE use and older root against the fences, which are sorted by acceptance, and every update."""
         if not self._updates_landed(walk, response_cycle):
             return False
         accepts = [fence.accept_cycle for fence in fences]
-        for use in walk.uses:
+        for use in list(walk.uses) + list(older):
             if use.version_start > response_cycle:
                 return False
-            if use.version_end is None:
-                continue
-            if use.version_end <= reset:
+            if self._stale(use, fences, accepts, hart, request, context, walk.global_mapping, reset):
                 return False
-
-            # Only a covering fence accepted at or after the version was replaced rules it out
-            for fence in fences[bisect_left(accepts, use.version_end):]:
-                if fence_covers_use(fence, hart, request.virt, context, use, walk.global_mapping):
-                    return False
         return True
+
+    @staticmethod
+    def _stale(use, fences, accepts, hart, request, context, global_mapping, reset):
+        """Return True if a reset, or a covering fence accepted at or after the version was replaced, rules it out."""
+        if use.version_end is None:
+            return False
+        if use.version_end <= reset:
+            return True
+        return any(fence_covers_use(fence, hart, request.virt, context, use, global_mapping)
+                   for fence in fences[bisect_left(accepts, use.version_end):])
 
 
 def acceptable_outcomes(request, hart, accept_cycle, response_cycle, contexts, memory, fences, deny=None):
