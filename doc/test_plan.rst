@@ -16,6 +16,26 @@ guarantees" in the interface specification states. The bound SystemVerilog
 checkers of ``rtl/sva`` run in every simulation, and an error from a checker,
 a monitor, a memory model or the scoreboard fails the test at its end.
 
+Coverage follows "Forms and coverage" in the interface specification and is
+judged for each PTE that a walk read. For a V=1 translation these are the
+VS-stage reads, the G-stage reads of every implicit VS-stage table access and
+the G-stage reads of the final address. HFENCE.GVMA without an address covers
+all of them for its VMID, or for every VMID. HFENCE.GVMA with an address
+covers the G-stage leaves whose page holds that guest physical address, final
+or implicit. HFENCE.VVMA, and SFENCE.VMA with V 1, cover the VS-stage reads of
+the VMID in ``fence_vmid`` only. A by-address form covers only the leaf of its
+address, so a stale non-leaf PTE is still accepted after it.
+
+The scoreboard tries every context that the hart held between the request's
+acceptance and its response. It also lets a walk start at an older root of a
+stage (``satp``, ``vsatp`` or ``hgatp``) that the hart held under the same
+modes, ASID and VMID since the last reset, because the entries made under it
+carry the same tag. Such a root counts as a non-leaf PTE whose version lasted
+while the hart held it, so it is ruled out by the done of a fence without an
+address that covers that stage and was accepted after the hart left the root.
+Each G-stage translation of a walk can take its own root, as an entry of the
+G-stage walk caches can serve one table access and a new walk the next.
+
 Running the tests
 -----------------
 
@@ -396,6 +416,15 @@ Test files
      - The shared-SPACE acceptance model. Separate spaces, a shared global
        entry, a private entry never shared, a refill after a covering fence,
        a donor that has left its context, and a SPACE change.
+   * - ``dv/env/test_scoreboard.py``
+     - The scoreboard's fence judgement, fed directly without the simulator.
+       A stale nested translation is rejected after the done of every
+       HFENCE.GVMA form (every VMID, one VMID, and by guest physical address
+       with and without a VMID, for the final G-stage leaf and for the leaf of
+       the VS-stage tables) and of every HFENCE.VVMA form, and accepted before
+       that done and after fences that do not cover it. An older VS-stage,
+       G-stage or single-stage root serves requests until a covering fence is
+       done, and a by-address fence does not end it.
    * - ``dv/model/test_model.py``
      - The reference model's own tests. Walks in every mode, leaf and
        non-leaf rules, PBMT, A/D, privilege and MXR per stage, nested and
