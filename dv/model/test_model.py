@@ -17,7 +17,7 @@ from model.pagetable import (  # noqa: E402
 from model.refmodel import (  # noqa: E402
     ACC_EXEC, ACC_WRITE, CAUSE_INST_GUEST, CAUSE_INST_PAGE, CAUSE_LOAD_ACCESS,
     CAUSE_LOAD_GUEST, CAUSE_LOAD_PAGE, CAUSE_STORE_ACCESS, CAUSE_STORE_GUEST, CAUSE_STORE_PAGE,
-    CTX_SATP, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA, FENCE_SFENCE_VMA, FENCE_SINVAL_VMA,
+    CTX_HGATP, CTX_SATP, CTX_VSATP, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA, FENCE_SFENCE_VMA, FENCE_SINVAL_VMA,
     FENCE_HINVAL_VVMA, FENCE_W_INVAL, MAYBE, PRIV_M, PRIV_S, PRIV_U, AcceptanceModel, CachedEntry, Context,
     ContextHistory, FenceHistory, Outcome, Request, fence_removes, predict, translate,
 )
@@ -659,6 +659,31 @@ def test_global_mapping_from_another_asid():
     fences.accept(0, FENCE_SFENCE_VMA, cycle=170)
     fences.done(0, 180)
     assert model.acceptable(0, Request(0x4000_1008), 190, 200) == {Outcome.ok(0x9000_1008)}
+
+
+def test_guest_global_mapping_under_an_older_gstage_root():
+    memory, context = nested_image()
+    memory.write(0x2_1000_2018, leaf(0x40345, w=1, u=1, g=1), BEFORE_TIME)
+
+    # Give ASID 4 an empty VS-stage root and VMID 5 a second G-stage root
+    for ppn in (0x210003, 0xA0004, 0xA0005, 0xA0006, 0xA0007):
+        memory.add_table_page(ppn)
+    memory.write(0xA000_4000, make_pte(0x200000, r=1, w=1, x=1, u=1), BEFORE_TIME)
+    memory.write(0xA000_4008, make_pte(0x380000, r=1, w=1, x=1, u=1), BEFORE_TIME)
+    contexts = {0: ContextHistory(context)}
+    contexts[0].write(98, CTX_VSATP, SV39 | (4 << 44) | 0x10003)
+    contexts[0].write(98, CTX_HGATP, SV39 | (5 << 44) | 0xA0004)
+    fences = FenceHistory()
+    model = AcceptanceModel(memory, contexts, fences)
+    request = Request(0x4020_3ABC, virt=1, priv=PRIV_U)
+    fault, shared = Outcome.failed(CAUSE_LOAD_PAGE), Outcome.ok(0x3_0034_5ABC)
+    assert model.acceptable(0, request, 110, 120) == {fault, shared}
+    fences.accept(0, FENCE_HFENCE_VVMA, rs2=4, rs2_x0=False, vmid=5, cycle=121)
+    fences.done(0, 125)
+    assert model.acceptable(0, request, 130, 135) == {fault, shared}
+    fences.accept(0, FENCE_HFENCE_GVMA, rs2=5, rs2_x0=False, cycle=140)
+    fences.done(0, 150)
+    assert model.acceptable(0, request, 155, 160) == {fault}
 
 
 def test_widened_gstage_root_index():
