@@ -243,7 +243,10 @@ Test files
        over non-global ones and across VMIDs, G-stage write protection, a
        split guest superpage, a stream of HFENCE.GVMA, and a nested walk from
        a cached VS pointer whose table page is moved and fenced with
-       HFENCE.GVMA.
+       HFENCE.GVMA. In ``GvmaCoversVsPointer`` the guest moves a VS level-1
+       pointer and only HFENCE.GVMA of the VMID follows, with a walk that read
+       the old pointer held at its leaf read until done, so every answer
+       after done must come from the new level-0 table.
    * - ``dv/top/test_top_corners.py``
      - Walk-cache, fence and register corners. Nested Sv39 and Sv48 walks
        whose guest table pages each sit in their own 2 MiB G-stage leaf run
@@ -335,9 +338,9 @@ Test files
        nested guest are remapped with every L1 warm and fenced only by
        HFENCE.GVMA by VMID and then for every VMID. The interface
        lists every V 1 translation of the VMID as covered by these forms, so
-       every port must then get the new leaves. The model judges fences stage
-       by stage as the architecture does and would accept the old VS-stage
-       leaves, so this case compares with the model on memory as it is now.
+       every port must then get the new leaves. The scoreboard rejects the
+       old VS-stage leaves after done, and the case also compares with the
+       model on memory as it is now.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host

@@ -675,9 +675,8 @@ class GvmaRemovesGuestEntries(HyperTest):
 
     Only VS-stage leaves are remapped, and the fence is HFENCE.GVMA by VMID or for every VMID.
     The interface lists these translations as covered, so every port must see the new leaves
-    after done. The model judges fences stage by stage, as the architecture does, and would also
-    accept the old VS-stage leaves, so the new outcome is checked here against the model on
-    memory as it is now.
+    after done. The scoreboard rejects the old VS-stage leaves after done, and the new outcome
+    is also checked here against the model on memory as it is now.
     """
 
     async def scenario(self):

@@ -362,5 +362,81 @@ class NestedCachedPointerGvma(TopTest):
         self.expect(not rejected, "the scoreboard rejected the answer of the miss in flight")
 
 
+
+@pyuvm.test()
+class GvmaCoversVsPointer(TopTest):
+    """The guest moves a VS level-1 pointer and the hypervisor fences with HFENCE.GVMA of the VMID only.
+
+    HFENCE.GVMA without an address covers every V=1 translation of its VMID, VS-stage PTEs
+    included, so neither a cached VS pointer nor a walk that read the old pointer may answer
+    after done. The scoreboard judges this, and every answer after done is also matched to
+    the old or the new level-0 table here.
+    """
+
+    async def scenario(self):
+        guest_pages = PageAllocator(0x60, 0xFFFFF)
+        gstage = self.gstage_table(MODE_SV39)
+        guest = self.guest_table(MODE_SV39, gstage, guest_pages)
+        shadow = self.guest_table(MODE_SV39, gstage, guest_pages)
+        base = 0x4000_0000
+        addresses = [base + 0x1000, base + 0x5000, base + 0x9000, base + 0xD000]
+
+        # build the old and the replacement level-0 tables under one level-1 entry
+        old_pages, new_pages = {}, {}
+        for table, pages in ((guest, old_pages), (shadow, new_pages)):
+            for va in addresses:
+                gpa = guest_pages.alloc() << 12
+                table.map(va, gpa, SIZE_4K, r=1, w=1, u=0)
+                pages[va] = gstage.map(gpa, self.data_page(), SIZE_4K, r=1, w=1, u=1).pa
+        held_va = addresses[-1]
+        held_pa = gstage.lookup(guest.pte_address(held_va, 0))
+        self.logger.info(f"level-1 entry at GPA {guest.pte_address(base, 1):#x}; held leaf PTE at {held_pa:#x}")
+
+        hart = 0
+        await self.set_context(hart, vsatp=guest.atp(4), hgatp=gstage.atp(VMID_GUEST), menvcfg=make_envcfg(0, 0),
+                               henvcfg=make_envcfg(0, 0))
+
+        # warm both L1s, the L2 and the VS walk cache
+        for port in (0, 1):
+            for va in addresses[:-1]:
+                await self.translate(port, va | 0x40, priv=PRIV_S, virt=1)
+
+        # start a miss that reads the old pointer and hold its leaf read
+        seen = Event()
+        for slice_agent in self.env.slices:
+            slice_agent.memory.watch[held_pa] = lambda edge: seen.set()
+            slice_agent.memory.hold(held_pa)
+        flight = CoreRequest(va=held_va | 0x80, priv=PRIV_S, virt=1)
+        self.send(1, [flight])
+        await First(seen.wait(), ClockCycles(self.dut.clk, 3000))
+        self.expect(seen.is_set(), f"the held miss never read its leaf PTE at {held_pa:#x}")
+
+        # move the level-1 pointer to the replacement table and fence the VMID
+        guest.write_pte(base, 1, shadow.read_pte(base, 1), self.now())
+        await self.edges(1)
+        fence = await self.fence(hart, FENCE_HFENCE_GVMA, rs2=VMID_GUEST, rs2_x0=False, wait=False)
+        await First(fence.done.wait(), ClockCycles(self.dut.clk, 3000))
+        self.expect(fence.done.is_set(), "HFENCE.GVMA not done within 3000 cycles while the leaf read was held")
+        self.logger.info(f"HFENCE.GVMA accepted at edge {fence.accept_edge}, done at edge {fence.done_edge}")
+
+        # release the old leaf read and ask again after done
+        for slice_agent in self.env.slices:
+            slice_agent.memory.watch.pop(held_pa, None)
+            slice_agent.memory.release(held_pa)
+        await self.wait_fence(fence)
+        later = [await self.translate(port, va | 0xC0, priv=PRIV_S, virt=1) for port in (0, 1) for va in addresses]
+        await self.wait_answer(flight)
+
+        # judge every answer after done
+        stale = []
+        for item in [flight] + later:
+            va = item.va & ~0xFFF
+            got = None if item.response["fault"] else item.response["pa"] & ~0xFFF
+            source = "new" if got == new_pages[va] else "old" if got == old_pages[va] else "other"
+            self.logger.info(f"{item}: {source} table, answered at edge {item.response_edge}")
+            if item.response_edge > fence.done_edge and source != "new":
+                stale.append(item)
+        self.expect(not stale, f"{len(stale)} answers after done did not come from the new level-0 table")
+
 def test_top_review():
     run_top(__file__)
