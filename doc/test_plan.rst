@@ -246,7 +246,11 @@ Test files
        HFENCE.GVMA. In ``GvmaCoversVsPointer`` the guest moves a VS level-1
        pointer and only HFENCE.GVMA of the VMID follows, with a walk that read
        the old pointer held at its leaf read until done, so every answer
-       after done must come from the new level-0 table.
+       after done must come from the new level-0 table. In
+       ``OldRootUntilFence`` the root of ``satp``, then ``vsatp``, then
+       ``hgatp`` changes under the same ASID or VMID with both L1s warm. Until
+       the covering fence is done the old root may answer, and after it only
+       the new one.
    * - ``dv/top/test_top_corners.py``
      - Walk-cache, fence and register corners. Nested Sv39 and Sv48 walks
        whose guest table pages each sit in their own 2 MiB G-stage leaf run

@@ -438,5 +438,69 @@ class GvmaCoversVsPointer(TopTest):
                 stale.append(item)
         self.expect(not stale, f"{len(stale)} answers after done did not come from the new level-0 table")
 
+
+@pyuvm.test()
+class OldRootUntilFence(TopTest):
+    """A root changes under one ASID or VMID without a fence, and the covering fence follows later.
+
+    Entries made under the old root carry the same tag, so either root may answer until the
+    fence is done and only the new one after it. The steps change satp, then vsatp, then hgatp.
+    """
+
+    async def scenario(self):
+        hart = 0
+        vas = [0x4000_0000 + 0x3000 * index for index in range(4)]
+        await self.set_context(hart, menvcfg=make_envcfg(0, 0), henvcfg=make_envcfg(0, 0))
+
+        # single stage under ASID 5
+        tables = [self.single_table(MODE_SV39) for _ in range(2)]
+        pages = {va: [table.map(va, self.data_page(), SIZE_4K, r=1, w=1).pa for table in tables] for va in vas}
+        await self.set_context(hart, satp=tables[0].atp(5))
+        await self.root_step("satp", vas, pages, dict(satp=tables[1].atp(5)),
+                             dict(kind=FENCE_SFENCE_VMA, rs2=5, rs2_x0=False), virt=0)
+
+        # VS stage under ASID 4 and VMID_GUEST
+        guest_pages = PageAllocator(0x60, 0xFFFFF)
+        gstage = self.gstage_table(MODE_SV39)
+        guests = [self.guest_table(MODE_SV39, gstage, guest_pages) for _ in range(2)]
+        gpas = {va: [guest.map(va, guest_pages.alloc() << 12, SIZE_4K, r=1, w=1).pa for guest in guests] for va in vas}
+        pages = {va: [gstage.map(gpa, self.data_page(), SIZE_4K, r=1, w=1, u=1).pa for gpa in gpas[va]] for va in vas}
+        await self.set_context(hart, satp=0, vsatp=guests[0].atp(4), hgatp=gstage.atp(VMID_GUEST))
+        await self.root_step("vsatp", vas, pages, dict(vsatp=guests[1].atp(4)),
+                             dict(kind=FENCE_HFENCE_VVMA, vmid=VMID_GUEST), virt=1)
+
+        # G stage: a second table that maps the same table pages and new data pages
+        moved = {gpas[va][1]: self.data_page() for va in vas}
+        second = self.gstage_table(MODE_SV39)
+        for mapping in list(gstage.mappings):
+            second.map(mapping.va, moved.get(mapping.va, mapping.pa), mapping.size, **mapping.flags)
+        pages = {va: [pages[va][1], moved[gpas[va][1]]] for va in vas}
+        await self.root_step("hgatp", vas, pages, dict(hgatp=second.atp(VMID_GUEST)),
+                             dict(kind=FENCE_HFENCE_GVMA, rs2=VMID_GUEST, rs2_x0=False), virt=1)
+
+    async def root_step(self, label, vas, pages, context, fence, virt):
+        """Warm both L1s, change the root, ask, fence and ask again."""
+        hart = 0
+        for port in (0, 1):
+            for va in vas:
+                await self.translate(port, va | 0x40, priv=PRIV_S, virt=virt)
+        await self.set_context(hart, **context)
+        before = [await self.translate(port, va | 0x80, priv=PRIV_S, virt=virt) for port in (0, 1) for va in vas]
+        item = await self.fence(hart, **fence)
+        after = [await self.translate(port, va | 0xC0, priv=PRIV_S, virt=virt) for port in (0, 1) for va in vas]
+
+        # match every answer to the old or the new root
+        def source(request):
+            got = None if request.response["fault"] else request.response["pa"] & ~0xFFF
+            old, new = pages[request.va & ~0xFFF]
+            return "old" if got == old else "new" if got == new else "other"
+
+        counts = {name: sum(source(request) == name for request in before) for name in ("old", "new", "other")}
+        self.logger.info(f"{label}: before the fence {counts['old']} answers from the old root and "
+                         f"{counts['new']} from the new one, fence done in {item.latency} cycles")
+        self.expect(counts["other"] == 0, f"{label}: {counts['other']} answers before the fence from neither root")
+        stale = [request for request in after if source(request) != "new"]
+        self.expect(not stale, f"{label}: {len(stale)} answers after done did not come from the new root")
+
 def test_top_review():
     run_top(__file__)
