@@ -18,7 +18,7 @@ from model.memory import BEFORE_TIME, Memory  # noqa: E402
 from model.pagetable import make_pte  # noqa: E402
 from model.refmodel import (  # noqa: E402
     CTX_HGATP, CTX_SATP, CTX_VSATP, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA, FENCE_HINVAL_GVMA, FENCE_HINVAL_VVMA,
-    FENCE_SFENCE_VMA, PRIV_S, PRIV_U,
+    FENCE_SFENCE_VMA, PRIV_S, PRIV_U, Outcome,
 )
 
 log = logging.getLogger("test_scoreboard")
@@ -293,3 +293,17 @@ def test_gvma_rules_out_an_old_vs_root():
     assert respond(scoreboard, 135, 149, OLD_PA)
     assert not respond(scoreboard, 145, 151, OLD_PA)
     assert respond(scoreboard, 145, 151, new_pa)
+
+
+
+def test_explain_names_the_fence_that_ended_an_old_root():
+    memory = nested_memory()
+    scoreboard = guest_scoreboard(memory)
+    root, _ = second_vs_root(memory)
+    write_context(scoreboard, 98, CTX_VSATP, SV39 | (ASID << 44) | root)
+    fence(scoreboard, 140, 150, FENCE_HFENCE_VVMA)
+    assert not respond(scoreboard, 145, 151, OLD_PA)
+    record = scoreboard.mismatches[-1][0]
+    lines = scoreboard.model.explain(0, scoreboard.request_of(record), 145, 151, Outcome.ok(OLD_PA))
+    log.info("\n".join(lines))
+    assert any("s1 root" in line and "ruled out by fence type 1" in line for line in lines)

@@ -965,11 +965,14 @@ class AcceptanceModel:
         """Return lines that say which stale PTE versions an unacceptable outcome needs.
 
         Every walk under any context the hart held that gives the observed outcome from versions
-        visible up to the response is listed, with each PTE version that a fence ruled out.
+        visible up to the response is listed, with each PTE version that a fence ruled out, and
+        with each root that the hart had left before the request and that a fence ruled out.
         """
         history = self.contexts[hart] if isinstance(self.contexts, dict) else self.contexts
         fences = self.fences.reaching(hart, response_cycle)
         reset = self.fences.last_reset(response_cycle)
+        current = history.between(accept_cycle, response_cycle)
+        virt = bool(request.virt) and request.priv != PRIV_M
         lines = []
         for context in history.between(BEFORE_TIME + 1, response_cycle):
             def candidates(pa, stage):
@@ -979,13 +982,27 @@ class AcceptanceModel:
                 if walk.outcome != observed:
                     continue
                 lines.append(f"walk under satp={context.satp:#x} vsatp={context.vsatp:#x} hgatp={context.hgatp:#x}")
-                for use in walk.uses:
+                uses = list(walk.uses)
+
+                # Judge the roots the hart had left like non-leaf PTEs
+                for stage, root in dict.fromkeys(walk.roots):
+                    tag = root_tag(context, stage, virt)
+
+                    def key(other, stage=stage, tag=tag):
+                        return stage_root(other, stage, virt) if root_tag(other, stage, virt) == tag else None
+
+                    if root not in {key(held) for held in current}:
+                        start, end = history.spans(key, BEFORE_TIME, response_cycle)[root]
+                        uses.append(PteUse(stage, -1, (root & PTE_PPN_MASK) << 12, root, start, end, 0, False, 0))
+                for use in uses:
                     covering = [fence for fence in fences
                                 if use.version_end is not None and fence.accept_cycle >= use.version_end
                                 and fence_covers_use(fence, hart, request.virt, context, use, walk.global_mapping)]
                     stale = use.version_end is not None and (covering or use.version_end <= reset)
                     text = (f"  {use.stage} level {use.level} pte {use.address:#x} = {use.value:#x} "
                             f"visible {use.version_start}..{use.version_end}")
+                    if use.level < 0:
+                        text = f"  {use.stage} root {use.value:#x} held {use.version_start}..{use.version_end}"
                     if covering:
                         fence = covering[-1]
                         text += (f", ruled out by fence type {fence.type} of hart {fence.hart} accepted "
