@@ -16,6 +16,26 @@ guarantees" in the interface specification states. The bound SystemVerilog
 checkers of ``rtl/sva`` run in every simulation, and an error from a checker,
 a monitor, a memory model or the scoreboard fails the test at its end.
 
+Coverage follows "Forms and coverage" in the interface specification and is
+judged for each PTE that a walk read. For a V=1 translation these are the
+VS-stage reads, the G-stage reads of every implicit VS-stage table access and
+the G-stage reads of the final address. HFENCE.GVMA without an address covers
+all of them for its VMID, or for every VMID. HFENCE.GVMA with an address
+covers the G-stage leaves whose page holds that guest physical address, final
+or implicit. HFENCE.VVMA, and SFENCE.VMA with V 1, cover the VS-stage reads of
+the VMID in ``fence_vmid`` only. A by-address form covers only the leaf of its
+address, so a stale non-leaf PTE is still accepted after it.
+
+The scoreboard tries every context that the hart held between the request's
+acceptance and its response. It also lets a walk start at an older root of a
+stage (``satp``, ``vsatp`` or ``hgatp``) that the hart held under the same
+modes, ASID and VMID since the last reset, because the entries made under it
+carry the same tag. Such a root counts as a non-leaf PTE whose version lasted
+while the hart held it, so it is ruled out by the done of a fence without an
+address that covers that stage and was accepted after the hart left the root.
+Each G-stage translation of a walk can take its own root, as an entry of the
+G-stage walk caches can serve one table access and a new walk the next.
+
 Running the tests
 -----------------
 
@@ -226,7 +246,14 @@ Test files
        over non-global ones and across VMIDs, G-stage write protection, a
        split guest superpage, a stream of HFENCE.GVMA, and a nested walk from
        a cached VS pointer whose table page is moved and fenced with
-       HFENCE.GVMA.
+       HFENCE.GVMA. In ``GvmaCoversVsPointer`` the guest moves a VS level-1
+       pointer and only HFENCE.GVMA of the VMID follows, with a walk that read
+       the old pointer held at its leaf read until done, so every answer
+       after done must come from the new level-0 table. In
+       ``OldRootUntilFence`` the root of ``satp``, then ``vsatp``, then
+       ``hgatp`` changes under the same ASID or VMID with both L1s warm. Until
+       the covering fence is done the old root may answer, and after it only
+       the new one.
    * - ``dv/top/test_top_corners.py``
      - Walk-cache, fence and register corners. Nested Sv39 and Sv48 walks
        whose guest table pages each sit in their own 2 MiB G-stage leaf run
@@ -318,9 +345,9 @@ Test files
        nested guest are remapped with every L1 warm and fenced only by
        HFENCE.GVMA by VMID and then for every VMID. The interface
        lists every V 1 translation of the VMID as covered by these forms, so
-       every port must then get the new leaves. The model judges fences stage
-       by stage as the architecture does and would accept the old VS-stage
-       leaves, so this case compares with the model on memory as it is now.
+       every port must then get the new leaves. The scoreboard rejects the
+       old VS-stage leaves after done, and the case also compares with the
+       model on memory as it is now.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host
@@ -399,6 +426,15 @@ Test files
      - The shared-SPACE acceptance model. Separate spaces, a shared global
        entry, a private entry never shared, a refill after a covering fence,
        a donor that has left its context, and a SPACE change.
+   * - ``dv/env/test_scoreboard.py``
+     - The scoreboard's fence judgement, fed directly without the simulator.
+       A stale nested translation is rejected after the done of every
+       HFENCE.GVMA form (every VMID, one VMID, and by guest physical address
+       with and without a VMID, for the final G-stage leaf and for the leaf of
+       the VS-stage tables) and of every HFENCE.VVMA form, and accepted before
+       that done and after fences that do not cover it. An older VS-stage,
+       G-stage or single-stage root serves requests until a covering fence is
+       done, and a by-address fence does not end it.
    * - ``dv/model/test_model.py``
      - The reference model's own tests. Walks in every mode, leaf and
        non-leaf rules, PBMT, A/D, privilege and MXR per stage, nested and
