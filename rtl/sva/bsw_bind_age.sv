@@ -139,6 +139,19 @@ bind bsw_walk bsw_age_sva #(
     .age_msg  (eng_rsp_msg)
 );
 
+// Walk result waiting in the output register
+bind bsw_walk bsw_age_sva #(
+    .PLACE  ("walk output register"),
+    .MSG_W  (BSW_WRSP_W),
+    .SEQ_LSB(BSW_WRSP_FILL_LSB + BSW_FILL_SEQ_LSB)
+) u_age_output_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .age_count(sf_seq),
+    .age_valid(rsp_valid_q),
+    .age_msg  (rsp_msg_q)
+);
+
 // Park buffer head, where a parked miss is compared with the finished count
 bind bsw_l2_park bsw_age_sva #(
     .PLACE  ("park buffer head"),

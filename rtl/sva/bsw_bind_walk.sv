@@ -12,6 +12,8 @@ bind bsw_walk bsw_walk_sva #(
     .walk_rsp_msg   (walk_rsp_msg),
     .sf_start_valid (sf_start_valid),
     .sf_finish_valid(sf_finish_valid),
+    .sf_msg         (sf_msg),
+    .sf_seq         (sf_seq),
     .mem_req_valid  (mem_req_valid),
     .mem_req_ready  (mem_req_ready),
     .mem_req_addr   (mem_req_addr),
@@ -22,6 +24,9 @@ bind bsw_walk bsw_walk_sva #(
     .mem_rsp_valid  (mem_rsp_valid),
     .walk_ac_lost   (walk_ac_lost),
     .eng_ac_lost    (eng_ac_lost),
+    .walk_aged      (walk_aged),
+    .rsp_load       (rsp_load),
+    .rsp_grant      (rsp_grant),
     .disp_fire      (disp_fire),
     .disp_onehot    (disp_onehot)
 );

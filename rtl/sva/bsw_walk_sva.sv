@@ -15,6 +15,8 @@ module bsw_walk_sva #(
     input logic [             BSW_WRSP_W-1:0] walk_rsp_msg,
     input logic                               sf_start_valid,
     input logic                               sf_finish_valid,
+    input logic [             BSW_FMSG_W-1:0] sf_msg,
+    input logic [              BSW_SEQ_W-1:0] sf_seq,
     input logic [               NUM_WALK-1:0] mem_req_valid,
     input logic [               NUM_WALK-1:0] mem_req_ready,
     input logic [      NUM_WALK*BSW_PA_W-1:0] mem_req_addr,
@@ -25,6 +27,9 @@ module bsw_walk_sva #(
     input logic [               NUM_WALK-1:0] mem_rsp_valid,
     input logic                               walk_ac_lost,
     input logic [               NUM_WALK-1:0] eng_ac_lost,
+    input logic                               walk_aged,
+    input logic                               rsp_load,
+    input logic [               NUM_WALK-1:0] rsp_grant,
     input logic                               disp_fire,
     input logic [               NUM_WALK-1:0] disp_onehot
 );
@@ -75,10 +80,10 @@ module bsw_walk_sva #(
       (sf_start_valid || sf_finish_valid) |-> !walk_req_ready)
   else $error("bsw_walk: request accepted in a fence cycle");
 
-  // Never more walks than engines
+  // Never more walks than engines and the output register
   a_walks_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) walks_held <= COUNT_W'(NUM_WALK))
-  else $error("bsw_walk: more walks held than engines");
+  assert property (@(posedge clk) disable iff (!rst_n) walks_held <= COUNT_W'(NUM_WALK + 1))
+  else $error("bsw_walk: more walks held than engines and output register");
 
   a_rsp_has_walk :
   assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid |-> walks_held != '0)
@@ -91,6 +96,77 @@ module bsw_walk_sva #(
       walk_rsp_msg
   ))
   else $error("bsw_walk: waiting result dropped or changed");
+
+  // Keep the cycle before each result load and each finish
+  logic                  load_q;
+  logic                  load_abandon_q;
+  logic                  rsp_aged_q;
+  logic [BSW_FMSG_W-1:0] sf_msg_q;
+  wire  [ BSW_SEQ_W-1:0] rsp_seq = walk_rsp_msg[BSW_WRSP_FILL_LSB+BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+  wire  [ BSW_SEQ_W-1:0] rsp_behind = sf_seq - rsp_seq;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q         <= 1'b0;
+      load_abandon_q <= 1'b0;
+      rsp_aged_q     <= 1'b0;
+      sf_msg_q       <= '0;
+    end else begin
+      load_q <= rsp_load;
+      load_abandon_q <= rsp_load && |(rsp_grant & mem_req_abandon);
+      rsp_aged_q     <= walk_rsp_valid && !rsp_behind[BSW_SEQ_W-1] &&
+          (rsp_behind >= BSW_SEQ_W'(BSW_AGE_LIMIT));
+      sf_msg_q <= sf_msg;
+    end
+  end
+
+  // The finish judgement compares a copy of the fence taken in the cycle before
+  a_finish_msg_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_finish_valid |-> sf_msg == sf_msg_q)
+  else $error("bsw_walk: fence message changed in the cycle before its finish");
+
+  // A loaded result is shown in the next cycle
+  a_rsp_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) load_q |-> walk_rsp_valid)
+  else $error("bsw_walk: loaded result not presented");
+
+  a_rsp_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_load |-> !walk_rsp_valid || walk_rsp_ready)
+  else $error("bsw_walk: output register loaded over a waiting result");
+
+  // A result is judged up to its load and then held as shown
+  // Its stamp is the finished count of the cycle in which it is first shown, so it was judged
+  // against every fence that finished before, including one finishing in the load cycle.
+  a_rsp_load_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n) load_q |-> rsp_seq == sf_seq)
+  else $error("bsw_walk: loaded result stamped %0d, finished count %0d", rsp_seq, sf_seq);
+
+  a_rsp_load_retry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_abandon_q |-> walk_rsp_msg[BSW_WRSP_FILL_LSB+BSW_FILL_KIND_LSB+:2] == BSW_FILL_RETRY)
+  else $error("bsw_walk: result abandoned in its load cycle is not a RETRY");
+
+  // A waiting result reports its age
+  a_rsp_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_aged_q |-> walk_aged)
+  else $error("bsw_walk: aged result in the output register not reported");
+
+  c_rsp_load_finish :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_load && sf_finish_valid);
+
+  c_rsp_load_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_load && |(rsp_grant & mem_req_abandon));
+
+  c_rsp_held_finish :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_rsp_valid && !walk_rsp_ready && sf_finish_valid);
+
+  c_rsp_taken_finish :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_rsp_valid && walk_rsp_ready && sf_finish_valid);
+
+  c_rsp_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_load && walk_rsp_valid && walk_rsp_ready);
 
   a_rsp_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

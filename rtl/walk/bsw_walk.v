@@ -168,11 +168,23 @@ module bsw_walk #(
     end
   end
 
-  // Result arbitration state
-  wire [NUM_WALK-1:0] rsp_grant_arb;
-  reg  [NUM_WALK-1:0] rsp_grant_held;
-  reg                 rsp_hold;
-  wire [NUM_WALK-1:0] rsp_grant = rsp_hold ? rsp_grant_held : rsp_grant_arb;
+  // Result arbitration and output register state
+  wire [  NUM_WALK-1:0] rsp_grant;
+  wire                  rsp_load;
+  reg                   rsp_valid_q;
+  reg  [BSW_WRSP_W-1:0] rsp_msg_q;
+
+  // Keep the fence for the finish judgement
+  // sf_msg holds one fence from the cycle after its start through its finish, so in a finish cycle
+  // this copy equals sf_msg and keeps the abandon compare off the input ports.
+  reg  [BSW_FMSG_W-1:0] sf_msg_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_msg_q <= {BSW_FMSG_W{1'b0}};
+    end else begin
+      sf_msg_q <= sf_msg;
+    end
+  end
 
   // Engines
   genvar e;
@@ -194,6 +206,7 @@ module bsw_walk #(
           .sf_start_valid    (sf_start_valid),
           .sf_finish_valid   (sf_finish_valid),
           .sf_msg            (sf_msg),
+          .sf_msg_q          (sf_msg_q),
           .eng_read_valid    (mem_req_valid[e]),
           .eng_read_ready    (mem_req_ready[e]),
           .eng_read_addr     (mem_req_addr[e*BSW_PA_W+:BSW_PA_W]),
@@ -224,15 +237,13 @@ module bsw_walk #(
           .eng_install_global(eng_install_global[e]),
           .eng_rsp_valid     (eng_rsp_valid[e]),
           .eng_rsp_ready     (eng_rsp_ready[e]),
-          .eng_rsp_shown     (rsp_grant[e]),
-          .eng_rsp_locked    (rsp_hold && rsp_grant_held[e]),
           .eng_rsp_msg       (eng_rsp_msg[e*BSW_WRSP_W+:BSW_WRSP_W])
       );
     end
   endgenerate
 
-  // Flag a busy engine whose stamp is BSW_AGE_LIMIT or more fences behind the finished count
-  // Only a result shown to the MSHR can fall behind, because every other walk is restamped.
+  // Flag a stamp BSW_AGE_LIMIT or more fences behind the finished count
+  // Engines are restamped at every finish, so only the output register can fall behind.
   reg aged_s0;
   reg aged_q;
 
@@ -245,6 +256,10 @@ module bsw_walk #(
       if (!eng_idle[i] && !behind[BSW_SEQ_W-1] && (behind >= BSW_AGE_LIMIT)) begin
         aged_s0 = 1'b1;
       end
+    end
+    behind = sf_seq - rsp_msg_q[BSW_WRSP_FILL_LSB+BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+    if (rsp_valid_q && !behind[BSW_SEQ_W-1] && (behind >= BSW_AGE_LIMIT)) begin
+      aged_s0 = 1'b1;
     end
   end
 
@@ -323,27 +338,16 @@ module bsw_walk #(
   assign pwc_gleaf_install_size  = ins_size_q;
   assign pwc_gleaf_install_ppn   = ins_ppn_q;
 
-  // Present results round robin, holding the choice until it is taken
-
+  // Pick one finished engine per cycle
   bsw_rr_arb #(
       .N(NUM_WALK)
   ) u_rsp_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (eng_rsp_valid),
-      .grant  (rsp_grant_arb),
-      .advance(walk_rsp_valid && walk_rsp_ready)
+      .grant  (rsp_grant),
+      .advance(rsp_load)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_hold       <= 1'b0;
-      rsp_grant_held <= {NUM_WALK{1'b0}};
-    end else begin
-      rsp_hold       <= walk_rsp_valid && !walk_rsp_ready;
-      rsp_grant_held <= rsp_grant;
-    end
-  end
 
   reg [BSW_WRSP_W-1:0] rsp_msg_sel;
   always @(*) begin : select_result
@@ -356,9 +360,28 @@ module bsw_walk #(
     end
   end
 
-  assign walk_rsp_valid = |(rsp_grant & eng_rsp_valid);
-  assign walk_rsp_msg   = rsp_msg_sel;
-  assign eng_rsp_ready  = rsp_grant & {NUM_WALK{walk_rsp_ready}};
+  // Load the output register whenever it is empty or being taken
+  // The engine's judgement of a fence finishing in the load cycle is in the loaded message. A
+  // loaded result is held as shown, and its stamp lets the L2 and the L1 judge later fences.
+  assign rsp_load      = (|eng_rsp_valid) && (!rsp_valid_q || walk_rsp_ready);
+  assign eng_rsp_ready = rsp_grant & {NUM_WALK{rsp_load}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_msg_q   <= {BSW_WRSP_W{1'b0}};
+    end else begin
+      if (rsp_load) begin
+        rsp_valid_q <= 1'b1;
+        rsp_msg_q   <= rsp_msg_sel;
+      end else if (walk_rsp_ready) begin
+        rsp_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign walk_rsp_valid = rsp_valid_q;
+  assign walk_rsp_msg   = rsp_msg_q;
 
 endmodule
 

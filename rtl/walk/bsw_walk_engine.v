@@ -17,6 +17,7 @@ module bsw_walk_engine (
     input  wire                      sf_start_valid,
     input  wire                      sf_finish_valid,
     input  wire [    BSW_FMSG_W-1:0] sf_msg,
+    input  wire [    BSW_FMSG_W-1:0] sf_msg_q,
     output wire                      eng_read_valid,
     input  wire                      eng_read_ready,
     output wire [      BSW_PA_W-1:0] eng_read_addr,
@@ -47,8 +48,6 @@ module bsw_walk_engine (
     output wire                      eng_install_global,
     output wire                      eng_rsp_valid,
     input  wire                      eng_rsp_ready,
-    input  wire                      eng_rsp_shown,
-    input  wire                      eng_rsp_locked,
     output wire [    BSW_WRSP_W-1:0] eng_rsp_msg
 );
 
@@ -223,7 +222,11 @@ module bsw_walk_engine (
   // Fence coverage
   // A walk that stopped at a G-stage PTE keeps that PTE's region, since the PTE acts as its leaf
   wire eng_g_stopped = eng_done && (eng_kind == BSW_FILL_FAULT);
+  wire [BSW_SIZE_W-1:0] cover_vs_size = eng_vs_done ? eng_vs_size : level_size(eng_vs_level);
+  wire cover_g_pend_valid = eng_phase_g && (eng_reading || eng_g_stopped);
+  wire [BSW_SIZE_W-1:0] cover_g_pend_size = level_size(eng_g_level);
   wire cover_hit;
+  wire cover_finish_hit;
 
   bsw_walk_cover #(
       .G_RECORDS(G_RECORDS)
@@ -239,19 +242,46 @@ module bsw_walk_engine (
       .cover_used_pwc    (eng_used_pwc || eng_in_lookup),
       .cover_vpn         (eng_vpn),
       .cover_vs_valid    (!eng_in_lookup),
-      .cover_vs_size     (eng_vs_done ? eng_vs_size : level_size(eng_vs_level)),
-      .cover_g_pend_valid(eng_phase_g && (eng_reading || eng_g_stopped)),
+      .cover_vs_size     (cover_vs_size),
+      .cover_g_pend_valid(cover_g_pend_valid),
       .cover_g_pend_page (eng_target_vpn),
-      .cover_g_pend_size (level_size(eng_g_level)),
+      .cover_g_pend_size (cover_g_pend_size),
       .cover_g_rec_valid (eng_g_rec_valid),
       .cover_g_rec_page  (eng_g_rec_page),
       .cover_g_rec_size  (eng_g_rec_size),
       .cover_hit         (cover_hit)
   );
 
-  // Keep the last judgement for a finished walk. The fence on sf_msg is the same from its start,
-  // two cycles or more before its finish, and a walk only loses coverage as it ends, so the
-  // registered judgement is never narrower and keeps the fence compare off the result path.
+  // Judge the finish against the held copy of the fence
+  // This second compare keeps sf_msg off mem_req_abandon. The copy equals sf_msg in every finish
+  // cycle, so the judgement is the same as with sf_msg.
+  bsw_walk_cover #(
+      .G_RECORDS(G_RECORDS)
+  ) u_cover_finish (
+      .cover_msg         (sf_msg_q),
+      .cover_active      (eng_busy),
+      .cover_virt        (eng_virt),
+      .cover_vmid        (eng_vmid),
+      .cover_asid        (eng_asid),
+      .cover_global      (eng_global),
+      .cover_s1_on       (eng_s1_on),
+      .cover_s2_on       (eng_s2_on),
+      .cover_used_pwc    (eng_used_pwc || eng_in_lookup),
+      .cover_vpn         (eng_vpn),
+      .cover_vs_valid    (!eng_in_lookup),
+      .cover_vs_size     (cover_vs_size),
+      .cover_g_pend_valid(cover_g_pend_valid),
+      .cover_g_pend_page (eng_target_vpn),
+      .cover_g_pend_size (cover_g_pend_size),
+      .cover_g_rec_valid (eng_g_rec_valid),
+      .cover_g_rec_page  (eng_g_rec_page),
+      .cover_g_rec_size  (eng_g_rec_size),
+      .cover_hit         (cover_finish_hit)
+  );
+
+  // Keep the last judgement for a finished walk. The fence on sf_msg is the same from the cycle
+  // after its start, two cycles or more before its finish, and a walk only loses coverage as it
+  // ends, so the registered judgement is never narrower.
   reg eng_cover_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,10 +291,11 @@ module bsw_walk_engine (
     end
   end
 
-  wire judge_hit = eng_done ? eng_cover_q : cover_hit;
-  // A result the MSHR has seen and not yet taken stays as it was shown. Its old stamp makes the L2
-  // and the L1 judge it against the fences that finished since.
-  wire eng_judged = sf_finish_valid && !eng_rsp_locked;
+  // Judge every walk in the engine at a finish, a finished one included
+  // The result leaves the engine only into the output register of bsw_walk, so a fence that
+  // finishes in the cycle it is loaded is in the loaded message.
+  wire judge_hit = eng_done ? eng_cover_q : cover_finish_hit;
+  wire eng_judged = sf_finish_valid;
   wire eng_abandon = eng_judged && judge_hit;
 
   // Start an A/D update from the leaf check, or from the write check of a held VS-stage leaf
@@ -309,7 +340,7 @@ module bsw_walk_engine (
         eng_stamp <= eng_start_seq;
         eng_taint <= 1'b0;
       end
-      if (eng_busy && sf_start_valid && cover_hit && !eng_rsp_shown) begin
+      if (eng_busy && sf_start_valid && cover_hit) begin
         eng_taint <= 1'b1;
       end
       // Stamp with every finished fence, so a RETRY names the fence that caused it
