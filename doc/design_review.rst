@@ -10,7 +10,8 @@ replaced the scrub sequence of the L2 and was reviewed from its
 specification before its RTL was written. The fourth table holds the review
 of the arrival-order parking of L2 misses and the short-form rule-3 check,
 which was made from the interface and design documents after their RTL had
-been written.
+been written. The fifth table holds the output register of the walk unit,
+which moved the cycle in which a fence meets a finished walk.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
 
@@ -467,3 +468,36 @@ Park order and short-form review
        park wake count, among the changes since the last synthesis. The
        slice has not been synthesized again (known issue).
      - None, ``make synth SYN_TOP=bsw_slice`` not run
+
+Walk output register
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The walk unit failed setup after global route on the path from
+       ``sf_msg`` through an engine's fence cover compare, the RETRY and
+       ``SEQ`` selection and the result arbiter to ``walk_rsp_msg``. With a
+       register on the result, a fence that finishes in the cycle in which
+       the MSHR first sees a result no longer abandons or restamps it, as
+       the engine used to.
+     - high
+     - The result leaves ``bsw_walk`` from an output register. An engine
+       judges its walk up to and including the load cycle, and a loaded
+       result keeps its stamp, so rules 1 and 2 judge it against later
+       fences. The register reports an aged stamp, and the interface counts
+       it among the places that report. The finish judgement compares a
+       copy of ``sf_msg`` from the cycle before, so no fence compare feeds
+       an output.
+     - ``a_rsp_hold``, ``a_rsp_load_stamp``, ``a_rsp_load_retry``,
+       ``a_rsp_aged`` and ``u_age_output_sva`` in every slice and top-level
+       test. Slice pipeline model with the output register (P6 in the
+       fence protocol document). A fence finishing in each cycle around the
+       register is planned

@@ -471,16 +471,21 @@ broadcasts nor accepts fences.
    * - Walk engines
      - The walk's number
      - The slice's finished count
+   * - Walk unit output register
+     - The result's number
+     - The slice's finished count
 
 A number ahead of the count (a miss stamped with a fence its slice has not
 finished, or a RETRY naming a fence its L1 has not applied) is never aged.
 Because a slot reports until its request is answered, no request stays
 outstanding across more than 70 fences, wherever its miss waits.
 A walk engine takes the number of every fence that finishes without covering
-its walk, so only a result that the MSHR has been shown and has not yet taken
-can fall behind. The places that do not report are pipeline registers that
-hold a number for at most four cycles after a reporting place, and the L2
-fill queue. A walk result in the fill queue keeps the number it had when it
+its walk, up to and including the cycle in which its result is loaded into
+the walk unit's output register. The register shows the result to the MSHR
+from the next cycle and holds it unchanged until the MSHR takes it, so only a
+result in that register can fall behind. The places that do not report are
+pipeline registers that hold a number for at most four cycles after a
+reporting place, and the L2 fill queue. A walk result in the fill queue keeps the number it had when it
 was first presented to the slice's MSHR, and reaches the L2 pipeline at most
 18 cycles after the MSHR takes it.
 
@@ -493,10 +498,11 @@ broadcast. An entry that waits in a reporting place is therefore at most
 broadcast per cycle, so an entry that leaves a reporting place not yet aged
 and crosses up to four cycles of pipeline registers is at most
 63 + 4 + 4 = 71 behind when it is compared. A walk result waits in its walk
-engine, a reporting place, until the MSHR takes it, so it is then at most 70
-behind the slice's finished count. One more fence can have started when it
-is taken, and a slice starts at most one fence in three cycles, so at most
-six more start in the 18 cycles to the L2 pipeline. A fill is therefore at
+engine and then in the output register, both reporting places, until the
+MSHR takes it, so it is then at most 70 behind the slice's finished count.
+One more fence can have started when it is taken, and a slice starts at most
+one fence in three cycles, so at most six more start in the 18 cycles to the
+L2 pipeline. A fill is therefore at
 most 70 + 1 + 6 = 77 behind the slice's started count when it is compared.
 The bound checkers assert at every reporting place
 and at the arrival of every fill at an L1 that a number is less than 96
@@ -1181,8 +1187,12 @@ Fence and a miss, walk or fill of a covered translation
    guarantees`_). Internally, a walk that a fence covers is abandoned, makes
    no further memory access, and its requests are retried. A fill that might
    predate the fence only answers its request and is not installed, or is
-   dropped and retried if done may already have pulsed. None of this is
-   visible at the ports except in the latency and in the context used.
+   dropped and retried if done may already have pulsed. A walk result that
+   waits in the walk unit's output register to be taken by the MSHR counts
+   as such a fill. A fence that finishes while it waits neither abandons nor
+   restamps it, and the result keeps the number it had when it was loaded
+   (see `Sequence-number limit`_). None of this is visible at the ports
+   except in the latency and in the context used.
 
 Request retried by a fence
    A retried miss is sent again with the hart's context current at the retry,

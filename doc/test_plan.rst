@@ -569,6 +569,24 @@ at the top level.
      - ``bsw_walk_engine_sva``
      - A by-address fence finishes while it covers a walk that has not
        reached its result, and the engine abandons the walk
+   * - ``c_rsp_load_finish``
+     - ``bsw_walk_sva``
+     - A walk result is loaded into the output register in a fence finish
+       cycle
+   * - ``c_rsp_load_abandon``
+     - ``bsw_walk_sva``
+     - The engine whose result is loaded is abandoned in the load cycle
+   * - ``c_rsp_held_finish``
+     - ``bsw_walk_sva``
+     - A fence finishes while a result waits in the output register with
+       ``walk_rsp_ready`` low
+   * - ``c_rsp_taken_finish``
+     - ``bsw_walk_sva``
+     - A fence finishes in the cycle the MSHR takes a result from the
+       output register
+   * - ``c_rsp_back_to_back``
+     - ``bsw_walk_sva``
+     - The output register is loaded in the cycle its result is taken
    * - ``c_orphan_read``
      - ``bsw_mem_sva``
      - The R beat of a read whose walk was abandoned returns and is dropped
@@ -593,6 +611,11 @@ In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
 also hit ``c_orphan_read``. ``dv/unit/slice/test_slice_range.py`` hits
 ``c_napot_after_fill`` and ``c_napot_range_collision``.
+Of the output-register properties, ``dv/top/test_top_fences.py`` hits
+``c_rsp_load_finish``, ``c_rsp_load_abandon`` and ``c_rsp_back_to_back``.
+``c_rsp_held_finish`` and ``c_rsp_taken_finish`` were not hit by
+``test_top_basic.py``, ``test_top_corners.py`` and ``test_top_fences.py``,
+the only top-level files run with them so far.
 
 Answer bound of the checkers
 ----------------------------

@@ -39,7 +39,9 @@ type
     cleared: array [Way] of boolean;
   end;
 
-  WalkState: enum {WALK_IDLE, WALK_QUEUED, WALK_READ, WALK_SAMPLED, WALK_RESULT};
+  -- WALK_RESULT waits in its engine and is judged at every finish. WALK_HELD is in the walk unit's
+  -- output register, shown to the MSHR, and keeps its stamp until it issues as a fill.
+  WalkState: enum {WALK_IDLE, WALK_QUEUED, WALK_READ, WALK_SAMPLED, WALK_RESULT, WALK_HELD};
 
 var
   pte: Version;
@@ -161,6 +163,7 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
   var next_ram: Row;
   var next_valid: array [Way] of boolean;
   var found: boolean;
+  var load: boolean;
   begin
     -- Decode the fence sequencer
     start := fence_state = F_IDLE & arrived > started;
@@ -281,8 +284,8 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
       end;
     end;
 
-    -- Judge the walk at the finish, before the MSHR issues its result
-    if finish & walk != WALK_IDLE then
+    -- Judge the walk at the finish while it is in its engine, the cycle of its load included
+    if finish & walk != WALK_IDLE & walk != WALK_HELD then
       if fence_kind[started] = FENCE_ALL | walk_nocache
          | walk = WALK_READ | walk = WALK_SAMPLED | walk = WALK_RESULT then
         walk := WALK_IDLE;
@@ -301,7 +304,7 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
     if fence_state = F_FLASH | fence_state = F_PROBE then
       issue_probe := CurrentKind() = FENCE_ADDR & !ram_bubble & !row_busy;
     end;
-    issue_fill_p := !issue_probe & walk = WALK_RESULT & !ram_bubble & !row_busy;
+    issue_fill_p := !issue_probe & walk = WALK_HELD & memory & !ram_bubble & !row_busy;
     issue_fill_q := !issue_probe & !issue_fill_p & q_pending & !ram_bubble & !row_busy;
     issue_look := look & !issue_probe & !issue_fill_p & !issue_fill_q & !ram_bubble;
 
@@ -333,12 +336,19 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
     end;
     n1 := p0;
 
-    -- Mark NOCACHE at the edge after a start
-    if start & walk != WALK_IDLE then
+    -- Load the output register in any cycle, fence cycles included
+    load := memory & walk = WALK_RESULT;
+
+    -- Mark NOCACHE at the edge after a start, too late for a result loaded in that cycle
+    if start & walk != WALK_IDLE & walk != WALK_HELD & !load then
       if fence_kind[head] = FENCE_ALL
          | walk = WALK_READ | walk = WALK_SAMPLED | walk = WALK_RESULT then
         walk_nocache := true;
       end;
+    end;
+
+    if load then
+      walk := WALK_HELD;
     end;
 
     -- Advance the walk, held in fence start and finish cycles

@@ -38,7 +38,8 @@ A miss carries its L1's applied count (``BSW_MISS_SEQ``). A result carries in
 ``BSW_FILL_SEQ`` the finished count at which its data is known to be current.
 An L2 hit takes the finished count of its P1 cycle. A walk takes the finished
 count when it is dispatched, and at every finish of a fence that does not
-cover it the walk is restamped with that fence's number. Counts are compared
+cover it the walk is restamped with that fence's number, until its result is
+loaded into the walk unit's output register. Counts are compared
 modulo 2\ :sup:`8` over half the range, and a target keeps the filters of its
 last eight fences to decide whether a fence between two counts covers a
 result. A slice also keeps a short form of the last 128 fences, without
@@ -73,7 +74,9 @@ reads a PTE at least as new as the fence, because the core makes its stores
 visible before it presents a fence. An rs1 = x0 fence covers every walk of its
 context. The slice judges its walks and waiting MSHR entries in the
 ``sf_finish_valid`` cycle. A covered one is abandoned, its outstanding read is
-orphaned, and each waiter receives RETRY. The others are restamped. A slice
+orphaned, and each waiter receives RETRY. The others are restamped. A walk
+result in the output register is neither, and rules 1 and 2 judge it by its
+stamp. A slice
 may instead treat as covered every walk with a read outstanding or done at the
 finish, which abandons more walks and is equally safe, provided NOCACHE is
 still marked at the start. A variant of the message model with that judgement
@@ -226,7 +229,9 @@ competing fill, memory progress) as rule parameters.
        finished count one cycle after the finish, as ``bsw_l2_fence`` has it
    * - Walk
      - One walk engine with NOCACHE marks after a start, judged at the
-       finish (abandon or restamp), held in start and finish cycles
+       finish (abandon or restamp), held in start and finish cycles, and the
+       walk unit's output register, loaded in any cycle and held for any
+       number of cycles without a judgement until its fill issues
    * - Software
      - One store and two fences (by address with a probe, or rs1 = x0 with a
        flash clear)
@@ -330,6 +335,14 @@ stood or with one of the decisions above removed. Each becomes a test.
      - Stamp in P1
      - ``dv/unit/slice/test_slice_pipeline.py``
        test_lookup_stamp_at_p1
+   * - P6
+     - A walk result waiting in the walk unit's output register is restamped
+       at a finish without being judged. Its fill of data older than that
+       fence then passes rule 2 and is installed.
+     - A result in the output register keeps its stamp
+     - Planned: a covering fence that finishes in the cycle before the
+       load, in the load cycle, while the result waits and in the cycle it
+       is taken
 
 Running the models
 ------------------
@@ -341,7 +354,10 @@ of each model. It is not part of CI.
 
 The run times below were measured with ``make model`` on two threads of a
 shared eight-core machine with a load average of 10 to 14. About two thirds
-of each run goes to the liveness proof, which follows the search.
+of each run goes to the liveness proof, which follows the search. The slice
+pipeline model was run again with ``make model MODEL_THREADS=1`` after the
+output register of the walk unit was added to it. The message model, which
+did not change, took 182 s on one thread in that run.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -356,12 +372,13 @@ of each run goes to the liveness proof, which follows the search.
      - 29,549,645
      - 175 s
    * - Slice pipeline model
-     - 330,308
-     - 4,241,472
-     - 56 s
+     - 571,452
+     - 6,957,248
+     - 77 s, one thread
 
 Two larger configurations were run once by hand, outside ``make model``,
-because they exceed its time limit. Both found no error.
+because they exceed its time limit. Both found no error. The slice pipeline
+run predates the output register of the walk unit.
 
 .. list-table:: Larger runs
    :header-rows: 1

@@ -107,7 +107,8 @@ the rest of the slice.
      - Content
    * - ``bsw_walk``
      - Dispatch, the walk-cache lookup and install arbitration, the result
-       arbitration, the lost-compare count and the aged flag of the engines
+       arbitration and output register, the held copy of the fence message,
+       the lost-compare count and the aged flag
    * - ``bsw_walk_engine``
      - One engine. It connects the modules below, judges fences with the
        walk's stamp and taint bit, starts A/D updates and forms the result
@@ -213,9 +214,31 @@ Results
 ~~~~~~~
 
 The result goes to the MSHR on ``walk_rsp_msg``, which holds the MSHR index
-and a fill message. An engine in ``ST_DONE`` presents its result, and a
-round-robin arbiter picks one engine per cycle, holding its choice until the
-MSHR takes the result.
+and a fill message. An engine in ``ST_DONE`` offers its result, and a
+round-robin arbiter picks one engine per cycle and loads its result into the
+output register (``rsp_valid_q`` and ``rsp_msg_q``), which drives
+``walk_rsp_valid`` and ``walk_rsp_msg``. The register is loaded (``rsp_load``)
+whenever it is empty or the MSHR takes its result in that cycle, so results
+leave at one per cycle without a bubble. The engine goes idle in the cycle
+after the load and can take a new walk while the register waits, so the unit
+holds up to ``NUM_WALK`` + 1 walks. A result that finds the register free is
+shown to the MSHR in the cycle after its engine first offers it, one cycle
+later than when the engines drove the port.
+
+.. list-table:: Output register
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Signal
+     - Meaning
+   * - ``rsp_load``
+     - An engine's result enters the register at the end of this cycle.
+       ``eng_rsp_ready`` of the granted engine is high in the same cycle
+   * - ``rsp_valid_q``
+     - The register holds a result, shown as ``walk_rsp_valid``. It stays
+       high until ``walk_rsp_ready`` is high
+   * - ``rsp_msg_q``
+     - The result exactly as loaded, shown as ``walk_rsp_msg``
 
 .. list-table:: Fill fields of a walk result
    :header-rows: 1
@@ -264,7 +287,7 @@ either, at either stage.
 Fences
 ~~~~~~
 
-Every engine judges the fence on ``sf_msg`` with ``bsw_walk_cover`` in each
+Every engine judges the fence with ``bsw_walk_cover`` in each
 ``sf_start_valid`` and ``sf_finish_valid`` cycle. The judgement uses the
 walk's context and how far it has come.
 
@@ -296,29 +319,59 @@ leaf cache, with their sizes for the last rule. A G-stage leaf being updated
 counts as the current G-stage read.
 
 In an ``sf_finish_valid`` cycle a covered walk is abandoned. It pulses
-``mem_req_abandon``, makes no further memory access, and presents a RETRY
-result. Every walk, covered or not, takes the fence's sequence number from
-``sf_msg`` as its new stamp, so a RETRY names the fence that caused it and the
-L1 can hold the resend until it has applied that fence. A finished walk
-waiting in ``ST_DONE`` is judged with the result of the cycle before, which is
-never narrower than the current one because ``sf_msg`` holds the same fence
-from its start, at least two cycles before its finish. This keeps the fence
-compare off the result path. The judgement also acts on a result presented
-for the first time in the finish cycle, so a result taken in that cycle is
-already judged.
+``mem_req_abandon``, makes no further memory access, and offers a RETRY
+result. Every walk in an engine, covered or not, takes the fence's sequence
+number from ``sf_msg`` as its new stamp, so a RETRY names the fence that
+caused it and the L1 can hold the resend until it has applied that fence. An
+engine judges its walk at every finish until the result is loaded into the
+output register, the load cycle included, so a result loaded in a finish
+cycle already carries that fence's judgement.
 
-Once the MSHR has seen a result and not taken it, the result is held exactly
-as shown: fences no longer abandon, restamp or taint it. Its older stamp makes
-the L2 and the L1 judge it against every fence that finished since, by their
-rules 1 and 2.
+The finish judgement never reads ``sf_msg`` in the finish cycle. A walk that
+has not finished is compared with ``sf_msg_q``, a copy of ``sf_msg`` taken in
+the cycle before. A finished walk waiting in ``ST_DONE`` is judged with its
+compare of the cycle before, which is never narrower than the current one.
+Both are exact because ``sf_msg`` holds one fence from the cycle after its
+start through its finish, and a finish comes at least two cycles after its
+start. The fence message therefore reaches ``mem_req_abandon`` and the output
+register only through flops. The start judgement needs the live ``sf_msg``,
+because the copy can still hold the previous queue head in a start cycle, so
+each engine has two cover compares (``u_cover`` and ``u_cover_finish``).
 
-In an ``sf_start_valid`` cycle a covered walk is marked as tainted. A tainted
-walk sets ``NOCACHE`` in its result and installs nothing more in the walk
-cache. A walk that is still running at ``sf_finish_valid`` is covered again and
-abandoned, so ``NOCACHE`` matters for walks that finish between the start and
-the finish of a fence. A result already shown to the MSHR, or taken in the start
-cycle itself, does not get ``NOCACHE``, and the L2 and L1 keep it out of their
-arrays by their own check of fences started since the result's stamp.
+The output register holds its result exactly as loaded until the MSHR takes
+it. Fences that finish while it waits, in the cycle it is first shown and in
+the cycle it is taken included, do not abandon, restamp or taint it. Its
+``SEQ`` is the slice's finished count in the cycle in which the MSHR first
+sees it, and the L2 and the L1 judge it against every fence that finished
+since, by their rules 1 and 2. For a load in cycle *t* and a covering fence
+that finishes in cycle *f*, the outcome is as follows.
+
+.. list-table:: Covering fence and the output register
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Finish
+     - Outcome
+   * - *f* < *t*
+     - The engine abandoned the walk at that finish and loads a RETRY,
+       stamped with the last fence that finished before the load
+   * - *f* = *t*
+     - The engine abandons the walk in the load cycle, and the register
+       loads the RETRY with the fence's number
+   * - *f* > *t*, while the result waits or in the cycle it is taken
+     - The result is shown unchanged with ``SEQ`` older than the fence. The
+       L2 does not install it, because the fence started after its stamp
+       (rule 2), and the L1 drops it and resends the miss if it has applied
+       the fence (rule 1)
+
+In an ``sf_start_valid`` cycle a covered walk in an engine is marked as
+tainted. A tainted walk sets ``NOCACHE`` in its result and installs nothing
+more in the walk cache. A walk that is still running at ``sf_finish_valid`` is
+covered again and abandoned, so ``NOCACHE`` matters for walks that finish
+between the start and the finish of a fence. A result loaded into the output
+register in the start cycle or earlier does not get ``NOCACHE``, and the L2
+and L1 keep it out of their arrays by their own check of fences started since
+the result's stamp.
 
 Walk caches
 -----------
@@ -726,8 +779,9 @@ Ports
    * - ``walk_aged``
      - out
      - 1
-     - ``bsw_slice``. A flop, set in the cycle after a busy engine's stamp
-       is 64 or more fences behind ``sf_seq``
+     - ``bsw_slice``. A flop, set in the cycle after the stamp of a busy
+       engine or of the result in the output register is 64 or more fences
+       behind ``sf_seq``
 
 ``bsw_walk`` also has the G-stage cache ports ``pwc_glookup_valid`` and
 ``pwc_glookup_key`` (out), ``pwc_gleaf_hit``, ``pwc_gleaf_size``,
@@ -748,14 +802,25 @@ Checkers
 ``bsw_mem`` by ``rtl/sva/bsw_bind_walk.sv``. They check that nothing is
 accepted or presented in reset, that fence start and finish never share a
 cycle and that no walk is dispatched in a fence cycle, that no more walks are
-held than there are engines, that a waiting walk result is held unchanged
-until it is taken, that engine reads hold until taken or abandoned and are
+held than there are engines plus the output register, that a waiting walk
+result is held unchanged until it is taken, that engine reads hold until taken or abandoned and are
 8-byte aligned, that AR and PMA/PMP requests hold until accepted, that AR
 carries one aligned 8-byte beat, that no AXI ID is reused while outstanding
 and no R beat arrives for an ID not outstanding, that the tracker never frees
 an ID still outstanding, that the ring never holds more than eight entries,
 that ``cnt_walk_read`` follows the AR handshake, and that each engine gets at
 most one answer per read.
+For the output register ``bsw_walk_sva`` checks that it is loaded only when
+empty or being taken, that a loaded result is shown in the next cycle with
+``SEQ`` equal to that cycle's ``sf_seq``, and as a RETRY if its engine was
+abandoned in the load cycle, that an aged result in it raises ``walk_aged``,
+and that ``sf_msg`` in a finish cycle equals its value of the cycle before.
+``u_age_output_sva`` checks the age window of the waiting result, as for the
+other places that report aged entries. The cover properties
+``c_rsp_load_finish``, ``c_rsp_load_abandon``, ``c_rsp_held_finish``,
+``c_rsp_taken_finish`` and ``c_rsp_back_to_back`` mark a finish in the load
+cycle, an abandon in the load cycle, a finish while a result waits, a finish
+in the cycle a result is taken, and a load in the cycle a result is taken.
 ``bsw_pwc_sva``, bound to every walk-cache array, checks that a lookup never
 uses two entries and that an install writes one entry.
 
@@ -791,12 +856,10 @@ You get the figures below with these commands (the same with ``bsw_mem``):
    make sta SYN_TOP=bsw_walk STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay. The
-``bsw_walk`` figures were taken before the aged flag was added and before the
-A/D sequencer, the request register and the state machine were split out of
-the engine, and the walk unit has not been synthesized alone since. The
-``bsw_mem`` RTL has not changed since its figures were taken. The port
-budgets of ``syn/constraint.sdc`` leave a path from an input to an output
-40 % of the period, less the clock uncertainty.
+``bsw_walk`` figures were taken with the output register and the held fence
+copy of `Fences`_, and the ``bsw_mem`` RTL has not changed since its figures
+were taken. The port budgets of ``syn/constraint.sdc`` leave a path from an
+input to an output 40 % of the period, less the clock uncertainty.
 
 .. list-table:: Walk unit and memory port timing after synthesis
    :header-rows: 1
@@ -807,23 +870,67 @@ budgets of ``syn/constraint.sdc`` leave a path from an input to an output
      - Worst setup slack
      - Worst path
    * - ``bsw_walk``
-     - 27,769
-     - +78 ps, 11 levels
-     - ``sf_msg`` (a VPN bit) through the fence cover compare of an engine
-       and the result selection to ``walk_rsp_msg``
+     - 31,245
+     - +290 ps, 8 levels
+     - ``sf_finish_valid`` through the abandon of an engine to
+       ``mem_req_abandon``
    * - ``bsw_mem``
      - 8,381
      - +359 ps, 7 levels
      - ``mem_req_valid`` through the request arbiter to ``mem_req_ready``
 
-Both worst paths run from an input to an output. The worst
-register-to-register slack is +841 ps in ``bsw_walk`` and +976 ps in
-``bsw_mem``, and the worst hold slacks at the fast corner (-19 ps and -16 ps)
-are smaller than the 50 ps clock uncertainty. In the slice, ``sf_msg`` is the
-fence queue head of the L2 while no fence runs. The same cover compare lies
-on the slice's worst register-to-register path, which continues through
-``mem_req_abandon`` into ``bsw_mem`` (see "L2 TLB, MSHR and slice fence
-sequencing", Timing).
+Before the output register, the worst ``bsw_walk`` path ran from ``sf_msg``
+through an engine's cover compare and the result selection to
+``walk_rsp_msg`` with +8.5 ps after synthesis (28,910 cells), and it failed
+setup after global route. The output register and the second cover compare
+per engine add 2,335 cells. The worst slacks of ``bsw_walk`` by kind of path
+are below, at the slow corner.
+
+.. list-table:: Walk unit slack by kind of path
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Path
+     - Slack
+     - Worst path
+   * - Input to output
+     - +290 ps
+     - ``sf_finish_valid`` to ``mem_req_abandon``
+   * - Input to flop
+     - +511 ps
+     - ``sf_msg`` through the start compare to ``eng_taint``
+   * - Flop to output
+     - +495 ps
+     - ``sf_msg_q`` through the finish compare to ``mem_req_abandon``
+   * - Flop to flop
+     - +843 ps
+     - Within an engine's state machine
+
+Two outputs are still reached from an input through logic. Each is one gate
+behind a fanout tree, and each stays because the unit at the other end relies
+on it in the same cycle.
+
+.. list-table:: Paths from an input to an output
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Path
+     - Reason it stays
+   * - ``sf_finish_valid`` to ``mem_req_abandon``
+     - ``bsw_mem`` drops an abandoned engine's read in the cycle of the
+       abandon, the cycle in which the engine stops presenting it
+   * - ``sf_start_valid`` and ``sf_finish_valid`` to ``walk_req_ready``
+     - A walk must be either in the MSHR or in an engine when a fence is
+       judged, and the fence events are not known a cycle ahead, so no walk
+       is dispatched in a start or finish cycle
+
+The worst hold slack at the fast corner is -19 ps, on a flop-to-flop path in
+the walk-cache lookup pipeline, smaller than the 50 ps clock uncertainty. In
+the slice, ``sf_msg`` is the fence queue head of the L2 while no fence runs.
+It used to continue through the cover compare and ``mem_req_abandon`` into
+``bsw_mem`` on the slice's worst flop-to-flop path (see "L2 TLB, MSHR and
+slice fence sequencing", Timing). That path now ends at ``sf_msg_q``. The
+slice has not been synthesized again.
 
 Limitations
 -----------
@@ -835,7 +942,9 @@ Limitations
   faulted walk they need not.
 * HFENCE.GVMA by address abandons every walk of its VMID that started from
   the walk cache, whatever the address.
-* The walk unit and the walk cache have been timed at 600 MHz only after
-  synthesis (see `Timing <walk-timing_>`_), the walk cache only as part of the slice. Their
-  layouts were started and did not finish. The memory port has been laid out
+* The walk unit has been timed at 600 MHz with its output register only after
+  synthesis (see `Timing <walk-timing_>`_). A layout of the walk unit before
+  the output register failed setup after global route, and no layout has been
+  run since. The walk cache has been timed only as part of the slice, and its
+  layout was started and did not finish. The memory port has been laid out
   and meets setup and hold at both corners (see the README).
