@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from pyuvm import ConfigDB, uvm_env, uvm_test
 
-from . import bsw_coverage
+from . import bsw_coverage, bsw_trace
 from .bsw_config import FULL_SIZE, SMALL_SIZE, BswConfig
 from .bsw_core import CoreAgent, CoreRequest, RandomRequestSeq, RequestListSeq
 from .bsw_hart import ContextWrite, FenceCommand, HartAgent, HartItemSeq
@@ -44,6 +44,7 @@ class BswEnv(uvm_env):
         self.pins.cores = self.cores
         self.pins.harts = self.harts
         self.pins.slices = self.slices
+        self.tracer = bsw_trace.attach(self)
         if self.scoreboard is None:
             return
         for core in self.cores:

@@ -438,6 +438,91 @@ module bsw_tb_top #(
   wire obs_aged_hold = u_top.top_aged_hold;
   wire obs_net_aged = u_top.top_miss_aged;
 
+  // Unit boundaries of every miss, read by the miss tracer only
+  wire [NUM_L1-1:0] obs_l1_miss_valid = u_top.top_l1_miss_valid;
+  wire [NUM_L1-1:0] obs_l1_miss_ready = u_top.top_l1_miss_ready;
+  wire [NUM_L1-1:0] obs_l1_fill_valid = u_top.top_l1_fill_valid;
+  wire [NUM_L1*BSW_MISS_ID_W-1:0] obs_l1_miss_id;
+  wire [NUM_L1*BSW_VPN_W-1:0] obs_l1_miss_vpn;
+  wire [NUM_L1*BSW_MISS_ID_W-1:0] obs_l1_fill_id;
+  wire [NUM_L1*2-1:0] obs_l1_fill_kind;
+  wire [NUM_SLICES-1:0] obs_sl_miss_valid = u_top.top_sl_miss_valid;
+  wire [NUM_SLICES-1:0] obs_sl_miss_ready = u_top.top_sl_miss_ready;
+  wire [NUM_SLICES-1:0] obs_sl_fill_fire = u_top.top_sl_fill_valid & u_top.top_sl_fill_ready;
+  wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_sl_miss_id;
+  wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_sl_fill_id;
+  wire [NUM_SLICES*2-1:0] obs_sl_fill_kind;
+  wire [NUM_SLICES-1:0] obs_park_push;
+  wire [NUM_SLICES-1:0] obs_park_pop;
+  wire [NUM_SLICES-1:0] obs_mshr_alloc;
+  wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_p3_id;
+  wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_park_head_id;
+  wire [NUM_SLICES*3-1:0] obs_park_count;
+  wire [NUM_SLICES*BSW_MSHR_COUNT_W-1:0] obs_mshr_free;
+  wire [NUM_SLICES-1:0] obs_walk_issue;
+  wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_walk_issue_id;
+  wire [NUM_SLICES*BSW_WREQ_MSHR_W-1:0] obs_walk_issue_entry;
+  wire [NUM_SLICES-1:0] obs_walk_done;
+  wire [NUM_SLICES*BSW_WREQ_MSHR_W-1:0] obs_walk_done_entry;
+  wire [NUM_SLICES*NUM_WALK-1:0] obs_eng_idle;
+  wire [NUM_SLICES*NUM_WALK-1:0] obs_read_fire;
+  wire [NUM_SLICES*NUM_WALK-1:0] obs_read_atomic;
+  wire [NUM_SLICES*NUM_WALK-1:0] obs_read_done;
+  wire [NUM_SLICES*NUM_WALK-1:0] obs_ac_lost;
+  wire [NUM_SLICES-1:0] obs_fence_start;
+  wire [NUM_SLICES-1:0] obs_fence_finish;
+
+  genvar obs_index;
+  generate
+    for (obs_index = 0; obs_index < NUM_L1; obs_index++) begin : g_obs_l1
+      assign obs_l1_miss_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.top_l1_miss_msg[obs_index*BSW_MISS_W+BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_l1_miss_vpn[obs_index*BSW_VPN_W+:BSW_VPN_W] =
+          u_top.top_l1_miss_msg[obs_index*BSW_MISS_W+BSW_MISS_VPN_LSB+:BSW_VPN_W];
+      assign obs_l1_fill_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.top_l1_fill_msg[obs_index*BSW_FILL_W+BSW_FILL_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_l1_fill_kind[obs_index*2+:2] =
+          u_top.top_l1_fill_msg[obs_index*BSW_FILL_W+BSW_FILL_KIND_LSB+:2];
+    end
+    for (obs_index = 0; obs_index < NUM_SLICES; obs_index++) begin : g_obs_slice
+      assign obs_sl_miss_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.top_sl_miss_msg[obs_index*BSW_MISS_W+BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_sl_fill_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.top_sl_fill_msg[obs_index*BSW_FILL_W+BSW_FILL_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_sl_fill_kind[obs_index*2+:2] =
+          u_top.top_sl_fill_msg[obs_index*BSW_FILL_W+BSW_FILL_KIND_LSB+:2];
+      assign obs_park_push[obs_index] = u_top.g_slice[obs_index].u_slice.u_l2.park_push;
+      assign obs_park_pop[obs_index] = u_top.g_slice[obs_index].u_slice.u_l2.park_pop;
+      assign obs_mshr_alloc[obs_index] = u_top.g_slice[obs_index].u_slice.mshr_alloc_valid &&
+          u_top.g_slice[obs_index].u_slice.mshr_alloc_ready;
+      assign obs_p3_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.g_slice[obs_index].u_slice.u_l2.p3_miss[BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_park_head_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.g_slice[obs_index].u_slice.u_l2.park_head_msg[BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_park_count[obs_index*3+:3] = u_top.g_slice[obs_index].u_slice.u_l2.park_count;
+      assign obs_mshr_free[obs_index*BSW_MSHR_COUNT_W+:BSW_MSHR_COUNT_W] =
+          u_top.g_slice[obs_index].u_slice.mshr_free_count;
+      assign obs_walk_issue[obs_index] = u_top.g_slice[obs_index].u_slice.walk_req_valid &&
+          u_top.g_slice[obs_index].u_slice.walk_req_ready;
+      assign obs_walk_issue_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
+          u_top.g_slice[obs_index].u_slice.walk_req_msg[BSW_WREQ_MISS_LSB+BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
+      assign obs_walk_issue_entry[obs_index*BSW_WREQ_MSHR_W+:BSW_WREQ_MSHR_W] =
+          u_top.g_slice[obs_index].u_slice.walk_req_msg[BSW_WREQ_MSHR_LSB+:BSW_WREQ_MSHR_W];
+      assign obs_walk_done[obs_index] = u_top.g_slice[obs_index].u_slice.walk_rsp_valid &&
+          u_top.g_slice[obs_index].u_slice.walk_rsp_ready;
+      assign obs_walk_done_entry[obs_index*BSW_WREQ_MSHR_W+:BSW_WREQ_MSHR_W] =
+          u_top.g_slice[obs_index].u_slice.walk_rsp_msg[BSW_WRSP_MSHR_LSB+:BSW_WREQ_MSHR_W];
+      assign obs_eng_idle[obs_index*NUM_WALK+:NUM_WALK] = u_top.g_slice[obs_index].u_slice.u_walk.eng_idle;
+      assign obs_read_fire[obs_index*NUM_WALK+:NUM_WALK] =
+          u_top.g_slice[obs_index].u_slice.mem_req_valid & u_top.g_slice[obs_index].u_slice.mem_req_ready;
+      assign obs_read_atomic[obs_index*NUM_WALK+:NUM_WALK] = u_top.g_slice[obs_index].u_slice.mem_req_atomic;
+      assign obs_read_done[obs_index*NUM_WALK+:NUM_WALK] = u_top.g_slice[obs_index].u_slice.mem_rsp_valid;
+      assign obs_ac_lost[obs_index*NUM_WALK+:NUM_WALK] = u_top.g_slice[obs_index].u_slice.u_walk.eng_ac_lost;
+      assign obs_fence_start[obs_index] = u_top.g_slice[obs_index].u_slice.sf_start_valid;
+      assign obs_fence_finish[obs_index] = u_top.g_slice[obs_index].u_slice.sf_finish_valid;
+    end
+  endgenerate
+
   // Hold the clock of the block low until reset has been asserted
   // The simulator starts clk from a random value and can take it as a rising edge at time 0, before
   // any reset, so the bound checkers would sample random state.

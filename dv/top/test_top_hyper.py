@@ -252,6 +252,16 @@ class GuestRewrite(HyperTest):
                          f"accepted at edge {slowest.accept_edge}), longest fence {max(fences)} cycles over "
                          f"{len(fences)} fences")
 
+        # Break down the slowest answers by unit when BSW_MISS_TRACE asks for it
+        if self.env.tracer is not None:
+            accepted = sorted((fence.accept_edge, str(fence)) for hart in self.env.harts
+                              for fence in hart.driver.issued_fences if fence.accept_edge is not None)
+            for item in sorted(answered, key=lambda item: item.latency)[-3:]:
+                for line in self.env.tracer.breakdown(item, accepted):
+                    self.logger.info(line)
+            for line in self.env.tracer.stage_figures():
+                self.logger.info(line)
+
     async def fence_burst(self, hart, count):
         """Present fences back to back without waiting for their done."""
         fences = []
