@@ -212,6 +212,14 @@ Test files
        Svinval forms with both operands ``x0`` or both given. A by-address
        fence is moved cycle by cycle across the end of a walk. ASID and VMID
        are reused with misses in flight, and modes change without fences.
+       ``AsidReuseOtherVmid`` reuses an ASID for a new root while V=0 misses
+       of every port are in flight under a VMID in ``hgatp``, and fences it
+       with SFENCE.VMA with V 0, with the ASID or with both operands ``x0``,
+       either naming another VMID in ``fence_vmid`` or after ``hgatp`` has
+       moved to another VMID. A V=0 translation has no VMID, so no walk may
+       read the old tables after done, no response after done may use them
+       once they are refilled with leaves to a poison page, and every port
+       must then get the new root's translation from the model.
    * - ``dv/top/test_top_protocol.py``
      - Fence and fill cases found by the protocol model. A fill older than an
        applied fence, a miss ahead of its slice, leaf data that returns after

@@ -4,6 +4,7 @@ import pyuvm
 
 from top_build import run_top
 from model.pagetable import MODE_SV39, MODE_SV48, SIZE_4K, PageAllocator, PageTable, PhysicalSpace, make_pte
+from model.refmodel import Outcome, Request, predict
 from env.bsw_config import (
     ACC_READ,
     ACC_WRITE,
@@ -28,6 +29,12 @@ from env.bsw_tests import TopTest
 SVINVAL = {FENCE_SINVAL_VMA, FENCE_HINVAL_VVMA, FENCE_HINVAL_GVMA}
 ASID = 5
 VMID = 3
+
+
+def outcome_of(item):
+    response = item.response
+    return Outcome.from_response(response["pa"], response["pbmt"], response["fault"], response["cause"],
+                                 response["gpa"], response["implicit"], response["implicit_write"])
 
 
 def fence_forms():
@@ -142,6 +149,114 @@ class AsidReuseInFlight(FenceTest):
         self.expect(not late, f"old root pages read after done: {late[:4]}")
         writes = sum(slice_agent.memory.atomics for slice_agent in self.env.slices)
         self.expect(writes == 0, f"{writes} AtomicCompares with hardware A/D update off")
+
+
+@pyuvm.test()
+class AsidReuseOtherVmid(FenceTest):
+    """Reuse an ASID with V=0 misses in flight and fence it with SFENCE.VMA V=0 under another VMID.
+
+    hgatp holds a VMID throughout, and the fence either names another VMID in fence_vmid or is
+    issued after hgatp has moved to another VMID. A V=0 translation has no VMID, so the fence
+    covers every miss of the old root, which must be retried with the new root before done.
+    In two rounds ten V=1 fences of VMID 12 follow at once, so misses that queue behind the
+    walks meet the covering fence more than eight fences back.
+    """
+
+    rounds = (
+        ("fence_vmid names another VMID", True, 12, False, False),
+        ("hgatp moved to another VMID, ten V=1 fences behind", True, 12, True, True),
+        ("both operands x0 naming another VMID, ten V=1 fences behind", False, 12, False, True),
+        ("both operands x0, hgatp moved to another VMID", False, 0, True, False),
+    )
+
+    async def scenario(self):
+        harts = self.cfg.num_harts
+        gstage = self.gstage_table(MODE_SV39)
+        poison = self.data_page()
+        garbage = make_pte(poison >> 12, r=1, w=1, x=1, u=1)
+        await self.set_broadcast((1 << harts) - 1)
+
+        for step, (label, by_asid, fence_vmid, move_vmid, burst) in enumerate(self.rounds):
+            # Give each round its own ASID, because a round leaves its walk-cache entries unfenced
+            asid = ASID + step
+            fence_args = dict(rs2=asid, rs2_x0=not by_asid, vmid=fence_vmid)
+            first_ppn = 0x92000 + step * 0x100
+            old = PageTable(PhysicalSpace(self.memory, PageAllocator(first_ppn, first_ppn + 0xFF)), MODE_SV39)
+            new = self.single_table(MODE_SV39)
+            addresses = []
+            for index in range(24):
+                va = 0x5000_0000 + step * 0x1000_0000 + index * 0x10_0000
+                old.map(va, self.data_page(), SIZE_4K, r=1, w=1, u=1)
+                new.map(va, self.data_page(), SIZE_4K, r=1, w=1, u=1)
+                addresses.append(va)
+
+            # Start every port on the old root with VMID 3 in hgatp
+            for hart in range(harts):
+                await self.set_context(hart, satp=old.atp(asid), hgatp=gstage.atp(VMID))
+            traffic = [self.random_traffic(port, 10 ** 6, addresses, privs=(PRIV_U,), max_gap=2)
+                       for port in range(self.cfg.num_l1)]
+            await self.edges(self.rng.randint(150, 300))
+
+            # Reuse the ASID for the new root, move hgatp if asked, and fence from hart 0
+            for hart in range(harts):
+                await self.write_context(hart, CTX_SATP, new.atp(asid))
+                if move_vmid:
+                    await self.write_context(hart, CTX_HGATP, gstage.atp(12))
+            fence = await self.fence(0, FENCE_SFENCE_VMA, virt=0, wait=False, **fence_args)
+            others = []
+            if burst:
+                for index in range(10):
+                    if index % 2:
+                        args = dict(kind=FENCE_HFENCE_GVMA, rs1=(0x3000_0000 + index * 0x1000) >> 2, rs1_x0=False)
+                    else:
+                        args = dict(kind=FENCE_SFENCE_VMA, virt=1)
+                    others.append(await self.fence(1 % harts, rs2=12, rs2_x0=False, vmid=12, wait=False, **args))
+            for item in [fence] + others:
+                await self.wait_fence(item)
+
+            # Free the old tables and reuse them as data that looks like PTEs
+            for ppn in range(first_ppn, first_ppn + 0x100):
+                if self.memory.is_table_page(ppn << 12):
+                    for offset in range(0, 4096, 8):
+                        self.memory.write((ppn << 12) | offset, garbage, self.now())
+            await self.edges(300)
+            await self.stop_traffic(traffic)
+            await self.drain()
+
+            items = [item for sequence, _ in traffic for item in sequence.sent]
+            in_flight = [item for item in items if item.accept_edge is not None
+                         and item.accept_edge < fence.accept_edge < item.response_edge]
+            self.poison_check(items, fence.done_edge, poison >> 12, label)
+            late = self.reads_after(first_ppn, first_ppn + 0xFF, fence.done_edge)
+            self.logger.info(f"round {step} ({label}): {fence} done in {fence.latency} cycles, "
+                             f"{len(in_flight)} requests in flight across it, {len(late)} old root reads after done")
+            self.expect(not late, f"{label}: old root pages read after done: {late[:4]}")
+
+            # Count the retries that came straight from a lookup, not from an abandoned walk
+            if self.env.tracer is not None:
+                looked_up = {}
+                retried = 0
+                for event in self.env.tracer.events:
+                    if event.kind in ("slice_in", "unpark", "alloc", "park"):
+                        looked_up[event.miss] = event.kind != "alloc" and event.kind != "park"
+                    elif event.kind == "slice_out" and event.detail["fill"] == "retry" and \
+                            event.edge > fence.accept_edge and looked_up.get(event.miss):
+                        retried += 1
+                self.logger.info(f"round {step}: {retried} lookups after the fence were answered with a retry")
+                self.env.tracer.events.clear()
+
+            # Read every address on every port, which must use the new root
+            after = [(port, CoreRequest(va=va | 0x30, priv=PRIV_U)) for port in range(self.cfg.num_l1)
+                     for va in addresses]
+            wrong = []
+            for item in await self.run_batch(after):
+                context = self.scoreboard.contexts[item.port // 2].at(item.accept_edge)
+                expected = predict(Request(va=item.va, priv=item.priv, acc=item.acc, virt=0), context, self.memory,
+                                   None, self.platform.deny)
+                if outcome_of(item) != expected or expected.fault:
+                    wrong.append(f"{item} expected {expected}")
+            self.expect(not wrong, f"{label}: {len(wrong)} of {len(after)} reads after done differ from the new "
+                                   f"root: {wrong[:3]}")
 
 
 @pyuvm.test()
