@@ -420,8 +420,11 @@ Park order and short-form review
      - The RTL already ignored the VMID fields for V=0 in the full and the
        short-form compares. Both documents now say so.
      - ``dv/unit/slice/test_slice_range.py`` test_old_result_hashed_context,
-       with a V=0 fence of the ASID hash and another VMID hash. Lookups have
-       no such case (known issue)
+       with a V=0 fence of the ASID hash and another VMID hash, for fills.
+       ``AsidReuseOtherVmid`` in ``dv/top/test_top_fences.py`` checks
+       lookups end to end, but the L1 and ``bsw_shoot`` send VMID 0 in every
+       V=0 miss and fence, so it also passes with a slice that compares the
+       VMID for V=0. Lookups have no slice case (known issue)
    * - 6
      - The room rule did not say whether the parked head needs room in the
        park buffer. Read that way, a full park buffer could never issue its
@@ -448,16 +451,20 @@ Park order and short-form review
        The text also said that such a miss leaves the MSHR.
      - low
      - The design document states the stall and corrects the wording. The
-       64 cycles are not broken down yet (known issue).
-     - None
+       interface now breaks the 64 cycles down. The stall fits alone, but
+       the parts add up to 124 cycles at full size, so the bound needs 128
+       there (known issue).
+     - The miss tracer's breakdown of the slowest answers of
+       ``dv/top/test_top_hyper.py`` (``BSW_MISS_TRACE``)
    * - 9
      - The ``ceil((M - 1) / E)`` premise of ``Ttry`` rests on arrival order
        at the slice, but the network's arbitration of misses held while
        ``miss_ready`` is low and the round-robin over HOLD entries are not
        argued. No full-size break was shown.
      - low
-     - None yet. The argument or E walks of slack are still to be added
-       (known issue).
+     - The interface now bounds the walks ahead by the slice's capacity.
+       That gives 16 walk times at full size, within the formula, but 15
+       against its 9 on the reduced build (known issue).
      - None
    * - 10
      - The two 128-entry short-form compares, in P1 and P2, have not been

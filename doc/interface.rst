@@ -1404,6 +1404,80 @@ A miss that its slice parked because it was ahead of the slice's fences
 takes its place in that order only when it is looked up again, after the
 slice has finished those fences.
 
+Neither premise of ``Ttry`` holds in the worst case. The table gives what one
+attempt can spend outside page-table walks. ``L`` is ``NUM_L1`` and ``Q`` is
+``MSHR_ENTRIES``.
+
+.. list-table:: Cycles of one attempt outside walks
+   :header-rows: 1
+   :widths: 52 24 12 12
+
+   * - Part
+     - Bound
+     - Full
+     - Reduced
+   * - Path without waiting: L1 lookup to miss 2, network 1, slice P1 to P3
+       3, MSHR entry to walk request 2, walk end to answer 3, answer to L1
+       fill 1, fill to ``trsp_valid`` 3
+     - 15
+     - 15
+     - 15
+   * - Slice intake: the misses that the network's round robin grants first
+       and the two in its buffer take one lookup slot each, walk results
+       take two slots each and fence probes one
+     - ``L + 1 + 2 * E + 4``
+     - 29
+     - 13
+   * - Behind a head parked ahead of its slice: the slice finishes the at
+       most four fences broadcast and not acknowledged, a flash clear in 3
+       cycles and a probe in at most 9, and the parked misses ahead are
+       looked up again
+     - 39
+     - 39
+     - 39
+   * - Walk dispatch held in the start and finish cycles of fences
+     - 2
+     - 2
+     - 2
+   * - Answer: the other waiters of the walk leave the MSHR one per cycle,
+       and each answer in the slice's six-entry response queue can wait
+       for the other slices at the L1's fill register
+     - ``Q - 1 + 6 * NUM_SLICES``
+     - 39
+     - 19
+   * - Total
+     -
+     - 124
+     - 88
+
+A head parked ahead of its slice makes every later miss that needs the MSHR
+park behind it, and once the park buffer is full ``miss_ready`` stays low and
+L2 hits wait as well. That wait alone fits in 64 cycles, but the parts
+together do not. The argument supports 128 cycles in place of the 64.
+
+Arrival order does not hold either. The network grants held misses
+round-robin over the L1s, so up to ``L - 1`` misses presented later can
+enter a slice first, and the MSHR issues walks round-robin over the index of
+its HOLD entries, so an entry allocated later can walk first. An L1 slot freed
+by a walk ahead of a waiting miss can therefore send a new miss that also
+walks first, and the walks ahead are not bounded by the ``M - 1`` other
+misses. The slice's capacity bounds them instead. A miss gets an MSHR entry
+once at most ``L + 6`` entries have been freed (four parked or in P1 to P3,
+two in the network buffer, ``L - 1`` granted first, and its own), which takes
+at most ``ceil((L + 6) / E)`` walk times, and it is issued after at most
+``Q - 1`` other entries, within ``ceil(Q / E)`` walk times. A miss that
+joined a walk whose result does not satisfy its access goes back to HOLD and
+waits as long again. The argument therefore supports this figure for one
+attempt::
+
+   (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 128
+
+For the full configuration that is ``16 * Twalk + 128``, below the
+``17 * Twalk + 64`` of ``Ttry``, so the bound stands. For the
+reduced build of the top-level tests (``L`` 4, ``E`` 2, ``Q`` 8) it is
+``15 * Twalk + 128`` against ``9 * Twalk + 64``, so the bound that the
+reduced build's checkers use is not supported.
+
 A lost compare starts its walk again in the same engine. That adds at most
 ``Twalk`` to the walk and to every walk queued behind it in the slice, so each
 of the ``C`` lost compares adds at most ``Twalk`` to the request's wait. A
@@ -1413,6 +1487,12 @@ accepted in cycle ``t`` is therefore answered, with ``trsp_valid`` high, by
 cycle::
 
    t + N * Ttry + C * Twalk + 16 * S
+
+This does not count the wait of a request for one of its L1's four miss
+slots, which lasts until the oldest of the four misses is answered. A request
+that finds them all busy is answered by cycle::
+
+   t + 2 * (N * Ttry + C * Twalk) + 16 * S
 
 A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
 

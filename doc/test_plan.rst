@@ -53,6 +53,60 @@ responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
 holds the cocotb results and the cover points of each case.
 
+Miss tracer
+-----------
+
+Set ``BSW_MISS_TRACE=1`` to record, in every cycle, when each miss crosses a
+unit boundary: out of its L1, into its slice, into and out of the park buffer,
+into the MSHR, into a walk engine, each read of that engine, each lost
+AtomicCompare, and back through the slice and the network to its L1. The
+tracer (``dv/env/bsw_trace.py``) reads the ``obs_`` wires of the testbench
+wrapper, which are taken from the unit ports and a few signals of
+``bsw_l2`` and ``bsw_walk``. It also counts the idle cycles of the walk
+engines. ``dv/top/test_top_hyper.py`` then prints the timeline of its three
+slowest answers, their time by stage and the fences accepted during each
+try, and the largest and mean time of every stage over the run.
+``AsidReuseOtherVmid`` in ``dv/top/test_top_fences.py`` prints how many
+lookups its slices retried after each fence. The tracer slows the
+simulation, so it is off by default.
+
+.. code-block:: sh
+
+   BSW_MISS_TRACE=1 BSW_SEED=7 python3 -m pytest -s -q dv/top/test_top_hyper.py -k adue
+
+The slowest answers of the guest rewrite tests at seeds 1 and 7 on the
+reduced build were broken down this way. Every wait was for an MSHR entry
+or a walk engine, with at most 5 idle engine cycles in its slice while the
+miss waited, or for memory reads, plus whole tries repeated for fences. The
+slowest, 4,245 cycles in ``GuestRewriteAdue`` at seed 7, spent them as
+follows.
+
+.. list-table:: Slowest answer at seed 7 (Sv39 over Sv39x4, A/D update on)
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Stage
+     - Cycles
+   * - L1 lookup and wait for one of the four miss slots
+     - 384
+   * - Network and slice ``miss_ready``, park buffer full
+     - 870
+   * - Park buffer, waiting for an MSHR entry
+     - 1,043
+   * - MSHR, waiting for one of the two walk engines
+     - 1,462
+   * - Memory reads (6 reads, 2 of them AtomicCompares)
+     - 396
+   * - Walk engine between reads
+     - 64
+   * - Slice pipeline, answer path and resend
+     - 26
+
+Its first walk was abandoned by a by-address HFENCE.GVMA of another guest
+physical page of its VMID, which abandons every walk of the VMID that began
+from a VS-stage walk-cache entry, so the miss was sent again and queued a
+second time.
+
 Seed sweep
 ----------
 
