@@ -19,6 +19,7 @@ from env.bsw_config import SMALL_SIZE  # noqa: E402
 CELL_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 PORT_WIDTH_WARNING = re.compile(r"warning: Port .* expects \d+ bit")
 OBSERVED_WIRE = re.compile(r"^(  wire (?:\[[^\]]+\] )?\w+) = u_top\.[\w.]+;$", re.MULTILINE)
+TRACER_PROBE = re.compile(r"^ *assign obs_\w+[^;]*;\n", re.MULTILINE)
 
 
 def size_params():
@@ -105,6 +106,10 @@ def testbench_wrapper(work):
     for match in OBSERVED_WIRE.finditer(text):
         print(f"gate: tying off {match.group(0).strip()} in the wrapper")
     text = OBSERVED_WIRE.sub(r"\1 = '0;", text)
+
+    # Leave the miss tracer's probes undriven, since they name nets inside the slices
+    text, probes = TRACER_PROBE.subn("", text)
+    print(f"gate: leaving {probes} miss tracer probes undriven in the wrapper")
     if "u_top." in text:
         raise SystemExit("gate: the testbench wrapper still names a net inside u_top")
     wrapper = work / "bsw_tb_top_gate.sv"

@@ -439,16 +439,16 @@ module bsw_tb_top #(
   wire obs_net_aged = u_top.top_miss_aged;
 
   // Unit boundaries of every miss, read by the miss tracer only
-  wire [NUM_L1-1:0] obs_l1_miss_valid = u_top.top_l1_miss_valid;
-  wire [NUM_L1-1:0] obs_l1_miss_ready = u_top.top_l1_miss_ready;
-  wire [NUM_L1-1:0] obs_l1_fill_valid = u_top.top_l1_fill_valid;
+  wire [NUM_L1-1:0] obs_l1_miss_valid;
+  wire [NUM_L1-1:0] obs_l1_miss_ready;
+  wire [NUM_L1-1:0] obs_l1_fill_valid;
   wire [NUM_L1*BSW_MISS_ID_W-1:0] obs_l1_miss_id;
   wire [NUM_L1*BSW_VPN_W-1:0] obs_l1_miss_vpn;
   wire [NUM_L1*BSW_MISS_ID_W-1:0] obs_l1_fill_id;
   wire [NUM_L1*2-1:0] obs_l1_fill_kind;
-  wire [NUM_SLICES-1:0] obs_sl_miss_valid = u_top.top_sl_miss_valid;
-  wire [NUM_SLICES-1:0] obs_sl_miss_ready = u_top.top_sl_miss_ready;
-  wire [NUM_SLICES-1:0] obs_sl_fill_fire = u_top.top_sl_fill_valid & u_top.top_sl_fill_ready;
+  wire [NUM_SLICES-1:0] obs_sl_miss_valid;
+  wire [NUM_SLICES-1:0] obs_sl_miss_ready;
+  wire [NUM_SLICES-1:0] obs_sl_fill_fire;
   wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_sl_miss_id;
   wire [NUM_SLICES*BSW_MISS_ID_W-1:0] obs_sl_fill_id;
   wire [NUM_SLICES*2-1:0] obs_sl_fill_kind;
@@ -473,6 +473,14 @@ module bsw_tb_top #(
   wire [NUM_SLICES-1:0] obs_fence_finish;
 
   genvar obs_index;
+
+  assign obs_l1_miss_valid = u_top.top_l1_miss_valid;
+  assign obs_l1_miss_ready = u_top.top_l1_miss_ready;
+  assign obs_l1_fill_valid = u_top.top_l1_fill_valid;
+  assign obs_sl_miss_valid = u_top.top_sl_miss_valid;
+  assign obs_sl_miss_ready = u_top.top_sl_miss_ready;
+  assign obs_sl_fill_fire = u_top.top_sl_fill_valid & u_top.top_sl_fill_ready;
+
   generate
     for (obs_index = 0; obs_index < NUM_L1; obs_index++) begin : g_obs_l1
       assign obs_l1_miss_id[obs_index*BSW_MISS_ID_W+:BSW_MISS_ID_W] =
