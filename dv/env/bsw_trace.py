@@ -219,8 +219,8 @@ class MissTracer:
     def breakdown(self, item, fences=()):
         """Return the request's timeline and its time by stage as text lines.
 
-        fences lists the accepted fences as (acceptance edge, text), so each try shows those that
-        were accepted while it waited.
+        fences lists the accepted fences as (acceptance edge, done edge, text), so each try shows
+        those that were not done when it began and were accepted before it ended.
         """
         lines = [f"request {item}: accepted at edge {item.accept_edge}, response valid at {item.valid_edge}, "
                  f"{item.latency} cycles"]
@@ -277,9 +277,10 @@ class MissTracer:
                     event.kind == "l1_miss" and previous is not None:
                 try_start = max([other.edge for other in mine if other.kind == "l1_miss"
                                  and other.edge < event.edge] or [first.edge])
-                passed = [text for edge, text in fences if try_start <= edge <= event.edge]
+                passed = [f"{text} accepted at edge {accept}" for accept, done, text in fences
+                          if accept <= event.edge and (done is None or done >= try_start)]
                 if passed:
-                    note += f", {len(passed)} fences accepted since the try began: {'; '.join(passed)}"
+                    note += f", {len(passed)} fences open during the try: {'; '.join(passed)}"
             text = " ".join(f"{key} {value}" for key, value in event.detail.items())
             lines.append(f"  edge {event.edge:>7} +{step:<5} {event.kind:<9} unit {event.unit} {text}{note}")
             previous = event

@@ -254,7 +254,7 @@ class GuestRewrite(HyperTest):
 
         # Break down the slowest answers by unit when BSW_MISS_TRACE asks for it
         if self.env.tracer is not None:
-            accepted = sorted((fence.accept_edge, str(fence)) for hart in self.env.harts
+            accepted = sorted((fence.accept_edge, fence.done_edge, str(fence)) for hart in self.env.harts
                               for fence in hart.driver.issued_fences if fence.accept_edge is not None)
             for item in sorted(answered, key=lambda item: item.latency)[-3:]:
                 for line in self.env.tracer.breakdown(item, accepted):
