@@ -75,9 +75,11 @@ simulation, so it is off by default.
    BSW_MISS_TRACE=1 BSW_SEED=7 python3 -m pytest -s -q dv/top/test_top_hyper.py -k adue
 
 The slowest answers of the guest rewrite tests at seeds 1 and 7 on the
-reduced build were broken down this way. Every wait was for an MSHR entry
-or a walk engine, with at most 5 idle engine cycles in its slice while the
-miss waited, or for memory reads, plus whole tries repeated for fences. The
+reduced build were broken down this way. Every wait was for an L1 miss
+slot, an MSHR entry or a walk engine, with at most 11 idle engine cycles in
+its slice while the miss waited, or for memory reads, plus whole tries
+repeated for fences that covered the request or that the interface lets
+remove more than they cover. The
 slowest, 4,245 cycles in ``GuestRewriteAdue`` at seed 7, spent them as
 follows.
 
