@@ -109,7 +109,8 @@ proc report_channel {name instance ports} {
   }
 }
 
-if {[info exists ::env(STA_UNITS)] && $::env(STA_UNITS) ne ""} {
+set top_run [expr {[info exists ::env(STA_UNITS)] && $::env(STA_UNITS) ne ""}]
+if {$top_run} {
   foreach {name instance ports} $channels {
     report_channel $name $instance $ports
   }
@@ -122,3 +123,61 @@ set_disable_timing -from RESETN -to QN $flops
 set reset_ends [find_timing_paths -from [get_ports rst_n] -to [all_outputs] -group_path_count 100000 -endpoint_path_count 1 -unconstrained]
 puts "sta: rst_n reaches [llength $reset_ends] outputs through logic"
 foreach path_end $reset_ends { puts "sta: rst_n -> [get_full_name [get_property $path_end endpoint]]" }
+
+# Report the worst register-to-register path
+set reg_ends [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -path_delay max -group_path_count 1]
+if {[llength $reg_ends] == 0} {
+  puts "sta: FAIL no register-to-register path"
+  exit 1
+}
+set path_end [lindex $reg_ends 0]
+puts [format "sta: register max slack %.1f ps, %d levels, %s -> %s" [get_property $path_end slack] \
+  [logic_levels $path_end] [get_full_name [get_property $path_end startpoint]] \
+  [get_full_name [get_property $path_end endpoint]]]
+
+# Report every path from an input to an output, the worst of each pair of ports
+# This runs after the reset arcs of the flops are disabled, because a path through a flop's reset
+# pin is not a path through logic. The flat top of make sta-top skips it to save memory and time.
+proc port_bus {port} {
+  return [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+}
+
+proc report_through {kind} {
+  set outputs [all_outputs]
+  set buses [dict create]
+  foreach port [delete_from_list [all_inputs] [get_ports clk]] {
+    dict lappend buses [port_bus $port] $port
+  }
+  if {[dict size $buses] == 0 || [llength $outputs] == 0} {
+    puts "sta: FAIL no data input or no output"
+    exit 1
+  }
+  set pairs 0
+  dict for {bus ports} $buses {
+    set worst [dict create]
+    foreach path_end [find_timing_paths -from $ports -to $outputs -path_delay $kind \
+      -group_path_count 1000000 -endpoint_path_count 1] {
+      set end [port_bus [get_property $path_end endpoint]]
+      if {![dict exists $worst $end] ||
+          [get_property $path_end slack] < [get_property [dict get $worst $end] slack]} {
+        dict set worst $end $path_end
+      }
+    }
+    dict for {end path_end} $worst {
+      puts [format "sta: through %s slack %.1f ps, %d levels, %s -> %s (%s -> %s)" $kind \
+        [get_property $path_end slack] [logic_levels $path_end] $bus $end \
+        [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
+      incr pairs
+    }
+  }
+  if {$pairs == 0} {
+    puts "sta: through $kind no path from an input to an output in $::env(STA_TOP)"
+  }
+}
+
+if {!$top_run} {
+  foreach kind $channel_kinds {
+    report_through $kind
+  }
+}
