@@ -125,20 +125,23 @@ puts "sta: rst_n reaches [llength $reset_ends] outputs through logic"
 foreach path_end $reset_ends { puts "sta: rst_n -> [get_full_name [get_property $path_end endpoint]]" }
 
 # Report the worst register-to-register path
-set reg_ends [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -path_delay max -group_path_count 1]
-if {[llength $reg_ends] == 0} {
-  puts "sta: FAIL no register-to-register path"
-  exit 1
+proc report_register {} {
+  set ends [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -path_delay max -group_path_count 1]
+  if {[llength $ends] == 0} {
+    puts "sta: FAIL no register-to-register path"
+    exit 1
+  }
+  set path_end [lindex $ends 0]
+  puts [format "sta: register max slack %.1f ps, %d levels, %s -> %s" [get_property $path_end slack] \
+    [logic_levels $path_end] [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
 }
-set path_end [lindex $reg_ends 0]
-puts [format "sta: register max slack %.1f ps, %d levels, %s -> %s" [get_property $path_end slack] \
-  [logic_levels $path_end] [get_full_name [get_property $path_end startpoint]] \
-  [get_full_name [get_property $path_end endpoint]]]
 
 # Report every path from an input to an output, the worst of each pair of ports
 # This runs after the reset arcs of the flops are disabled, because a path through a flop's reset
-# pin is not a path through logic. The flat top of make sta-top skips it to save memory and time.
+# pin is not a path through logic. The flat top of make sta-top skips both reports to save time
+# and memory.
 proc port_bus {port} {
   return [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
 }
@@ -177,6 +180,7 @@ proc report_through {kind} {
 }
 
 if {!$top_run} {
+  report_register
   foreach kind $channel_kinds {
     report_through $kind
   }
