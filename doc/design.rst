@@ -20,8 +20,9 @@ two slices and one walk engine.
 
 What you can see at the ports and registers is specified in the interface
 document. The sections below describe the units as built, in the order a
-request passes through them, then the fence protocol that ties them together.
-The design review table lists the faults found in the plan and where each fix
+request passes through them, then the fence protocol that ties them together,
+and last the timing of the paths that cross a unit from input to output. The
+design review table lists the faults found in the plan and where each fix
 is tested.
 
 Source layout
@@ -63,3 +64,205 @@ Source layout
 .. include:: design/walk.rst
 
 .. include:: design/protocol.rst
+
+Timing at the unit boundaries
+=============================
+
+Every port of a unit is constrained as if a flop or a short wire faced it in
+the neighbouring unit. ``syn/constraint.sdc`` gives every input a maximum
+delay of 30% of the 1,667 ps period and every output the same, so a path that
+runs from an input to an output through logic gets 40% of the period less the
+50 ps uncertainty, 616.8 ps in all. Such a path joins the logic of the units
+on either side of it in the slice or the top, so each one is listed here.
+
+``make sta SYN_TOP=<unit>`` prints one ``sta: through`` line for each pair of
+input and output ports that such a path connects, with the worst slack and
+the levels of logic of that pair, or a line that the unit has none. It also
+prints the worst register-to-register path (``sta: register``), in which the
+L2 macros count as registers. The figures below are after synthesis at the
+slow corner, with an ideal clock and no wire delay. Every unit was taken at
+its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
+that of commit 85bb98c, except ``bsw_walk``, which was timed on commit
+2282277 (walk result outputs from flops).
+
+.. list-table:: Paths from an input to an output, slow corner
+   :header-rows: 1
+   :widths: 14 22 22 10 14 18
+
+   * - Unit
+     - Start port
+     - End port
+     - Levels
+     - Slack (ps)
+     - RTL
+   * - ``bsw_mshr``
+     - ``walk_rsp_msg``
+     - ``mshr_fill_miss``
+     - 11
+     - +125.8
+     - 85bb98c
+   * - ``bsw_l2``
+     - ``mshr_free_count``
+     - ``miss_ready``
+     - 9
+     - +268.8
+     - 85bb98c
+   * - ``bsw_walk``
+     - ``sf_finish_valid``
+     - ``mem_req_abandon``
+     - 8
+     - +290.0
+     - 2282277
+   * - ``bsw_mem``
+     - ``mem_req_valid``
+     - ``mem_req_ready``
+     - 7
+     - +358.8
+     - 85bb98c
+   * - ``bsw_l2``
+     - ``fill_ready``
+     - ``mshr_rsp_ready``
+     - 6
+     - +379.3
+     - 85bb98c
+   * - ``bsw_l2``
+     - ``mshr_rsp_valid``
+     - ``mshr_rsp_ready``
+     - 6
+     - +385.8
+     - 85bb98c
+   * - ``bsw_mshr``
+     - ``mshr_fill_ready``
+     - ``mshr_fill_valid``
+     - 6
+     - +390.5
+     - 85bb98c
+   * - ``bsw_mshr``
+     - ``walk_rsp_valid``
+     - ``mshr_fill_valid``
+     - 5
+     - +418.8
+     - 85bb98c
+   * - ``bsw_walk``
+     - ``sf_start_valid``
+     - ``walk_req_ready``
+     - 2
+     - +544.1
+     - 2282277
+   * - ``bsw_walk``
+     - ``sf_finish_valid``
+     - ``walk_req_ready``
+     - 2
+     - +545.9
+     - 2282277
+   * - ``bsw_mshr``
+     - ``walk_rsp_msg``
+     - ``mshr_fill_valid``
+     - 2
+     - +552.7
+     - 85bb98c
+   * - ``bsw_l2``
+     - ``mshr_alloc_ready``
+     - ``mshr_alloc_valid``
+     - 1
+     - +585.2
+     - 85bb98c
+   * - ``bsw_mshr``
+     - ``mshr_fill_ready``
+     - ``walk_rsp_ready``
+     - 1
+     - +591.7
+     - 85bb98c
+   * - ``bsw_mem``
+     - ``m_axi_arready``
+     - ``cnt_walk_read``
+     - 1
+     - +594.7
+     - 85bb98c
+   * - ``bsw_mem``
+     - ``m_axi_awready``
+     - ``cnt_ac_issue``
+     - 1
+     - +594.7
+     - 85bb98c
+   * - ``bsw_mshr``
+     - ``walk_rsp_msg``
+     - ``mshr_fill_msg``
+     - 1
+     - +595.4
+     - 85bb98c
+
+``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net`` and ``bsw_l1`` at both
+sizes have no path from an input to an output. The paths that remain are
+ready and valid handshakes between the slice's own units, the MSHR's
+selection of the waiting miss by the index in the walk result, the L2's
+check of the free MSHR count before it takes a miss, the walk engines'
+abandon of a read when a fence finishes, and the memory port's counter
+pulses on the AR and AW handshakes. No path misses setup or comes within
+50 ps of it. Note that on the RTL of commit 85bb98c, before the walk result
+was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12 levels from
+``sf_msg`` through an engine's cover compare to ``walk_rsp_msg`` and
++58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk path
+reached -113.7 ps after global route, so wires can take about 120 ps from a
+long path. The MSHR path of +125.8 ps is therefore the one to check after
+placement.
+
+.. list-table:: Cells and worst register-to-register path, slow corner
+   :header-rows: 1
+   :widths: 30 20 20 15 15
+
+   * - Unit (``SYN_PARAMS``)
+     - Cells
+     - Slack (ps)
+     - Levels
+     - RTL
+   * - ``bsw_regs``
+     - 5,342
+     - +997.5
+     - 9
+     - 85bb98c
+   * - ``bsw_mem``
+     - 8,381
+     - +975.6
+     - 12
+     - 85bb98c
+   * - ``bsw_shoot``
+     - 19,838
+     - +937.6
+     - 11
+     - 85bb98c
+   * - ``bsw_walk``
+     - 31,245
+     - +842.7
+     - 14
+     - 2282277
+   * - ``bsw_mshr``
+     - 32,019
+     - +397.0
+     - 21
+     - 85bb98c
+   * - ``bsw_l1`` (``ENTRIES 32``)
+     - 46,839
+     - +495.4
+     - 20
+     - 85bb98c
+   * - ``bsw_net``
+     - 55,323
+     - +721.2
+     - 16
+     - 85bb98c
+   * - ``bsw_l1`` (``ENTRIES 48``)
+     - 59,179
+     - +439.9
+     - 19
+     - 85bb98c
+   * - ``bsw_pwc``
+     - 68,314
+     - +796.0
+     - 14
+     - 85bb98c
+   * - ``bsw_l2``
+     - 204,089
+     - +619.3
+     - 17
+     - 85bb98c
