@@ -232,6 +232,21 @@ Test files
        single-stage miss in a 2 MiB region reads only its leaf, and
        WALK_READS matches the reads on the AXI port. SHOOT_LAST and SHOOT_MAX
        of every slice are checked against the fence latency at the hart port.
+   * - ``dv/top/test_top_walk_result.py``
+     - An SFENCE.VMA by ASID whose finish meets a walk result at the walk
+       unit's result port of a slice, after both leaves were remapped. Two
+       walks wait on held leaf reads, one with a miss from every port joined
+       to it, so that the MSHR is still waking those waiters when the second
+       result arrives. A calibration round with a fence of another ASID
+       measures the fence's finish and the result's arrival, and the fence
+       is then placed at offsets around the result. The finish must be seen
+       in the cycle before a result reaches the port
+       (``FenceFinishBeforeResultLoad``), while the port holds a result that
+       the MSHR is not ready for (``FenceFinishOnHeldResult``) and in the
+       cycle in which the MSHR takes a result (``FenceFinishInResultTake``),
+       counted from ``obs_walk_rsp_valid``, ``obs_walk_rsp_ready`` and
+       ``obs_walk_fence_finish`` of the testbench wrapper. Every answer after
+       done and a read on every port after done must give the new pages.
    * - ``dv/top/test_top_twin.py``
      - Marked leaves for the cluster fence twin. For every local fence form a
        page is mapped into the marked region, read on both L1s of hart 0,

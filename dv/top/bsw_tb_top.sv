@@ -438,6 +438,23 @@ module bsw_tb_top #(
   wire obs_aged_hold = u_top.top_aged_hold;
   wire obs_net_aged = u_top.top_miss_aged;
 
+  // Walk result port of each slice and the fence finish that it meets, read by the walk result
+  // tests to prove which cycle a fence met. The kind is logged only.
+  wire [NUM_SLICES-1:0] obs_walk_rsp_valid;
+  wire [NUM_SLICES-1:0] obs_walk_rsp_ready;
+  wire [NUM_SLICES*2-1:0] obs_walk_rsp_kind;
+  wire [NUM_SLICES-1:0] obs_walk_fence_finish;
+
+  generate
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_obs_walk
+      assign obs_walk_rsp_valid[s] = u_top.g_slice[s].u_slice.walk_rsp_valid;
+      assign obs_walk_rsp_ready[s] = u_top.g_slice[s].u_slice.walk_rsp_ready;
+      assign obs_walk_rsp_kind[s*2+:2] =
+          u_top.g_slice[s].u_slice.walk_rsp_msg[BSW_WRSP_FILL_LSB+BSW_FILL_KIND_LSB+:2];
+      assign obs_walk_fence_finish[s] = u_top.g_slice[s].u_slice.sf_finish_valid;
+    end
+  endgenerate
+
   // Hold the clock of the block low until reset has been asserted
   // The simulator starts clk from a random value and can take it as a rising edge at time 0, before
   // any reset, so the bound checkers would sample random state.
