@@ -240,13 +240,16 @@ Test files
        result arrives. A calibration round with a fence of another ASID
        measures the fence's finish and the result's arrival, and the fence
        is then placed at offsets around the result. The finish must be seen
-       in the cycle before a result reaches the port
-       (``FenceFinishBeforeResultLoad``), while the port holds a result that
-       the MSHR is not ready for (``FenceFinishOnHeldResult``) and in the
-       cycle in which the MSHR takes a result (``FenceFinishInResultTake``),
-       counted from ``obs_walk_rsp_valid``, ``obs_walk_rsp_ready`` and
+       in the cycle before a result reaches the port, which is the load
+       cycle of the walk unit's output register
+       (``FenceFinishBeforeResultLoad``), while the register holds a result
+       that the MSHR is not ready for (``FenceFinishOnHeldResult``) and in
+       the cycle in which the MSHR takes a result
+       (``FenceFinishInResultTake``). The cycles are counted from
+       ``obs_walk_rsp_valid``, ``obs_walk_rsp_ready`` and
        ``obs_walk_fence_finish`` of the testbench wrapper. Every answer after
-       done and a read on every port after done must give the new pages.
+       done and a read on every port after done must give the new pages (see
+       `Walk result port tests`_).
    * - ``dv/top/test_top_twin.py``
      - Marked leaves for the cluster fence twin. For every local fence form a
        page is mapped into the marked region, read on both L1s of hart 0,
@@ -465,6 +468,49 @@ slice build.
      - The lookup that met the probe carries the fence's own number with
        the old translation.
 
+Walk result port tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The three cases of ``dv/top/test_top_walk_result.py`` take about 10 s
+together on the reduced build. Each counts the cycles in which the fence
+finish met its relation and fails when there was none. At seed 1 the load
+cycle was met twice, a held result three times in its own case, and a taken
+result twice. The runs also hit ``c_rsp_load_finish``, ``c_rsp_held_finish``
+and ``c_rsp_taken_finish`` of ``bsw_walk_sva`` and ``c_fence_at_walk_fill``.
+
+The file was run by hand against the deliberate test bugs below, each
+applied to a copy of the tree and never to the product. The design keeps
+its judgement.
+
+.. list-table:: Walk result cases against deliberate test bugs
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Change on the copy
+     - Tree
+     - Result
+   * - In ``bsw_walk_engine``, ``judge_hit`` is 0 for a finished walk, so a
+       finishing fence restamps the result with its own number and never
+       abandons it
+     - Commit 2282277 (output register)
+     - FenceFinishBeforeResultLoad and FenceFinishInResultTake fail. The
+       scoreboard rejects the old leaf that all four ports of walk A get
+       after done. FenceFinishOnHeldResult passes, because a result in the
+       register is not judged by the walk unit.
+   * - In ``bsw_walk_engine``, ``eng_judged`` leaves out a finished walk, so
+       a result waiting in its engine or loaded in a finish cycle keeps its
+       old stamp
+     - Commit 2282277
+     - ``a_rsp_load_stamp`` of ``bsw_walk_sva`` stops the first case. With
+       that assertion also removed, all three cases pass, because the old
+       stamp makes the L2 and the L1 keep the result out of their arrays
+       and retry it, so no stale translation reaches a port.
+   * - The same change to ``judge_hit`` as in the first row
+     - Commit 85bb98c (result passed through)
+     - All three cases fail on the old leaf after done.
+       FenceFinishOnHeldResult fails where the finish met the second
+       result in its first cycle at the port, which was still judged then.
+
 Cover points
 ------------
 
@@ -607,7 +653,12 @@ In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 ``c_waiters_woken``, ``dv/top/test_top_review.py`` hit
 ``c_addr_fence_walk`` and ``c_orphan_read``, and the memory port unit test
 also hit ``c_orphan_read``. ``dv/unit/slice/test_slice_range.py`` hits
-``c_napot_after_fill`` and ``c_napot_range_collision``.
+``c_napot_after_fill`` and ``c_napot_range_collision``. On the RTL with the
+walk unit's output register, ``c_fence_at_walk_fill`` was hit by
+``dv/top/test_top_hyper.py`` (GuestRewriteSv39, GuestRewriteSv48,
+GuestRewriteAdue, GuestRewriteReset and HotPageRewrite),
+``dv/top/test_top_walk_result.py`` and, once, by FenceSweepAcrossWalk of
+``dv/top/test_top_fences.py``.
 
 Answer bound of the checkers
 ----------------------------
