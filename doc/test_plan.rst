@@ -505,6 +505,14 @@ its judgement.
        that assertion also removed, all three cases pass, because the old
        stamp makes the L2 and the L1 keep the result out of their arrays
        and retry it, so no stale translation reaches a port.
+   * - The output register of ``bsw_walk`` takes the number of every fence
+       that finishes while it holds a result, with no cover check
+     - Commit 2282277
+     - ``a_rsp_hold`` of ``bsw_walk_sva`` stops the first case. With that
+       assertion reduced to its valid term on the copy, all three cases fail.
+       In FenceFinishOnHeldResult the held result of walk B is answered with
+       the old leaf after done and installed in the L2, so the reads of B on
+       every port after done get the old leaf too.
    * - The same change to ``judge_hit`` as in the first row
      - Commit 85bb98c (result passed through)
      - All three cases fail on the old leaf after done.
