@@ -117,11 +117,11 @@ class WalkResultTest(TopTest):
         if asid == ASID:
             self.table.remap(first, self.now(), pa=self.data_page())
             self.table.remap(second, self.now(), pa=self.data_page())
-        # a fence presented late by its gap lets the release come first
+
+        # present the fence late by its gap when the release must come first
         gap = max(0, -offset)
         fence = FenceCommand(kind=FENCE_SFENCE_VMA, rs2=asid, rs2_x0=False, gap=gap)
-        issued = self.edge
-        self.issued = issued
+        issued = self.issued = self.edge
         await HartItemSeq(items=[fence]).start(self.env.harts[0].sequencer)
         release = issued + self.lead + gap + offset
         await self.wait_until(release)
