@@ -487,7 +487,7 @@ its judgement.
    :widths: 30 16 54
 
    * - Change on the copy
-     - Tree
+     - RTL
      - Result
    * - In ``bsw_walk_engine``, ``judge_hit`` is 0 for a finished walk, so a
        finishing fence restamps the result with its own number and never
@@ -502,9 +502,11 @@ its judgement.
        old stamp
      - Commit 2282277
      - ``a_rsp_load_stamp`` of ``bsw_walk_sva`` stops the first case. With
-       that assertion also removed, all three cases pass, because the old
-       stamp makes the L2 and the L1 keep the result out of their arrays
-       and retry it, so no stale translation reaches a port.
+       that assertion also removed, all three cases pass and no stale
+       translation reaches a port. The result keeps its old stamp, by which
+       the L2 and the L1 judge it (see Sequence-number limit in the
+       interface specification), so only the aged bound is at stake, and
+       these cases do not reach it.
    * - The output register of ``bsw_walk`` takes the number of every fence
        that finishes while it holds a result, with no cover check
      - Commit 2282277
