@@ -326,6 +326,24 @@ Test files
        single-stage miss in a 2 MiB region reads only its leaf, and
        WALK_READS matches the reads on the AXI port. SHOOT_LAST and SHOOT_MAX
        of every slice are checked against the fence latency at the hart port.
+   * - ``dv/top/test_top_walk_result.py``
+     - An SFENCE.VMA by ASID whose finish meets a walk result at the walk
+       unit's result port of a slice, after both leaves were remapped. Two
+       walks wait on held leaf reads, one with a miss from every port joined
+       to it, so that the MSHR is still waking those waiters when the second
+       result arrives. A calibration round with a fence of another ASID
+       measures the fence's finish and the result's arrival, and the fence
+       is then placed at offsets around the result. The finish must be seen
+       in the cycle before a result reaches the port, which is the load
+       cycle of the walk unit's output register
+       (``FenceFinishBeforeResultLoad``), while the register holds a result
+       that the MSHR is not ready for (``FenceFinishOnHeldResult``) and in
+       the cycle in which the MSHR takes a result
+       (``FenceFinishInResultTake``). The cycles are counted from
+       ``obs_walk_rsp_valid``, ``obs_walk_rsp_ready`` and
+       ``obs_walk_fence_finish`` of the testbench wrapper. Every answer after
+       done and a read on every port after done must give the new pages (see
+       `Walk result port tests`_).
    * - ``dv/top/test_top_twin.py``
      - Marked leaves for the cluster fence twin. For every local fence form a
        page is mapped into the marked region, read on both L1s of hart 0,
@@ -553,6 +571,59 @@ slice build.
      - The lookup that met the probe carries the fence's own number with
        the old translation.
 
+Walk result port tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The three cases of ``dv/top/test_top_walk_result.py`` take about 10 s
+together on the reduced build. Each counts the cycles in which the fence
+finish met its relation and fails when there was none. At seed 1 the load
+cycle was met twice, a held result three times in its own case, and a taken
+result twice. The runs also hit ``c_rsp_load_finish``, ``c_rsp_held_finish``
+and ``c_rsp_taken_finish`` of ``bsw_walk_sva`` and ``c_fence_at_walk_fill``.
+
+The file was run by hand against the deliberate test bugs below, each
+applied to a copy of the tree and never to the product. The design keeps
+its judgement.
+
+.. list-table:: Walk result cases against deliberate test bugs
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Change on the copy
+     - RTL
+     - Result
+   * - In ``bsw_walk_engine``, ``judge_hit`` is 0 for a finished walk, so a
+       finishing fence restamps the result with its own number and never
+       abandons it
+     - Commit 2282277 (output register)
+     - FenceFinishBeforeResultLoad and FenceFinishInResultTake fail. The
+       scoreboard rejects the old leaf that all four ports of walk A get
+       after done. FenceFinishOnHeldResult passes, because a result in the
+       register is not judged by the walk unit.
+   * - In ``bsw_walk_engine``, ``eng_judged`` leaves out a finished walk, so
+       a result waiting in its engine or loaded in a finish cycle keeps its
+       old stamp
+     - Commit 2282277
+     - ``a_rsp_load_stamp`` of ``bsw_walk_sva`` stops the first case. With
+       that assertion also removed, all three cases pass and no stale
+       translation reaches a port. The result keeps its old stamp, by which
+       the L2 and the L1 judge it (see Sequence-number limit in the
+       interface specification), so only the aged bound is at stake, and
+       these cases do not reach it.
+   * - The output register of ``bsw_walk`` takes the number of every fence
+       that finishes while it holds a result, with no cover check
+     - Commit 2282277
+     - ``a_rsp_hold`` of ``bsw_walk_sva`` stops the first case. With that
+       assertion reduced to its valid term on the copy, all three cases fail.
+       In FenceFinishOnHeldResult the held result of walk B is answered with
+       the old leaf after done and installed in the L2, so the reads of B on
+       every port after done get the old leaf too.
+   * - The same change to ``judge_hit`` as in the first row
+     - Commit 85bb98c (result passed through)
+     - All three cases fail on the old leaf after done.
+       FenceFinishOnHeldResult fails where the finish met the second
+       result in its first cycle at the port, which was still judged then.
+
 Cover points
 ------------
 
@@ -722,9 +793,14 @@ also hit ``c_orphan_read``. ``dv/unit/slice/test_slice_range.py`` hits
 ``dv/unit/slice/test_slice.py`` also hits.
 Of the output-register properties, ``dv/top/test_top_fences.py`` hits
 ``c_rsp_load_finish``, ``c_rsp_load_abandon`` and ``c_rsp_back_to_back``.
-``c_rsp_held_finish`` and ``c_rsp_taken_finish`` were not hit by
-``test_top_basic.py``, ``test_top_corners.py`` and ``test_top_fences.py``,
-the only top-level files run with them so far.
+``dv/top/test_top_walk_result.py`` hits ``c_rsp_load_finish``,
+``c_rsp_held_finish`` and ``c_rsp_taken_finish``.
+On the RTL with the
+walk unit's output register, ``c_fence_at_walk_fill`` was hit by
+``dv/top/test_top_hyper.py`` (GuestRewriteSv39, GuestRewriteSv48,
+GuestRewriteAdue, GuestRewriteReset and HotPageRewrite),
+``dv/top/test_top_walk_result.py`` and, once, by FenceSweepAcrossWalk of
+``dv/top/test_top_fences.py``.
 
 Answer bound of the checkers
 ----------------------------
