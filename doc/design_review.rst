@@ -452,9 +452,10 @@ Park order and short-form review
        The text also said that such a miss leaves the MSHR.
      - low
      - The design document states the stall and corrects the wording. The
-       interface now breaks the 64 cycles down. The stall fits alone, but
-       the parts add up to 124 cycles at full size, so the bound needs 128
-       there (known issue).
+       interface breaks the cycles outside walks down. The stall fits in 64
+       alone, but with the walk unit's output register the parts add up to
+       125 at full size, so ``Ttry`` now counts 128, and the checkers use
+       that figure.
      - The miss tracer's breakdown of the slowest answers of
        ``dv/top/test_top_hyper.py`` (``BSW_MISS_TRACE``)
    * - 9
@@ -463,9 +464,10 @@ Park order and short-form review
        ``miss_ready`` is low and the round-robin over HOLD entries are not
        argued. No full-size break was shown.
      - low
-     - The interface now bounds the walks ahead by the slice's capacity.
-       That gives 16 walk times at full size, within the formula, but 15
-       against its 9 on the reduced build (known issue).
+     - The interface bounds the walks ahead by the slice's capacity and
+       defines ``Ttry`` by that figure, 16 walk times at full size and 15 on
+       the reduced build, and the checkers compute it from ``NUM_L1``,
+       ``NUM_WALK`` and ``MSHR_ENTRIES``.
      - None
    * - 10
      - The two 128-entry short-form compares, in P1 and P2, have not been

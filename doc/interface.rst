@@ -1381,10 +1381,12 @@ answer-bound checkers use. It is far above what the block normally takes.
    * - ``n1``, ``n2``
      - Levels of the VS or single stage and of the G-stage (3 for Sv39 and
        Sv39x4, 4 for Sv48 and Sv48x4, 0 for Bare)
-   * - ``M``
-     - Misses that can be outstanding in the cluster, ``4 * NUM_L1``
+   * - ``L``
+     - L1 TLBs in the cluster, ``NUM_L1``
    * - ``E``
      - Walk engines per slice, ``NUM_WALK``
+   * - ``Q``
+     - MSHR entries per slice, ``MSHR_ENTRIES``
    * - ``F``
      - Fences that can be accepted and not done, ``4 * NUM_HARTS + 4``
    * - ``C``
@@ -1402,21 +1404,22 @@ at most::
 
    Twalk = R * (Lp + 2 * Lr + 8) + U * (Lp + 2 * La + D + 8)
 
-One attempt waits for at most ``ceil((M - 1) / E)`` walks of other misses in
-its slice, because parked misses take MSHR entries in arrival order, ahead of
-newer misses, and the MSHR issues walk requests round-robin over its entries,
-and adds at most 64 cycles for the L1, network, slice pipeline, arbitration and
-wake-up::
+Misses do not take MSHR entries or walks in arrival order. The network
+grants held misses round-robin over the L1s, so up to ``L - 1`` misses
+presented later can enter a slice first. The MSHR issues walks round-robin
+over the index of its HOLD entries, so an entry allocated later can walk
+first, and an L1 slot freed by such a walk can send a new miss that also
+walks first. The walks ahead of a miss are therefore bounded by the slice's
+capacity. A miss gets an MSHR entry once at most ``L + 6`` entries have been
+freed (four parked or in P1 to P3, two in the network buffer, ``L - 1``
+granted first, and its own), which takes at most ``ceil((L + 6) / E)`` walk
+times. It is issued after at most ``Q - 1`` other entries, within
+``ceil(Q / E)`` walk times. A miss that joined a walk whose result does not
+satisfy its access goes back to HOLD and waits as long again. A miss that its
+slice parked because it was ahead of the slice's fences takes its place only
+when it is looked up again, after the slice has finished those fences.
 
-   Ttry = (ceil((M - 1) / E) + 1) * Twalk + 64
-
-A miss that its slice parked because it was ahead of the slice's fences
-takes its place in that order only when it is looked up again, after the
-slice has finished those fences.
-
-Neither premise of ``Ttry`` holds in the worst case. The table gives what one
-attempt can spend outside page-table walks. ``L`` is ``NUM_L1`` and ``Q`` is
-``MSHR_ENTRIES``.
+The table gives what one attempt can spend outside page-table walks.
 
 .. list-table:: Cycles of one attempt outside walks
    :header-rows: 1
@@ -1427,11 +1430,12 @@ attempt can spend outside page-table walks. ``L`` is ``NUM_L1`` and ``Q`` is
      - Full
      - Reduced
    * - Path without waiting: L1 lookup to miss 2, network 1, slice P1 to P3
-       3, MSHR entry to walk request 2, walk end to answer 3, answer to L1
-       fill 1, fill to ``trsp_valid`` 3
-     - 15
-     - 15
-     - 15
+       3, MSHR entry to walk request 2, walk end to answer 4 (one of them in
+       the walk unit's output register), answer to L1 fill 1, fill to
+       ``trsp_valid`` 3
+     - 16
+     - 16
+     - 16
    * - Slice intake: the misses that the network's round robin grants first
        and the two in its buffer take one lookup slot each, walk results
        take two slots each and fence probes one
@@ -1456,55 +1460,42 @@ attempt can spend outside page-table walks. ``L`` is ``NUM_L1`` and ``Q`` is
      - 39
      - 19
    * - Total
-     -
-     - 124
-     - 88
+     - ``61 + L + 2 * E + Q + 6 * NUM_SLICES``
+     - 125
+     - 89
 
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and
-L2 hits wait as well. That wait alone fits in 64 cycles, but the parts
-together do not. The argument supports 128 cycles in place of the 64.
+L2 hits wait as well. The total is at most 128 cycles at every size up to the
+full configuration. One attempt therefore takes at most::
 
-Arrival order does not hold either. The network grants held misses
-round-robin over the L1s, so up to ``L - 1`` misses presented later can
-enter a slice first, and the MSHR issues walks round-robin over the index of
-its HOLD entries, so an entry allocated later can walk first. An L1 slot freed
-by a walk ahead of a waiting miss can therefore send a new miss that also
-walks first, and the walks ahead are not bounded by the ``M - 1`` other
-misses. The slice's capacity bounds them instead. A miss gets an MSHR entry
-once at most ``L + 6`` entries have been freed (four parked or in P1 to P3,
-two in the network buffer, ``L - 1`` granted first, and its own), which takes
-at most ``ceil((L + 6) / E)`` walk times, and it is issued after at most
-``Q - 1`` other entries, within ``ceil(Q / E)`` walk times. A miss that
-joined a walk whose result does not satisfy its access goes back to HOLD and
-waits as long again. The argument therefore supports this figure for one
-attempt::
+   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 128
 
-   (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 128
-
-For the full configuration that is ``16 * Twalk + 128``, below the
-``17 * Twalk + 64`` of ``Ttry``, so the bound stands. For the
-reduced build of the top-level tests (``L`` 4, ``E`` 2, ``Q`` 8) it is
-``15 * Twalk + 128`` against ``9 * Twalk + 64``, so the bound that the
-reduced build's checkers use is not supported.
+That is ``16 * Twalk + 128`` for the full configuration and
+``15 * Twalk + 128`` for the reduced build of the top-level tests (``L`` 4,
+``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most
 ``Twalk`` to the walk and to every walk queued behind it in the slice, so each
 of the ``C`` lost compares adds at most ``Twalk`` to the request's wait. A
 request is tried at most ``N = BSW_RETRY_LIMIT + F + 1`` times, and its
-response can wait behind the 15 other responses of its port. A request
+response can wait behind the 15 other responses of its port. A request that
+finds all four miss slots of its L1 busy first waits until the oldest of
+their misses is answered, which takes no longer than its own tries. A request
 accepted in cycle ``t`` is therefore answered, with ``trsp_valid`` high, by
 cycle::
-
-   t + N * Ttry + C * Twalk + 16 * S
-
-This does not count the wait of a request for one of its L1's four miss
-slots, which lasts until the oldest of the four misses is answered. A request
-that finds them all busy is answered by cycle::
 
    t + 2 * (N * Ttry + C * Twalk) + 16 * S
 
 A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
+
+The answer-bound checkers measure from the acceptance cycle ``t``, with
+``treq_valid`` and ``treq_ready`` both high, to the first cycle in which
+``trsp_valid`` is high with the request's ID. Inside the block, the L1
+checker counts on to the cycle in which the core takes the response and adds
+``S``. The slice checker counts a miss from its acceptance at the slice to the
+acceptance of its answer, which comes before the request's response, so the
+same bound holds for it.
 
 A miss is retried for a fence that abandons its walk, or for an rs1 = x0
 fence that may cover its V, VMID and ASID and that started at its slice after

@@ -734,6 +734,12 @@ from the formula of the interface specification ("Answer bound"), with the
 cluster size of the build they are bound in and the environment limits of
 the testbench. ``bsw_top`` passes ``NUM_HARTS`` and ``NUM_WALK`` down to each
 L1 and slice for this. The function is in ``rtl/include/bsw_bound.vh``.
+``Q`` is the build's ``MSHR_ENTRIES`` in the top-level checker only. Neither
+``bsw_l1`` nor ``bsw_l2`` has the MSHR size, so their checkers take 16, the
+largest size that the 4-bit MSHR index of a walk request can name
+(``1 << BSW_WREQ_MSHR_W``). The bound grows with ``Q``, so their figure is
+never below the bound of the build, and on a build with a smaller MSHR it is
+looser than the top-level checker's.
 
 .. list-table:: Environment limits
    :header-rows: 1
@@ -752,37 +758,47 @@ L1 and slice for this. The function is in ``rtl/include/bsw_bound.vh``.
    * - Lost AtomicCompares ``C``
      - 0
 
-One walk attempt then takes at most 8,832 cycles. The top-level checker
-counts to ``trsp_valid``, as the formula does. The L1 checker keeps an ID
-open until its response is taken, so it adds one core stall. The L2 checker
-counts from the slice's acceptance of a miss to the acceptance of its answer.
-A miss is one attempt of a request and is answered before the request is, so
-the request bound is used for it.
+One walk attempt then takes at most 8,832 cycles. Every checker uses the
+bound of a request that first waits for a miss slot of its L1, because it
+cannot tell which requests did. The top-level checker counts to
+``trsp_valid``, as the formula does. The L1 checker keeps an ID open until
+its response is taken, so it adds one core stall. The L2 checker counts from
+the slice's acceptance of a miss to the acceptance of its answer. A miss is
+one attempt of a request and is answered before the request is, so the
+request bound is used for it.
 
 .. list-table:: Answer bound by build
    :header-rows: 1
-   :widths: 34 14 14 19 19
+   :widths: 30 10 10 10 14 13 13
 
    * - Build
      - ``NUM_HARTS``
      - ``NUM_WALK``
-     - Top and L2 checkers
+     - ``MSHR_ENTRIES``
+     - Top checker
+     - L2 checker
      - L1 checker
    * - Full configuration
      - 8
      - 4
-     - 6,158,784
-     - 6,158,800
+     - 16
+     - 11,598,336
+     - 11,598,336
+     - 11,598,352
    * - Reduced build of the top-level tests
      - 2
      - 2
-     - 1,352,640
-     - 1,352,656
+     - 8
+     - 4,508,928
+     - 6,911,232
+     - 6,911,248
    * - ``bsw_top_formal``
      - 1
      - 1
-     - 919,616
-     - 919,632
+     - 2
+     - 3,218,432
+     - 9,648,128
+     - 9,648,144
 
 The L1 and slice unit testbenches use the default parameters, which are
 those of the full configuration.
@@ -1452,7 +1468,7 @@ When it needs no walk (privilege M with V 0, or a Bare context), that bound
 is 2 + 16 * ``CORE_STALL`` cycles. Otherwise it is the bound of the interface
 specification at the formal sizes, with ``D`` set to 128 cycles and with
 ``Lr`` 17, ``La`` 32 and ``Lp`` 16 cycles, which the rules above give for a
-transfer that waits behind eight others of its port. That bound is 302,864
+transfer that waits behind eight others of its port. That bound is 1,060,400
 cycles, far beyond any depth that a bounded check reaches, so within the
 depth it is never at stake.
 
@@ -2079,7 +2095,7 @@ Limitations
   (L2 entries, walk caches and the kill of walks that began before the
   fence) and exactly-once answers through the network and the MSHR are still
   covered mainly by simulation.
-* The cluster answer bound (302,864 cycles) is never at stake within these
+* The cluster answer bound (1,060,400 cycles) is never at stake within these
   depths. Only the bound of requests that need no walk (18 cycles) is.
 * The cluster fence check is black-box and sees only the PTE whose PPN
   reaches the PA. It misses a stale non-leaf PTE unless the leaf under it was

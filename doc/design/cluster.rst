@@ -433,7 +433,7 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
 checks the age of each stamp it holds, as the test plan describes.
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the
-checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
+cluster size, ``MSHR_ENTRIES`` and the checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
 ``CORE_STALL``, ``FENCE_LATENCY`` and ``LOST_COMPARES``. A testbench with a
 faster memory model can set them lower through the bind file, and
 ``FENCE_BOUND`` is ``(4 * NUM_HARTS + 4) * FENCE_LATENCY``.

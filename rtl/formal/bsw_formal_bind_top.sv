@@ -2,9 +2,10 @@
 `default_nettype none
 
 bind bsw_top_formal bsw_formal_top_env #(
-    .NUM_HARTS (NUM_HARTS),
-    .NUM_SLICES(NUM_SLICES),
-    .NUM_WALK  (NUM_WALK)
+    .NUM_HARTS   (NUM_HARTS),
+    .NUM_SLICES  (NUM_SLICES),
+    .NUM_WALK    (NUM_WALK),
+    .MSHR_ENTRIES(MSHR_ENTRIES)
 ) u_formal_top_env (
     .clk          (clk),
     .rst_n        (rst_n),

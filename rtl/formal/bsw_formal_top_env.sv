@@ -22,6 +22,7 @@ module bsw_formal_top_env #(
     parameter NUM_HARTS = 1,
     parameter NUM_SLICES = 2,
     parameter NUM_WALK = 1,
+    parameter MSHR_ENTRIES = 2,
     parameter READY_WAIT = `BSW_ENV_READY_WAIT,
     parameter LAT_READ = `BSW_ENV_LAT_READ,
     parameter LAT_ATOMIC = `BSW_ENV_LAT_ATOMIC,
@@ -99,8 +100,10 @@ module bsw_formal_top_env #(
   localparam LA = 2 * READY_WAIT + (NUM_AXI_IDS + 2) * LAT_ATOMIC;
   localparam LP = NUM_AXI_IDS * LAT_PMP;
   localparam TWALK = 24 * (LP + 2 * LR + 8) + 7 * (LP + 2 * LA + FENCE_LATENCY + 8);
-  localparam TTRY = (4 * NUM_L1 - 1 + NUM_WALK) / NUM_WALK * TWALK + 64;
-  localparam ANSWER_BOUND = (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;
+  localparam ENTRY_WALKS = (NUM_L1 + 6 + NUM_WALK - 1) / NUM_WALK;
+  localparam ISSUE_WALKS = (MSHR_ENTRIES + NUM_WALK - 1) / NUM_WALK;
+  localparam TTRY = (ENTRY_WALKS + 2 * ISSUE_WALKS + 2) * TWALK + 128;
+  localparam ANSWER_BOUND = 2 * (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;
   localparam AGE_W = $clog2(ANSWER_BOUND + 2);
 
   integer i;

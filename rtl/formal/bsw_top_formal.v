@@ -122,6 +122,7 @@ module bsw_top_formal (
   localparam NUM_HARTS = 1;
   localparam NUM_SLICES = 2;
   localparam NUM_WALK = 1;
+  localparam MSHR_ENTRIES = 2;
   localparam NUM_L1 = 2 * NUM_HARTS;
 
   bsw_top #(
@@ -133,7 +134,7 @@ module bsw_top_formal (
       .L2_ROWS     (16),
       .L2_WAYS     (2),
       .L2_CAM      (2),
-      .MSHR_ENTRIES(2),
+      .MSHR_ENTRIES(MSHR_ENTRIES),
       .PWC_ENTRIES (2)
   ) u_top (
       .clk                (clk),

@@ -7,23 +7,24 @@ function automatic longint bsw_walk_bound(input longint lat_read, input longint 
       7 * (lat_pmp + 2 * lat_atomic + fence_latency + 8);
 endfunction
 
-// Cycles from acceptance of a request to its presented response, for a cluster of
-// num_harts harts and num_walk engines per slice
+// Cycles from acceptance of a request to its presented response, for num_harts harts,
+// num_walk engines and mshr_entries MSHR entries per slice
 function automatic longint bsw_answer_bound(
-    input longint num_harts, input longint num_walk, input longint lat_read,
-    input longint lat_atomic, input longint lat_pmp, input longint core_stall,
-    input longint fence_latency, input longint lost_compares);
+    input longint num_harts, input longint num_walk, input longint mshr_entries,
+    input longint lat_read, input longint lat_atomic, input longint lat_pmp,
+    input longint core_stall, input longint fence_latency, input longint lost_compares);
+  longint num_l1;
   longint walk;
-  longint misses;
   longint attempt;
   longint tries;
 
-  // Count the misses ahead of one attempt in its slice
+  // Bound one attempt by the walks that can take an MSHR entry or issue first
+  num_l1 = 2 * num_harts;
   walk = bsw_walk_bound(lat_read, lat_atomic, lat_pmp, fence_latency);
-  misses = 4 * 2 * num_harts;
-  attempt = ((misses - 1 + num_walk - 1) / num_walk + 1) * walk + 64;
+  attempt = ((num_l1 + 6 + num_walk - 1) / num_walk +
+             2 * ((mshr_entries + num_walk - 1) / num_walk) + 2) * walk + 128;
 
-  // Add every retry, the lost compares and the responses ahead in the port
+  // Add every retry and the lost compares, twice for a wait on an L1 miss slot
   tries = BSW_RETRY_LIMIT + 4 * num_harts + 4 + 1;
-  bsw_answer_bound = tries * attempt + lost_compares * walk + 16 * core_stall;
+  bsw_answer_bound = 2 * (tries * attempt + lost_compares * walk) + 16 * core_stall;
 endfunction

@@ -1,8 +1,9 @@
 // Top-level checker binding
 bind bsw_top bsw_top_sva #(
-    .NUM_HARTS (NUM_HARTS),
-    .NUM_SLICES(NUM_SLICES),
-    .NUM_WALK  (NUM_WALK)
+    .NUM_HARTS   (NUM_HARTS),
+    .NUM_SLICES  (NUM_SLICES),
+    .NUM_WALK    (NUM_WALK),
+    .MSHR_ENTRIES(MSHR_ENTRIES)
 ) u_top_sva (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -2,9 +2,10 @@
 `default_nettype none
 
 bind bsw_top bsw_formal_twin_top #(
-    .NUM_HARTS (NUM_HARTS),
-    .NUM_SLICES(NUM_SLICES),
-    .NUM_WALK  (NUM_WALK)
+    .NUM_HARTS   (NUM_HARTS),
+    .NUM_SLICES  (NUM_SLICES),
+    .NUM_WALK    (NUM_WALK),
+    .MSHR_ENTRIES(MSHR_ENTRIES)
 ) u_twin_top (
     .clk         (clk),
     .rst_n       (rst_n),

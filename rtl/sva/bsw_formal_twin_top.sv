@@ -5,6 +5,7 @@ module bsw_formal_twin_top #(
     parameter NUM_HARTS = 8,
     parameter NUM_SLICES = 4,
     parameter NUM_WALK = 4,
+    parameter MSHR_ENTRIES = 16,
     parameter LAT_READ = 120,
     parameter LAT_ATOMIC = 120,
     parameter LAT_PMP = 8,
@@ -50,8 +51,10 @@ module bsw_formal_twin_top #(
   localparam NUM_IDS = 1 << BSW_REQ_ID_W;
   localparam WALKLESS_BOUND = 2 + 16 * CORE_STALL;
   localparam TWALK = 24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8);
-  localparam TTRY = (4 * NUM_L1 - 1 + NUM_WALK) / NUM_WALK * TWALK + 64;
-  localparam ANSWER_BOUND = (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;
+  localparam ENTRY_WALKS = (NUM_L1 + 6 + NUM_WALK - 1) / NUM_WALK;
+  localparam ISSUE_WALKS = (MSHR_ENTRIES + NUM_WALK - 1) / NUM_WALK;
+  localparam TTRY = (ENTRY_WALKS + 2 * ISSUE_WALKS + 2) * TWALK + 128;
+  localparam ANSWER_BOUND = 2 * (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;
 
   // Track the context of every hart
   logic [BSW_MODE_W-1:0] satp_mode[NUM_HARTS];

@@ -77,10 +77,23 @@ module bsw_l1_sva #(
 
   localparam NIDS = 1 << BSW_REQ_ID_W;
 
+  // Size the bound for the largest MSHR that a walk request can name. The L1 does not know the
+  // slices' MSHR size, and the bound only grows with it, so this is never below the bound of the
+  // build.
+  localparam MSHR_LIMIT = 1 << BSW_WREQ_MSHR_W;
+
   // The ID stays open until the response is taken, one core stall after the
   // interface bound, which counts to trsp_valid
   localparam int ANSWER_BOUND = int'(bsw_answer_bound(
-      NUM_HARTS, NUM_WALK, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY, LOST_COMPARES
+      NUM_HARTS,
+      NUM_WALK,
+      MSHR_LIMIT,
+      LAT_READ,
+      LAT_ATOMIC,
+      LAT_PMP,
+      CORE_STALL,
+      FENCE_LATENCY,
+      LOST_COMPARES
   )) + CORE_STALL;
 
   // The checker samples rst_n synchronously in disable iff, while the design uses it as an

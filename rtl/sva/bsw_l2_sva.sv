@@ -68,10 +68,23 @@ module bsw_l2_sva #(
   `include "bsw_l2.vh"
   `include "bsw_bound.vh"
 
+  // Size the bound for the largest MSHR that a walk request can name, because bsw_l2 has no
+  // MSHR size parameter. The bound only grows with it, so this is never below the bound of the
+  // build.
+  localparam MSHR_LIMIT = 1 << BSW_WREQ_MSHR_W;
+
   // A miss is one attempt of a request, and its answer is taken before the
   // request is answered, so the request bound holds for it
   localparam int ANSWER_BOUND = int'(bsw_answer_bound(
-      NUM_HARTS, NUM_WALK, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY, LOST_COMPARES
+      NUM_HARTS,
+      NUM_WALK,
+      MSHR_LIMIT,
+      LAT_READ,
+      LAT_ATOMIC,
+      LAT_PMP,
+      CORE_STALL,
+      FENCE_LATENCY,
+      LOST_COMPARES
   ));
 
   localparam ROW_W = $clog2(L2_ROWS);

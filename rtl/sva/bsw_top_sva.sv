@@ -3,6 +3,7 @@ module bsw_top_sva #(
     parameter NUM_HARTS = 8,
     parameter NUM_SLICES = 4,
     parameter NUM_WALK = 4,
+    parameter MSHR_ENTRIES = 16,
     // Environment limits: PTE read, AtomicCompare and PMA/PMP check latency, the
     // longest core stall of a presented response, the largest fence latency and the
     // AtomicCompares of the request's slice that lose to concurrent stores
@@ -109,7 +110,8 @@ module bsw_top_sva #(
 
   // A request accepted in cycle t is presented by t + ANSWER_BOUND
   localparam int ANSWER_BOUND = int'(bsw_answer_bound(
-      NUM_HARTS, NUM_WALK, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY, LOST_COMPARES
+      NUM_HARTS, NUM_WALK, MSHR_ENTRIES, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY,
+      LOST_COMPARES
   ));
 
   localparam NUM_L1 = 2 * NUM_HARTS;
