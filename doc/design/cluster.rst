@@ -165,7 +165,9 @@ are ``01``, so numbers ahead of the count are never aged.
    * - ``aged`` of each ``bsw_slice``
      - The OR of ``l2_aged`` (park buffer and response queue),
        ``mshr_aged`` (the result being answered and the answer register) and
-       ``walk_aged`` (every busy engine), each a flop in its unit
+       ``walk_aged`` (the result in the walk unit's output register), each a
+       flop in its unit. The walk unit also checks its busy engines, but an
+       engine is restamped at every finish and never ages
 
 ``bsw_shoot`` registers the OR of all flags in ``shoot_aged_q``, the aged
 hold, which ``bsw_top`` also carries as ``top_aged_hold`` for the checker

@@ -412,7 +412,7 @@ slice for V=0, the VMID and ALL_VMID fields are ignored. A fill that fails
 the check is dropped, since its waiters are answered by the MSHR in any
 case.
 
-A walk result waits at most 17 cycles from the MSHR taking it to P1, in
+A walk result waits at most 18 cycles from the MSHR taking it to P1, in
 which fences start at most one in three cycles, so a gap of more than 8
 fences arises only while the result waits to be taken. That wait is not
 bounded by the slice, because the MSHR answers one waiter per cycle and its
@@ -529,7 +529,11 @@ In the finish cycle ``bsw_mshr`` abandons every HOLD entry, and every JOIN
 entry of a HOLD leader, that an rs1=x0 fence covers by V, VMID and ASID. Each
 is answered FILL_RETRY with the finished count as FILL_SEQ. A covered entry in
 WALK is marked so that no later miss joins it, and its waiters are answered
-by the RETRY result of the walk.
+with the result of the walk. That is a RETRY when the walk unit abandons the
+walk at the same finish. When the result already waits in the walk unit's
+output register, the fence does not judge it, and the waiters get the result
+as loaded, an ENTRY stamped before the fence. The L2 does not install it
+(rule 2), and the L1 drops it and sends the miss again (rule 1).
 
 A miss that arrives after a covering rs1=x0 fence has started, counted from
 its BSW_MISS_SEQ, is retried instead of walked (rule 3). The fences in the

@@ -18,9 +18,12 @@ Dispatch
 
 ``walk_req_ready`` is high when an engine is idle, the unit is out of reset,
 and neither ``sf_start_valid`` nor ``sf_finish_valid`` is high. A request is
-given to the lowest idle engine. Holding dispatch in fence cycles means that a
-walk is always either in the MSHR or in an engine when a fence is judged, so
-each side judges its own walks and none is missed in between.
+given to the lowest idle engine. Holding dispatch in fence cycles means that
+no walk is between the MSHR and an engine when a fence is judged, so the MSHR
+and the engines each judge their own walks. A finished walk can also wait in
+the output register (see `Results`_), which neither judges. Its result keeps
+the stamp it was loaded with, and the L2 and the L1 judge it by that stamp
+against every later fence (rules 2 and 1, see `Fences`_).
 
 In the cycle after dispatch the engine's walk-cache key is sent to
 ``bsw_pwc``, and the lookup result reaches the engine one cycle later. A
@@ -333,8 +336,13 @@ the cycle before. A finished walk waiting in ``ST_DONE`` is judged with its
 compare of the cycle before, which is never narrower than the current one.
 Both are exact because ``sf_msg`` holds one fence from the cycle after its
 start through its finish, and a finish comes at least two cycles after its
-start. The fence message therefore reaches ``mem_req_abandon`` and the output
-register only through flops. The start judgement needs the live ``sf_msg``,
+start. The fence message therefore reaches ``mem_req_abandon`` only through
+flops. One path from it ends at the output register: the ``SEQ`` field of a
+result loaded in a finish cycle is the live sequence number of ``sf_msg``,
+selected in the engine by ``sf_finish_valid`` (``eng_judged``) in place of
+``eng_stamp`` and passed through the result arbiter to the D input of
+``rsp_msg_q``. It carries no compare and ends at a flop, so it adds only
+multiplexers to the fence sequencer's output timing. The start judgement needs the live ``sf_msg``,
 because the copy can still hold the previous queue head in a start cycle, so
 each engine has two cover compares (``u_cover`` and ``u_cover_finish``).
 
