@@ -510,3 +510,71 @@ Walk output register
        test. Slice pipeline model with the output register (P6 in the
        fence protocol document). A fence finishing in each cycle around the
        register is planned
+   * - 2
+     - A miss stamped at or after a covering fence joins a result stamped
+       before it that waits in the output register, and the L1 drops the
+       fill and walks again
+     - medium
+     - Fix in ``bsw_mshr`` in progress
+     - M9 of the fence protocol document
+   * - 3
+     - An rs1 = x0 fence finishes while the result of a covered walk waits in
+       the output register. The L2 document said that the waiters of the
+       WALK entry get the walk's RETRY, but they get the ENTRY as loaded,
+       stamped before the fence.
+     - low
+     - The L2 document gives both outcomes. The L2 does not install the held
+       ENTRY (rule 2) and the L1 drops it (rule 1).
+     - Message model with the held result (M9 in the fence protocol
+       document). ``c_rsp_held_finish`` in ``bsw_walk_sva`` has not been hit
+       by a test yet
+   * - 4
+     - The walk document said that a walk is always in the MSHR or in an
+       engine when a fence is judged, so none is missed. A result in the
+       output register is in neither and no fence judges it.
+     - low
+     - The text names the register as a third place whose result keeps its
+       stamp and is judged by rules 2 and 1 at the L2 and the L1.
+     - Slice pipeline model (P6) and message model with the held result
+   * - 5
+     - The cluster document gave ``walk_aged`` as the flag of every busy
+       engine. It covers the output register, and only the register can
+       age, because the engines are restamped at every finish.
+     - low
+     - The cluster document is corrected.
+     - ``a_rsp_aged`` and ``u_age_output_sva`` in every slice and top-level
+       test
+   * - 6
+     - The walk document said that ``sf_msg`` reaches the output register
+       only through flops. The ``SEQ`` field of a result loaded in a finish
+       cycle takes the live ``sf_msg`` number into ``rsp_msg_q``.
+     - low
+     - None in the RTL. The path has no compare and ends at a flop, and
+       every input-to-flop path of ``bsw_walk`` had +511 ps or more after
+       synthesis. The walk document states the path.
+     - ``a_rsp_load_stamp``. No layout of ``bsw_walk`` has been run with the
+       register
+   * - 7
+     - The L2 document said that a taken walk result waits at most 17 cycles
+       to P1. Its own derivation and the interface give 18.
+     - low
+     - Corrected to 18. The 77-fence bound in P1 already counted 18.
+     - ``a_fill_age_p1`` in ``bsw_l2_sva``
+   * - 8
+     - The message model judged a result waiting in the output register at
+       every finish, like a walk in an engine. A miss stamped at or after a
+       covering fence therefore never got that fence's data in the model,
+       while the RTL gives a miss that joins the held result its older stamp
+       and relies on L1 rule 1.
+     - medium
+     - The model holds the result in a state of its own that no finish
+       judges or restamps, joinable until the MSHR takes it. It finds M9.
+     - ``make model`` (fails with M9 until the MSHR fix lands)
+   * - 9
+     - The breakdown of the answer bound counted the path without waiting
+       as 15 cycles, without the output register's cycle on every walk
+       result.
+     - low
+     - The path counts 16, and the total outside walks is 125 at full size
+       and 89 on the reduced build, within the 128 of ``Ttry``.
+     - The answer-bound checkers of every slice and top-level test

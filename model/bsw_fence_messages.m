@@ -50,7 +50,7 @@ type
     floor: Version;
   end;
 
-  WalkState: enum {WALK_FREE, WALK_QUEUED, WALK_READ, WALK_ANSWER};
+  WalkState: enum {WALK_FREE, WALK_QUEUED, WALK_READ, WALK_ANSWER, WALK_HELD};
   SlicePhase: enum {PHASE_IDLE, PHASE_STARTED, PHASE_PROBED};
 
   SliceState: record
@@ -515,16 +515,28 @@ ruleset s: SliceIndex do
   end;
 end;
 
-ruleset s: SliceIndex; l: L1Index do
-  rule "MSHR answers waiter"
-    slice[s].walk = WALK_ANSWER & slice[s].waiting[l]
+ruleset s: SliceIndex do
+  -- Load the output register. Its result is never judged or restamped again.
+  rule "walk loads output register"
+    slice[s].walk = WALK_ANSWER
   ==>
   begin
-    SendFill(s, l, FILL_ENTRY, slice[s].data_version, slice[s].stamp);
-    slice[s].waiting[l] := false;
-    if forall w: L1Index do !slice[s].waiting[w] end then
-      FreeWalk(s);
+    slice[s].walk := WALK_HELD;
+    slice[s].covered := false;
+  end;
+
+  -- Misses join until the MSHR takes the result, and every waiter gets the held stamp.
+  rule "MSHR takes held result"
+    slice[s].walk = WALK_HELD
+  ==>
+  begin
+    for l: L1Index do
+      if slice[s].waiting[l] then
+        SendFill(s, l, FILL_ENTRY, slice[s].data_version, slice[s].stamp);
+        slice[s].waiting[l] := false;
+      end;
     end;
+    FreeWalk(s);
   end;
 end;
 
@@ -547,7 +559,7 @@ ruleset s: SliceIndex do
   begin
     f := flight[slice[s].applied];
     slice[s].phase := PHASE_STARTED;
-    if f.kind = FENCE_ALL & slice[s].walk != WALK_FREE then
+    if f.kind = FENCE_ALL & slice[s].walk != WALK_FREE & slice[s].walk != WALK_HELD then
       slice[s].covered := true;
     end;
     if f.kind = FENCE_ADDR
@@ -571,7 +583,7 @@ ruleset s: SliceIndex do
     slice[s].phase = PHASE_PROBED
   ==>
   begin
-    if slice[s].walk != WALK_FREE then
+    if slice[s].walk != WALK_FREE & slice[s].walk != WALK_HELD then
       if slice[s].covered then
         for l: L1Index do
           if slice[s].waiting[l] then

@@ -80,7 +80,7 @@ stamp. A slice
 may instead treat as covered every walk with a read outstanding or done at the
 finish, which abandons more walks and is equally safe, provided NOCACHE is
 still marked at the start. A variant of the message model with that judgement
-passes (5,476,654 states).
+passed (5,476,654 states) before the output register was added to it.
 
 Retries and misses ahead of a slice
 -----------------------------------
@@ -178,13 +178,20 @@ steps is allowed.
    * - Home slice
      - One L2 entry, one MSHR entry with coalescing, one walk engine whose
        leaf read issues (memory samples the PTE then) and returns in separate
-       steps, one tracker entry for an orphaned read, start, probe and finish
-       of each fence, rule 2 at the L2, rule 3, abandon and restamp
+       steps, the walk unit's output register, one tracker entry for an
+       orphaned read, start, probe and finish of each fence, rule 2 at the
+       L2, rule 3, abandon and restamp
    * - Second slice
      - Counts and acknowledges fences only
    * - bsw_shoot
      - Sequence numbers, done when every target has acknowledged, the
        starvation guard holding back new fences
+
+A finished walk is judged at every finish until it is loaded into the output
+register, which can happen at any step (``WALK_HELD``). A held result is
+never judged or restamped. Misses still join it, and the MSHR takes it in one
+step and answers every waiter with the held stamp, so the L1 judges the fill
+by rule 1.
 
 The model checks four properties. The PTE version of every response the core
 takes is at least the version current at the acceptance of the last covering
@@ -193,7 +200,11 @@ waiting, or a second miss from one slot, is an error. A request is retried at
 most ``RETRY_LIMIT + FENCES_IN_FLIGHT`` times. From every state, a state with
 no fence in flight and every slot idle is reachable, so nothing deadlocks.
 
-What it leaves out: multi-level walks and the walk caches, G-stage and nested
+What it leaves out: the MSHR's mark that keeps misses from joining a WALK
+entry covered at an rs1 = x0 finish (a held result stays joinable after any
+fence), an L2 install after the MSHR takes a walk result (the model installs
+when the leaf read returns, unless NOCACHE is marked), multi-level walks and
+the walk caches, G-stage and nested
 translation, ASIDs, VMIDs, SPACE and contexts (so the old-root hazard of
 ASID reuse and rule 3's context check are only exercised as counts), page
 sizes and the scope of non-broadcast fences (an L1 outside a fence's scope
@@ -343,6 +354,20 @@ stood or with one of the decisions above removed. Each becomes a test.
      - Planned: a covering fence that finishes in the cycle before the
        load, in the load cycle, while the result waits and in the cycle it
        is taken
+   * - M9
+     - A miss stamped at or after a by-address fence joins a walk result
+       stamped before it that waits in the output register. The L1 drops the
+       fill by rule 1 and sends the miss again, a second retry for one fence.
+       In the trace the first retry is an L2 hit on the entry that the
+       model installs when the leaf read returns. In the RTL a rule-3 RETRY
+       for the same fence can take its place. With two fences the request is
+       retried four times, past ``RETRY_LIMIT + FENCES_IN_FLIGHT``. Found
+       with the output register added to the model.
+     - Open. A miss must not join a held result older than its own stamp
+     - Planned: ``dv/unit/slice/test_slice.py`` with a walk result held in
+       the output register behind a full fill queue across a by-address
+       fence of its page, then a miss of the page stamped with the fence.
+       Its answer must carry a stamp at or after the fence
 
 Running the models
 ------------------
@@ -352,12 +377,13 @@ with ``cc -O2 -mcx16`` and runs each with two threads and a limit of 300 s.
 It fails on any error, time-out or missing summary and prints the state count
 of each model. It is not part of CI.
 
-The run times below were measured with ``make model`` on two threads of a
-shared eight-core machine with a load average of 10 to 14. About two thirds
-of each run goes to the liveness proof, which follows the search. The slice
-pipeline model was run again with ``make model MODEL_THREADS=1`` after the
-output register of the walk unit was added to it. The message model, which
-did not change, took 182 s on one thread in that run.
+The figures below were measured on one thread (``make model
+MODEL_THREADS=1``) of a shared eight-core machine with a load average of 8 to
+10, after the output register was added to both models. The message model
+stops at counterexample M9, so ``make model`` fails and does not start the
+slice pipeline model, which was then run alone with the same commands. About
+two thirds of a passing run goes to the liveness proof, which follows the
+search.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -368,17 +394,40 @@ did not change, took 182 s on one thread in that run.
      - Rules fired
      - Run time
    * - Message model
-     - 5,890,800
-     - 29,549,645
-     - 175 s
+     - 9,380,184 when M9 was found
+     - 45,579,042
+     - 120 s, error
    * - Slice pipeline model
      - 571,452
      - 6,957,248
-     - 77 s, one thread
+     - 80 s, no error
+
+Two variants of the message model with the output register were run once by
+hand on one thread, outside ``make model``. Both found no error. With room
+for the extra retries of M9, the first finds no other error. The second
+keeps a miss stamped after a held result from joining it, as the MSHR must,
+and passes within the time limit of ``make model``.
+
+.. list-table:: Message model variants with the output register
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Variant
+     - States
+     - Rules fired
+     - Run time
+   * - Attempt bound raised to ``RETRY_LIMIT + 2 * FENCES_IN_FLIGHT``
+     - 10,689,495
+     - 52,887,129
+     - 352 s
+   * - A miss stamped after a held result waits until the MSHR takes it
+     - 7,080,287
+     - 35,300,197
+     - 246 s
 
 Two larger configurations were run once by hand, outside ``make model``,
-because they exceed its time limit. Both found no error. The slice pipeline
-run predates the output register of the walk unit.
+because they exceed its time limit. Both found no error. Both runs predate
+the output register of the walk unit.
 
 .. list-table:: Larger runs
    :header-rows: 1

@@ -341,8 +341,9 @@ flops. One path from it ends at the output register: the ``SEQ`` field of a
 result loaded in a finish cycle is the live sequence number of ``sf_msg``,
 selected in the engine by ``sf_finish_valid`` (``eng_judged``) in place of
 ``eng_stamp`` and passed through the result arbiter to the D input of
-``rsp_msg_q``. It carries no compare and ends at a flop, so it adds only
-multiplexers to the fence sequencer's output timing. The start judgement needs the live ``sf_msg``,
+``rsp_msg_q``. It carries no compare, and every path from an input to a flop
+of the unit has +511 ps or more after synthesis (see `Timing
+<walk-timing_>`_). The start judgement needs the live ``sf_msg``,
 because the copy can still hold the previous queue head in a start cycle, so
 each engine has two cover compares (``u_cover`` and ``u_cover_finish``).
 
@@ -928,7 +929,7 @@ on it in the same cycle.
      - ``bsw_mem`` drops an abandoned engine's read in the cycle of the
        abandon, the cycle in which the engine stops presenting it
    * - ``sf_start_valid`` and ``sf_finish_valid`` to ``walk_req_ready``
-     - A walk must be either in the MSHR or in an engine when a fence is
+     - No walk may be between the MSHR and an engine when a fence is
        judged, and the fence events are not known a cycle ahead, so no walk
        is dispatched in a start or finish cycle
 
