@@ -532,7 +532,7 @@ WALK is marked so that no later miss joins it, and its waiters are answered
 with the result of the walk. That is a RETRY when the walk unit abandons the
 walk at the same finish. When the result already waits in the walk unit's
 output register, the fence does not judge it, and the waiters get the result
-as loaded, an ENTRY stamped before the fence. The L2 does not install it
+as loaded, stamped before the fence. The L2 does not install such an ENTRY
 (rule 2), and the L1 drops it and sends the miss again (rule 1).
 
 A miss that arrives after a covering rs1=x0 fence has started, counted from
