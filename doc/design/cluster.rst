@@ -165,7 +165,9 @@ are ``01``, so numbers ahead of the count are never aged.
    * - ``aged`` of each ``bsw_slice``
      - The OR of ``l2_aged`` (park buffer and response queue),
        ``mshr_aged`` (the result being answered and the answer register) and
-       ``walk_aged`` (every busy engine), each a flop in its unit
+       ``walk_aged`` (the result in the walk unit's output register), each a
+       flop in its unit. The walk unit also checks its busy engines, but an
+       engine is restamped at every finish and never ages
 
 ``bsw_shoot`` registers the OR of all flags in ``shoot_aged_q``, the aged
 hold, which ``bsw_top`` also carries as ``top_aged_hold`` for the checker
@@ -433,7 +435,7 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
 checks the age of each stamp it holds, as the test plan describes.
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the
-checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
+cluster size, ``MSHR_ENTRIES`` and the checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
 ``CORE_STALL``, ``FENCE_LATENCY`` and ``LOST_COMPARES``. A testbench with a
 faster memory model can set them lower through the bind file, and
 ``FENCE_BOUND`` is ``(4 * NUM_HARTS + 4) * FENCE_LATENCY``.
