@@ -149,26 +149,50 @@ module bsw_mshr #(
   assign walk_rsp_ready = !eng_busy && mshr_fill_ready;
 
   // Fence judgment of entries that have no walk yet
+  localparam [BSW_FMSG_W-1:0] ADDR_FLAG = {{(BSW_FMSG_W - 1) {1'b0}}, 1'b1} << BSW_FMSG_USE_ADDR_BIT;
+  wire [BSW_FMSG_W-1:0] fence_context = sf_msg & ~ADDR_FLAG;
+  wire [N-1:0] fence_reach;
   wire [N-1:0] fence_cover;
   wire [N-1:0] abandon;
   wire [N-1:0] doom;
+  reg [N-1:0] shown_finish_q;
+  reg [IDX_W-1:0] shown_index_q;
 
   generate
     for (g = 0; g < N; g = g + 1) begin : g_judge
+      // Compare the context only, with the address flag cleared
       bsw_l2_cover_miss u_cover (
-          .cov_fence(sf_msg),
+          .cov_fence(fence_context),
           .cov_virt (ent_miss[g][BSW_MISS_VIRT_BIT]),
           .cov_vmid (ent_miss[g][BSW_MISS_VMID_LSB+:BSW_VMID_W]),
           .cov_asid (ent_miss[g][BSW_MISS_ASID_LSB+:BSW_ASID_W]),
-          .cov_hit  (fence_cover[g])
+          .cov_hit  (fence_reach[g])
       );
+      assign fence_cover[g] = fence_reach[g] && !sf_msg[BSW_FMSG_USE_ADDR_BIT];
       assign abandon[g] = sf_finish_valid && fence_cover[g] &&
                           (is_hold[g] || ((ent_state[g] == S_JOIN) && is_hold[ent_leader[g]]));
 
       // The walk unit abandons this walk too, so later misses must not join it
-      assign doom[g] = sf_finish_valid && fence_cover[g] && (ent_state[g] == S_WALK);
+      assign doom[g] = (ent_state[g] == S_WALK) &&
+                       ((sf_finish_valid && fence_cover[g]) || (shown_finish_q[g] && (shown_index_q == g)));
     end
   endgenerate
+
+  // No fence judges a result that waits in the walk unit's output register, so a finish of any
+  // fence form of its context marks its entry, whatever the fence's address. The mark is set a
+  // cycle late from flops, which keeps it off the walk_rsp_msg to mshr_fill_miss path. A miss
+  // stamped with the fence reaches P2 two cycles after the finish at the earliest.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_finish_q <= {N{1'b0}};
+    end else begin
+      shown_finish_q <= (sf_finish_valid && walk_rsp_valid) ? fence_reach : {N{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_rsp_valid) shown_index_q <= rsp_index;
+  end
 
   // P3 allocation: join a leader still walking, else lead a new walk
   wire [N-1:0] match_live = p3_match & is_lead;

@@ -67,9 +67,12 @@ bind bsw_mshr bsw_mshr_sva #(
     .mshr_alloc_valid(mshr_alloc_valid),
     .mshr_alloc_ready(mshr_alloc_ready),
     .sf_finish_valid (sf_finish_valid),
+    .sf_msg          (sf_msg),
     .free_ptr        (free_ptr),
     .is_free         (is_free),
     .free_count      (free_count),
     .ent_state       (ent_state),
+    .ent_miss        (ent_miss),
+    .ent_leader      (ent_leader),
     .rsp_waiters     (rsp_waiters)
 );

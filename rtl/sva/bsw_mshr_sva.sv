@@ -1,6 +1,7 @@
 // MSHR checker
 module bsw_mshr_sva #(
-    parameter MSHR_ENTRIES = 16
+    parameter MSHR_ENTRIES = 16,
+    parameter IDX_W = (MSHR_ENTRIES > 1) ? $clog2(MSHR_ENTRIES) : 1
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -13,10 +14,13 @@ module bsw_mshr_sva #(
     input logic                        mshr_alloc_valid,
     input logic                        mshr_alloc_ready,
     input logic                        sf_finish_valid,
+    input logic [      BSW_FMSG_W-1:0] sf_msg,
     input logic [    MSHR_ENTRIES-1:0] free_ptr,
     input logic [    MSHR_ENTRIES-1:0] is_free,
     input logic [BSW_MSHR_COUNT_W-1:0] free_count,
     input logic [                 2:0] ent_state       [MSHR_ENTRIES],
+    input logic [      BSW_MISS_W-1:0] ent_miss        [MSHR_ENTRIES],
+    input logic [           IDX_W-1:0] ent_leader      [MSHR_ENTRIES],
     input logic [    MSHR_ENTRIES-1:0] rsp_waiters
 );
 
@@ -24,8 +28,6 @@ module bsw_mshr_sva #(
 
   // The checker samples reset as data, beside the design's asynchronous use of it
   /* verilator lint_off SYNCASYNCNET */
-
-  localparam IDX_W = (MSHR_ENTRIES > 1) ? $clog2(MSHR_ENTRIES) : 1;
 
   // Walk requests hold until accepted; a fence finish may withdraw one it abandons
   a_walk_req_stable :
@@ -67,6 +69,87 @@ module bsw_mshr_sva #(
       walk_rsp_valid && walk_rsp_ready |-> int'(rsp_index) < MSHR_ENTRIES && walking[rsp_index[IDX_W-1:0]])
   else $error("bsw_mshr: walk result for entry %0d, which has no walk", rsp_index);
 
+  // Context of a miss that a fence of any form can cover, whatever its address
+  function automatic logic context_fenced(logic [BSW_FMSG_W-1:0] fence,
+                                          logic [BSW_MISS_W-1:0] miss);
+    logic virt;
+    logic vmid_match;
+    logic asid_match;
+    virt = miss[BSW_MISS_VIRT_BIT];
+    vmid_match = fence[BSW_FMSG_ALL_VMID_BIT] ||
+        (fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == miss[BSW_MISS_VMID_LSB+:BSW_VMID_W]);
+    asid_match = fence[BSW_FMSG_GSTAGE_BIT] || !fence[BSW_FMSG_USE_ASID_BIT] ||
+        (fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == miss[BSW_MISS_ASID_LSB+:BSW_ASID_W]);
+    return !fence[BSW_FMSG_NOP_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) && (!virt || vmid_match) &&
+        asid_match;
+  endfunction
+
+  // Track leaders whose shown result waited through a fence of their context, with the first such fence
+  wire [BSW_SEQ_W-1:0] fence_seq = sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+  logic [MSHR_ENTRIES-1:0] held_fenced;
+  logic [MSHR_ENTRIES-1:0] held_set;
+  logic [MSHR_ENTRIES-1:0] held_fenced_q;
+  logic [MSHR_ENTRIES-1:0] decided_fenced_q;
+  logic [BSW_SEQ_W-1:0] held_seq[MSHR_ENTRIES];
+  logic [BSW_SEQ_W-1:0] decided_seq_q[MSHR_ENTRIES];
+  logic [2:0] state_q[MSHR_ENTRIES];
+
+  always_comb begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      held_set[i] = sf_finish_valid && walk_rsp_valid && int'(rsp_index) == i && walking[i] &&
+          !held_fenced[i] && context_fenced(sf_msg, ent_miss[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_fenced <= '0;
+    end else begin
+      for (int i = 0; i < MSHR_ENTRIES; i++) begin
+        if (held_set[i]) held_fenced[i] <= 1'b1;
+        else if (!walking[i]) held_fenced[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Keep what was known in the cycle of each allocation decision, the finish cycle included
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (held_set[i]) held_seq[i] <= fence_seq;
+      decided_seq_q[i] <= held_fenced[i] ? held_seq[i] : fence_seq;
+    end
+    decided_fenced_q <= held_fenced | held_set;
+    held_fenced_q <= held_fenced;
+    state_q <= ent_state;
+  end
+
+  // The leader is no longer joinable from the second cycle after the finish, and no miss stamped
+  // at or after the fence joins it
+  localparam logic [2:0] STATE_JOIN = 3'd3;
+  for (genvar i = 0; i < MSHR_ENTRIES; i++) begin : g_held_fenced
+    wire [IDX_W-1:0] leader = ent_leader[i];
+    wire [BSW_SEQ_W-1:0] joiner_lead = ent_miss[i][BSW_MISS_SEQ_LSB+:BSW_SEQ_W] - decided_seq_q[leader];
+    a_held_fenced_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_fenced_q[i] && held_fenced[i] |-> ent_state[i] != STATE_WALK)
+    else
+      $error(
+          "bsw_mshr: entry %0d still joinable two cycles after a fence of its context finished", i
+      );
+    a_held_fenced_join :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ent_state[i] == STATE_JOIN && state_q[i] != STATE_JOIN && decided_fenced_q[leader] |->
+        joiner_lead[BSW_SEQ_W-1])
+    else
+      $error(
+          "bsw_mshr: entry %0d, stamped %0d, joined entry %0d after fence %0d finished while its result waited",
+          i,
+          ent_miss[i][BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+          leader,
+          decided_seq_q[leader]
+      );
+  end
+
   // Allocation takes a free entry
   a_free_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -83,6 +166,8 @@ module bsw_mshr_sva #(
   // Corner cases
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) is_free == '0);
+  c_held_fenced :
+  cover property (@(posedge clk) disable iff (!rst_n) held_fenced != '0);
   c_waiters_woken :
   cover property (@(posedge clk) disable iff (!rst_n)
       walk_rsp_valid && walk_rsp_ready && $countones(rsp_waiters) > 1);

@@ -645,11 +645,13 @@ MSHR_STATES = {name: int(code) for name, code in re.findall(
 
 
 class JoinWatch:
-    """Records every miss that joins a leader whose walk result is shown and not taken in the same cycle."""
+    """Records every miss that joins a leader whose walk result is shown and not taken in the same cycle, and the
+    state and leader of every entry when it is allocated."""
 
     def __init__(self, bench):
         self.bench = bench
         self.joins = []
+        self.allocs = []
         self.states = [MSHR_STATES["FREE"]] * PARAMS["MSHR_ENTRIES"]
         step = bench.step
 
@@ -666,6 +668,10 @@ class JoinWatch:
         shown = value(dut.walk_rsp_valid)
         shown_index = value(dut.walk_rsp_msg) & ((1 << sm.MSHR_FIELD_W) - 1)
         for index, state in enumerate(states):
+            if state != MSHR_STATES["FREE"] and self.states[index] == MSHR_STATES["FREE"]:
+                miss = MISS.unpack(value(mshr.ent_miss[index]))["id"]
+                self.allocs.append(dict(cycle=self.bench.cycle, id=miss, index=index, state=state,
+                                        leader=value(mshr.ent_leader[index])))
             if state != MSHR_STATES["JOIN"] or self.states[index] == MSHR_STATES["JOIN"]:
                 continue
             leader = value(mshr.ent_leader[index])
@@ -764,6 +770,98 @@ async def test_join_waiting_result(dut):
         bench.send_fence()
         await bench.drain()
     bench.finish("join waiting result")
+
+
+@cocotb.test()
+async def test_no_join_after_fence(dut):
+    """A fence of the page's context finishes, by address or by guest address, while the page's walk result waits
+    to be taken. A miss to the page stamped with that fence must then lead its own walk and get the new leaf, where
+    joining would hand it the result's older stamp and make the L1 drop it. A by-address fence of another ASID
+    leaves the result joinable."""
+    bench = SliceBench(dut, 37)
+    await bench.start()
+    bench.walker.nocache_rate = 0.0
+    bench.walker.count = 4
+    bench.walker.judge_presented = False
+    watch = JoinWatch(bench)
+    variants = [
+        ("SFENCE.VMA by address", CTX_A, dict(use_addr=1), True),
+        ("SFENCE.VMA by address and ASID", CTX_A, dict(use_addr=1, use_asid=1, asid=CTX_A.fields["asid"]), True),
+        ("HFENCE.VVMA by address", CTX_V, dict(virt=1, vmid=CTX_V.fields["vmid"], use_addr=1, type=1), True),
+        ("HFENCE.GVMA by guest address", CTX_V,
+         dict(virt=1, gstage=1, vmid=CTX_V.fields["vmid"], use_addr=1, type=2), True),
+        ("SFENCE.VMA by address in another ASID", CTX_A,
+         dict(use_addr=1, use_asid=1, asid=CTX_B.fields["asid"]), False),
+    ]
+    for round_index, (name, ctx, fence, covers) in enumerate(variants):
+        small = [bench.map_page(ctx, 0x6A0000 + 0x40 * round_index + 0x20 * k, SIZE_4K,
+                                0x3F00000 + 0x10 * round_index + k) for k in range(3)]
+        vpn = 0x6B0000 + 0x100 * round_index + 2
+        page = bench.map_page(ctx, vpn, SIZE_4K, 0x4000000 + round_index)
+        judged = len(bench.old_answers)
+        walks = bench.walker.walked.count(vpn)
+
+        # Hold the answers so that the page's walk result waits as shown, as in the join case
+        bench.fill_ready_rate = 0.0
+        bench.walker.fixed = {small[0].vpn: 3, small[1].vpn: 4, small[2].vpn: 5, vpn: 14}
+        for other_page in small:
+            bench.send_miss(ctx, other_page.vpn)
+        bench.send_miss(ctx, vpn)
+        await bench.cycles(30)
+        waiting = bench.walker.results[0] if bench.walker.results else None
+        assert waiting is not None and waiting["req"]["vpn"] == vpn and waiting.get("shown"), \
+            f"{name}: the walk result of {vpn:#x} is not waiting to be taken"
+
+        # Store a new leaf and finish the fence while the result waits
+        if covers:
+            page = bench.remap(page)
+        bench.send_fence(vpn=vpn, **fence)
+        while bench.fences or bench.unacked:
+            await bench.cycles(1)
+        assert bench.walker.results and bench.walker.results[0] is waiting, \
+            f"{name}: the walk result of {vpn:#x} was taken before the fence finished"
+        bench.log.info(f"round {round_index}, {name}: fence {bench.finished} finished with the result of "
+                       f"{vpn:#x} waiting, stamped {waiting['stamp']}")
+
+        # Send the miss with the fence's number and read its MSHR entry
+        joins, allocs = len(watch.joins), len(watch.allocs)
+        bench.send_miss(ctx, vpn)
+        miss = bench.misses[-1]["id"]
+        number = bench.misses[-1]["seq"]
+        for _ in range(20):
+            if any(entry["id"] == miss for entry in watch.allocs[allocs:]):
+                break
+            await bench.cycles(1)
+        entry = next((entry for entry in watch.allocs[allocs:] if entry["id"] == miss), None)
+        assert entry is not None, f"{name}: miss ID {miss} got no MSHR entry"
+        joined = [joiner for _, joiner in watch.joins[joins:]]
+        state = next(key for key, code in MSHR_STATES.items() if code == entry["state"])
+        bench.log.info(f"round {round_index}, {name}: miss ID {miss} numbered {number} took entry "
+                       f"{entry['index']} in {state}, leader {entry['leader']}")
+        if covers:
+            assert joined == [] and entry["state"] == MSHR_STATES["HOLD"] and entry["leader"] == entry["index"], \
+                f"{name}: miss ID {miss} joined the waiting result instead of leading a walk"
+        else:
+            assert joined == [miss], f"{name}: miss ID {miss} did not join the waiting result"
+
+        # Release the answers and judge every one by the slice model
+        bench.fill_ready_rate = 1.0
+        await bench.drain()
+        bench.walker.fixed = {}
+        old = [verdict for _, req, fill, verdict in bench.old_answers[judged:] if fill["id"] == miss]
+        walked = bench.walker.walked.count(vpn) - walks
+        if covers:
+            assert old == [], f"{name}: miss ID {miss} answered with a stamp older than its number ({old})"
+            assert walked == 2, f"{name}: {vpn:#x} walked {walked} times"
+        else:
+            assert old == ["used"], f"{name}: the L1 model judged the joined answer {old}"
+            assert walked == 1, f"{name}: {vpn:#x} walked {walked} times"
+
+        for other_page in small + [page]:
+            bench.unmap(other_page)
+        bench.send_fence(virt=ctx.fields["virt"], vmid=ctx.fields["vmid"], type=1 if ctx.fields["virt"] else 0)
+        await bench.drain()
+    bench.finish("no join after fence")
 
 
 @cocotb.test()
