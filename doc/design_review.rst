@@ -508,3 +508,20 @@ Walk output register
        test. Slice pipeline model with the output register (P6 in the
        fence protocol document). A fence finishing in each cycle around the
        register is planned
+   * - 2
+     - Harts 1 and 2 share SPACE and satp, and hart 0 has BCAST_EN 0. The
+       result of a walk for page P waits in the output register while the
+       MSHR cannot take it, and hart 0 stores a new leaf for P and finishes
+       SFENCE.VMA P, x0. The MSHR marked walks only for rs1=x0 forms, so a
+       miss from hart 2 stamped with the fence joins the waiting result.
+       The L2 drops the fill by rule 2, and a third hart's miss 24 cycles
+       later walks again, where Throughput and latency promises no
+       page-table read. If hart 0's own miss joins, its L1 drops the answer
+       and resends it, a retry that Answer bound does not allow.
+     - medium
+     - The MSHR marks the entry of the shown result, one cycle after the
+       finish of any fence form of its context, so no miss stamped with the
+       fence joins it and such a miss leads its own walk. The interface
+       states when a miss stops joining.
+     - ``a_held_fenced_mark`` and ``a_held_fenced_join``.
+       ``dv/unit/slice/test_slice.py`` test_no_join_after_fence

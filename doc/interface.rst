@@ -1191,8 +1191,9 @@ Fence and a miss, walk or fill of a covered translation
    waits in the walk unit's output register to be taken by the MSHR counts
    as such a fill. A fence that finishes while it waits neither abandons nor
    restamps it, and the result keeps the number it had when it was loaded
-   (see `Sequence-number limit`_). None of this is visible at the ports
-   except in the latency and in the context used.
+   (see `Sequence-number limit`_). A fence of its context stops later misses
+   from joining it (see Two misses to one page). None of this is visible at
+   the ports except in the latency and in the context used.
 
 Request retried by a fence
    A retried miss is sent again with the hart's context current at the retry,
@@ -1224,7 +1225,11 @@ Two misses to one page
    address space are joined and walked once. Each request is checked against
    its own access type and privilege. A request whose access the result does
    not satisfy, such as a write that needs D set, starts its own walk. Which
-   request is answered first is free.
+   request is answered first is free. A walk whose result waits to be taken
+   in its slice stops taking misses once a fence of its V, for V=1 its VMID,
+   and its ASID when the fence names one finishes at that slice, in any form
+   and whatever its address. A miss whose number includes that fence walks
+   again and gets a translation read after the fence.
 
 AtomicCompare against a concurrent store
    The AXI subordinate makes the compare and swap atomic. If another agent
@@ -1508,7 +1513,9 @@ A hit or a request without a walk is answered by cycle ``t + 2 + 16 * S``.
 
 A miss is retried for a fence that abandons its walk, or for an rs1 = x0
 fence that may cover its V, VMID and ASID and that started at its slice after
-the miss's count. Fences of other contexts can retry a request in two cases
+the miss's count. It is also retried when its answer was computed before a
+covering fence that its L1 applies first, because the L1 drops such a fill.
+Only a miss whose number is older than that fence can get such an answer. Fences of other contexts can retry a request in two cases
 only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
 and VMID, so a miss that waited across more than eight fences is retried for
 an older rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash,

@@ -222,7 +222,9 @@ Test files
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, a miss that joins
        a walk whose result waits to be taken and gets the result's older
-       stamp, which the L1 model uses or drops by rule 1, fill races on one
+       stamp, which the L1 model uses or drops by rule 1, a miss stamped with
+       a fence of its context that finished while the walk result waited,
+       which must lead its own walk, fill races on one
        row, global overlap, the fill and fence race, NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR, the order in which
        two parked misses and a new one take MSHR entries when one entry
@@ -624,6 +626,30 @@ its judgement.
        FenceFinishOnHeldResult fails where the finish met the second
        result in its first cycle at the port, which was still judged then.
 
+Join after a fence
+~~~~~~~~~~~~~~~~~~
+
+The case ``test_no_join_after_fence`` of ``dv/unit/slice/test_slice.py`` was
+run by hand against a deliberate test bug, the ``bsw_mshr.v`` of commit
+4029477 from before the mark on a shown result, in three copies of the tree.
+None of these changes is in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copy
+     - Result
+   * - Old ``bsw_mshr.v``, new checker
+     - ``a_held_fenced_mark`` fails two cycles after the first by-address
+       fence finishes, and the simulation stops
+   * - Old ``bsw_mshr.v``, new checker without ``a_held_fenced_mark``
+     - ``a_held_fenced_join`` fails when the miss stamped with the fence
+       joins the waiting result
+   * - Old ``bsw_mshr.v`` and old checker
+     - The miss stamped with the fence joins the waiting result in the
+       first round, and the case fails on its join check
+
 Cover points
 ------------
 
@@ -739,6 +765,10 @@ at the top level.
      - ``bsw_mshr_sva``
      - A walk result is taken for a leader with at least one joined miss,
        so the waiters are woken together
+   * - ``c_held_fenced``
+     - ``bsw_mshr_sva``
+     - A fence of a leader's context finishes while the leader's walk
+       result is shown and waits to be taken
    * - ``c_addr_fence_walk``
      - ``bsw_walk_engine_sva``
      - A by-address fence finishes while it covers a walk that has not
@@ -790,7 +820,8 @@ In the last run, ``dv/top/test_top_traffic.py`` (CoalescedMisses) hit
 also hit ``c_orphan_read``. ``dv/unit/slice/test_slice_range.py`` hits
 ``c_napot_after_fill``, ``c_napot_range_collision`` and
 ``c_fill_past_history``, which the join case of
-``dv/unit/slice/test_slice.py`` also hits.
+``dv/unit/slice/test_slice.py`` also hits. The no-join case of that file
+hits ``c_held_fenced``.
 Of the output-register properties, ``dv/top/test_top_fences.py`` hits
 ``c_rsp_load_finish``, ``c_rsp_load_abandon`` and ``c_rsp_back_to_back``.
 ``dv/top/test_top_walk_result.py`` hits ``c_rsp_load_finish``,

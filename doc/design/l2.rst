@@ -444,7 +444,8 @@ joins the leader and waits in JOIN. The P2 compare runs against every leader
 and against the miss allocated in the cycle before, and P3 takes the free
 entry named by a one-hot pointer in flops. A leader stays in WALK until the
 MSHR takes its walk result, so a miss can join a walk whose result is
-already presented and waits to be taken. The joined miss is answered with
+already presented and waits to be taken, until a fence of the walk's context
+finishes (see `Fence sequencing`_). The joined miss is answered with
 that result and its FILL_SEQ, which can then be older than the miss's own
 number. The L1 checks such a fill against more fences, or drops it and sends
 the miss again when it is more than 8 fences behind.
@@ -531,6 +532,26 @@ is answered FILL_RETRY with the finished count as FILL_SEQ. A covered entry in
 WALK is marked so that no later miss joins it, and its waiters are answered
 by the RETRY result of the walk.
 
+No fence judges a result that waits in the walk unit's output register, so
+the MSHR also marks the entry that the shown result names when a fence of the
+entry's V, VMID and ASID finishes, in any form and whatever its address. The
+waiters already joined get the result as it is. A miss stamped with the fence
+leads a new walk instead of getting the result's older FILL_SEQ, which its L1
+would drop by rule 1 when it has applied the fence. Fences of other contexts
+leave the result joinable.
+
+The mark is set in the cycle after the finish from ``shown_finish_q`` and
+``shown_index_q``, which hold the finish, the context compare and the index
+of the shown result. Setting it from ``walk_rsp_msg`` in the finish cycle
+would load the index bits that select ``mshr_fill_miss``, the MSHR's worst
+path, and cost about 40 ps after synthesis. A miss stamped with the fence
+reaches P2 two cycles after the finish at the earliest, when the mark is
+already in the entry state. The fence address is not compared, because that
+would need the VPN of the shown entry, selected by the same index bits. A
+by-address fence of the same context to another page therefore marks the
+entry as well, and a miss to the page that arrives while the result waits
+walks a second time.
+
 A miss that arrives after a covering rs1=x0 fence has started, counted from
 its BSW_MISS_SEQ, is retried instead of walked (rule 3). The fences in the
 filter history are compared in full. When more than 8 fences separate the miss
@@ -585,6 +606,11 @@ Checkers
    * - MSHR
      - No walk request is accepted in a finish cycle, results name an entry
        with a walk, the free pointer names one free entry
+   * - Held result and fence
+     - An entry whose shown result waited through the finish of a fence of
+       its context is out of WALK from the second cycle after the finish
+       (``a_held_fenced_mark``), and no miss stamped with that fence or a
+       later one joins it (``a_held_fenced_join``)
 
 The L2 checker also covers a NAPOT install that takes the P0 slot while a new
 miss waits (``c_napot_over_lookup``), a fill held back for a lookup by
@@ -710,6 +736,14 @@ fixed seed, and every case passes.
        answer must carry the leader's FILL_SEQ, and the L1 model must use it
        after 1 or 8 fences and drop it after 9 or after the covering fence.
        A fifth round joins a fault result after 3 fences.
+   * - no join after fence
+     - A new leaf is stored and a fence finishes while the page's walk result
+       waits to be taken: SFENCE.VMA by address with and without ASID,
+       HFENCE.VVMA by address and HFENCE.GVMA by guest address. A miss to
+       the page stamped with the fence must then take an MSHR entry as a
+       leader (read from the entry states), walk the page again and get no
+       answer stamped before its number. A by-address fence of another ASID
+       must leave the join in place, and the joined answer must be used.
    * - row fills
      - Eight pages of one row refilled after each ASID fence
    * - row overlap race
