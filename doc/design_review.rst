@@ -508,15 +508,26 @@ Walk output register
      - ``a_rsp_hold``, ``a_rsp_load_stamp``, ``a_rsp_load_retry``,
        ``a_rsp_aged`` and ``u_age_output_sva`` in every slice and top-level
        test. Slice pipeline model with the output register (P6 in the
-       fence protocol document). A fence finishing in each cycle around the
-       register is planned
+       fence protocol document). ``dv/top/test_top_walk_result.py`` finishes
+       a covering fence in the cycle before a result is loaded, while it is
+       held and in the cycle it is taken
    * - 2
-     - A miss stamped at or after a covering fence joins a result stamped
-       before it that waits in the output register, and the L1 drops the
-       fill and walks again
+     - Harts 1 and 2 share SPACE and satp, and hart 0 has BCAST_EN 0. The
+       result of a walk for page P waits in the output register while the
+       MSHR cannot take it, and hart 0 stores a new leaf for P and finishes
+       SFENCE.VMA P, x0. The MSHR marked walks only for rs1=x0 forms, so a
+       miss from hart 2 stamped with the fence joins the waiting result.
+       The L2 drops the fill by rule 2, and a third hart's miss 24 cycles
+       later walks again, where Throughput and latency promises no
+       page-table read. If hart 0's own miss joins, its L1 drops the answer
+       and resends it, a retry that Answer bound does not allow.
      - medium
-     - Fix in ``bsw_mshr`` in progress
-     - M9 of the fence protocol document
+     - The MSHR marks the entry of the shown result, one cycle after the
+       finish of any fence form of its context, so no miss stamped with the
+       fence joins it and such a miss leads its own walk. The interface
+       states when a miss stops joining.
+     - ``a_held_fenced_mark`` and ``a_held_fenced_join``.
+       ``dv/unit/slice/test_slice.py`` test_no_join_after_fence
    * - 3
      - An rs1 = x0 fence finishes while the result of a covered walk waits in
        the output register. The L2 document said that the waiters of the
@@ -526,8 +537,8 @@ Walk output register
      - The L2 document gives both outcomes. The L2 does not install the held
        ENTRY (rule 2) and the L1 drops it (rule 1).
      - Message model with the held result (M9 in the fence protocol
-       document). ``c_rsp_held_finish`` in ``bsw_walk_sva`` has not been hit
-       by a test yet
+       document). ``c_rsp_held_finish`` in ``bsw_walk_sva``, hit by
+       ``dv/top/test_top_walk_result.py``
    * - 4
      - The walk document said that a walk is always in the MSHR or in an
        engine when a fence is judged, so none is missed. A result in the
