@@ -579,8 +579,11 @@ Walk output register
        and relies on L1 rule 1.
      - medium
      - The model holds the result in a state of its own that no finish
-       judges or restamps, joinable until the MSHR takes it. It finds M9.
-     - ``make model`` (fails with M9 until the MSHR fix lands)
+       judges or restamps. Without the MSHR's mark it finds M9. With the
+       mark, set at the finish of any fence of the result's context, it
+       passes.
+     - ``make model`` (message model with the held result and the mark,
+       7,242,938 states)
    * - 9
      - The breakdown of the answer bound counted the path without waiting
        as 15 cycles, without the output register's cycle on every walk

@@ -63,6 +63,7 @@ type
     data_version: Version;
     stamp: Seq;
     covered: boolean;
+    marked: boolean;
     orphans: 0..TRACKER;
   end;
 
@@ -240,6 +241,14 @@ begin
   undefine slice[s].data_version;
   undefine slice[s].stamp;
   slice[s].covered := false;
+  undefine slice[s].marked;
+end;
+
+-- A miss that would join a marked held result stays in the net until the MSHR takes it.
+function JoinsMarked(s: SliceIndex; stamp: Seq): boolean;
+begin
+  return slice[s].walk = WALK_HELD & slice[s].marked
+         & !slice[s].l2_valid & !MissOutrun(s, stamp);
 end;
 
 function Starving(): boolean;
@@ -459,6 +468,7 @@ ruleset l: L1Index do
   rule "slice takes miss"
     l1[l].slot = SLOT_MISS_NET
     & SeqGap(SliceFinished(HOME), l1[l].seq) < SEQ_HALF
+    & !JoinsMarked(HOME, l1[l].seq)
   ==>
   var s: SliceIndex;
   var stamp: Seq;
@@ -523,9 +533,10 @@ ruleset s: SliceIndex do
   begin
     slice[s].walk := WALK_HELD;
     slice[s].covered := false;
+    slice[s].marked := false;
   end;
 
-  -- Misses join until the MSHR takes the result, and every waiter gets the held stamp.
+  -- Answer every waiter with the held stamp
   rule "MSHR takes held result"
     slice[s].walk = WALK_HELD
   ==>
@@ -579,28 +590,38 @@ ruleset s: SliceIndex do
     slice[s].phase := PHASE_PROBED;
   end;
 
-  rule "slice fence finish"
-    slice[s].phase = PHASE_PROBED
-  ==>
-  begin
-    if slice[s].walk != WALK_FREE & slice[s].walk != WALK_HELD then
-      if slice[s].covered then
-        for l: L1Index do
-          if slice[s].waiting[l] then
-            SendFill(s, l, FILL_RETRY, 0, FlightSeq(slice[s].applied));
-            slice[s].waiting[l] := false;
-          end;
-        end;
-        if slice[s].walk = WALK_READ then
-          slice[s].orphans := slice[s].orphans + 1;
-        end;
-        FreeWalk(s);
-      else
-        slice[s].stamp := FlightSeq(slice[s].applied);
+  -- A no-op fence at the slice is either of another context, which leaves a held result
+  -- joinable, or a by-address fence of its context to another page, which marks it.
+  ruleset other_page: boolean do
+    rule "slice fence finish"
+      slice[s].phase = PHASE_PROBED
+      & (!other_page
+         | (flight[slice[s].applied].kind = FENCE_NOP & slice[s].walk = WALK_HELD))
+    ==>
+    begin
+      if slice[s].walk = WALK_HELD
+         & (other_page | flight[slice[s].applied].kind != FENCE_NOP) then
+        slice[s].marked := true;
       end;
+      if slice[s].walk != WALK_FREE & slice[s].walk != WALK_HELD then
+        if slice[s].covered then
+          for l: L1Index do
+            if slice[s].waiting[l] then
+              SendFill(s, l, FILL_RETRY, 0, FlightSeq(slice[s].applied));
+              slice[s].waiting[l] := false;
+            end;
+          end;
+          if slice[s].walk = WALK_READ then
+            slice[s].orphans := slice[s].orphans + 1;
+          end;
+          FreeWalk(s);
+        else
+          slice[s].stamp := FlightSeq(slice[s].applied);
+        end;
+      end;
+      slice[s].applied := slice[s].applied + 1;
+      slice[s].phase := PHASE_IDLE;
     end;
-    slice[s].applied := slice[s].applied + 1;
-    slice[s].phase := PHASE_IDLE;
   end;
 end;
 

@@ -76,11 +76,14 @@ context. The slice judges its walks and waiting MSHR entries in the
 ``sf_finish_valid`` cycle. A covered one is abandoned, its outstanding read is
 orphaned, and each waiter receives RETRY. The others are restamped. A walk
 result in the output register is neither, and rules 1 and 2 judge it by its
-stamp. A slice
-may instead treat as covered every walk with a read outstanding or done at the
-finish, which abandons more walks and is equally safe, provided NOCACHE is
-still marked at the start. A variant of the message model with that judgement
-passed (5,476,654 states) before the output register was added to it.
+stamp. After a fence of its context has finished, in any form, the MSHR lets
+no further miss join that result, so a miss stamped with the fence leads a
+walk of its own (L2 TLB, MSHR and slice fence sequencing, section Fence
+sequencing). A slice may instead treat as covered every walk with a read
+outstanding or done at the finish, which abandons more walks and is equally
+safe, provided NOCACHE is still marked at the start. A variant of the message
+model with that judgement passed (5,476,654 states) before the output
+register was added to it.
 
 Retries and misses ahead of a slice
 -----------------------------------
@@ -178,9 +181,9 @@ steps is allowed.
    * - Home slice
      - One L2 entry, one MSHR entry with coalescing, one walk engine whose
        leaf read issues (memory samples the PTE then) and returns in separate
-       steps, the walk unit's output register, one tracker entry for an
-       orphaned read, start, probe and finish of each fence, rule 2 at the
-       L2, rule 3, abandon and restamp
+       steps, the walk unit's output register and the MSHR's mark on its
+       result, one tracker entry for an orphaned read, start, probe and
+       finish of each fence, rule 2 at the L2, rule 3, abandon and restamp
    * - Second slice
      - Counts and acknowledges fences only
    * - bsw_shoot
@@ -189,9 +192,25 @@ steps is allowed.
 
 A finished walk is judged at every finish until it is loaded into the output
 register, which can happen at any step (``WALK_HELD``). A held result is
-never judged or restamped. Misses still join it, and the MSHR takes it in one
-step and answers every waiter with the held stamp, so the L1 judges the fill
-by rule 1.
+never judged or restamped. The MSHR takes it in one step and answers every
+waiter with the held stamp, so the L1 judges the fill by rule 1.
+
+Misses join a held result until a fence of its context finishes at the slice.
+The finish of a by-address or rs1 = x0 fence marks the result. The finish of
+a no-op fence, which does not cover the page, is taken in two ways: as a
+fence of another context, which leaves the result joinable, and as a
+by-address fence of the same context to another page, which marks it. The
+RTL sets the mark one cycle after the finish, before a miss stamped with the
+fence can reach P2. The model has no cycles, so the finish and the mark are
+one step. A miss that was taken before the mark keeps its place among the
+waiters.
+
+A miss that would join a marked result instead stays in the network until
+the MSHR has taken the result, and is then taken as a new miss. An L2 hit or
+a rule-3 RETRY is answered at once as before. In the RTL such a miss leads a
+walk of its own, which can run beside the held result. The model has one walk
+engine, so it runs that walk after the held result has gone, with a stamp
+and a PTE sample at least as new.
 
 The model checks four properties. The PTE version of every response the core
 takes is at least the version current at the acceptance of the last covering
@@ -200,11 +219,10 @@ waiting, or a second miss from one slot, is an error. A request is retried at
 most ``RETRY_LIMIT + FENCES_IN_FLIGHT`` times. From every state, a state with
 no fence in flight and every slot idle is reachable, so nothing deadlocks.
 
-What it leaves out: the MSHR's mark that keeps misses from joining a WALK
-entry covered at an rs1 = x0 finish (a held result stays joinable after any
-fence), an L2 install after the MSHR takes a walk result (the model installs
-when the leaf read returns, unless NOCACHE is marked), multi-level walks and
-the walk caches, G-stage and nested
+What it leaves out: a second walk running beside a held result (see above),
+the cycle between a finish and the MSHR's mark, an L2 install after the MSHR
+takes a walk result (the model installs when the leaf read returns, unless
+NOCACHE is marked), multi-level walks and the walk caches, G-stage and nested
 translation, ASIDs, VMIDs, SPACE and contexts (so the old-root hazard of
 ASID reuse and rule 3's context check are only exercised as counts), page
 sizes and the scope of non-broadcast fences (an L1 outside a fence's scope
@@ -363,11 +381,9 @@ stood or with one of the decisions above removed. Each becomes a test.
        for the same fence can take its place. With two fences the request is
        retried four times, past ``RETRY_LIMIT + FENCES_IN_FLIGHT``. Found
        with the output register added to the model.
-     - Open. A miss must not join a held result older than its own stamp
-     - Planned: ``dv/unit/slice/test_slice.py`` with a walk result held in
-       the output register behind a full fill queue across a by-address
-       fence of its page, then a miss of the page stamped with the fence.
-       Its answer must carry a stamp at or after the fence
+     - The MSHR marks a held result when a fence of its context finishes,
+       so no later miss joins it
+     - ``dv/unit/slice/test_slice.py`` test_no_join_after_fence
 
 Running the models
 ------------------
@@ -377,13 +393,15 @@ with ``cc -O2 -mcx16`` and runs each with two threads and a limit of 300 s.
 It fails on any error, time-out or missing summary and prints the state count
 of each model. It is not part of CI.
 
-The figures below were measured on one thread (``make model
-MODEL_THREADS=1``) of a shared eight-core machine with a load average of 8 to
-10, after the output register was added to both models. The message model
-stops at counterexample M9, so ``make model`` fails and does not start the
-slice pipeline model, which was then run alone with the same commands. About
-two thirds of a passing run goes to the liveness proof, which follows the
-search.
+The figures below were measured in one run of ``make model
+MODEL_THREADS=1`` on a shared eight-core machine with a load average of about
+5, with the output register in both models and the MSHR's mark in the
+message model. Both models passed. About two thirds of a passing run goes to
+the liveness proof, which follows the search. The message model takes most of
+its time limit, so a more heavily loaded machine can push it past the limit.
+A copy of the message model in which by-address finishes do not mark the held
+result was run once by hand with the same settings. It finds M9 again after
+8,356,370 states and 121 s.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -394,19 +412,19 @@ search.
      - Rules fired
      - Run time
    * - Message model
-     - 9,380,184 when M9 was found
-     - 45,579,042
-     - 120 s, error
+     - 7,242,938
+     - 36,208,716
+     - 262 s, no error
    * - Slice pipeline model
      - 571,452
      - 6,957,248
-     - 80 s, no error
+     - 84 s, no error
 
-Two variants of the message model with the output register were run once by
-hand on one thread, outside ``make model``. Both found no error. With room
-for the extra retries of M9, the first finds no other error. The second
-keeps a miss stamped after a held result from joining it, as the MSHR must,
-and passes within the time limit of ``make model``.
+Before the mark was added, two variants of the message model with the output
+register were run once by hand on one thread, outside ``make model``. Both
+found no error. With room for the extra retries of M9, the first finds no
+other error. The second keeps a miss stamped after a held result from joining
+it.
 
 .. list-table:: Message model variants with the output register
    :header-rows: 1
