@@ -2246,10 +2246,3 @@ The items below are not tested yet.
      - The fence invariant and exactly-once answers on ``bsw_top_formal``
        to a depth that holds a nested walk with its A/D update and a fill,
        and the items under "Limitations" in `Formal proofs`_.
-   * - Late join of a held walk result (M9 of the fence protocol document)
-     - A slice case that holds a walk result in the output register behind
-       a full fill queue across a by-address fence of its page, then sends a
-       miss of the page stamped with the fence. Its answer must carry a
-       stamp at or after the fence. The current MSHR lets such a miss join
-       the held result, so the case is expected to fail until the MSHR is
-       fixed.
