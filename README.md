@@ -99,6 +99,13 @@ configuration is named.
   ASIDs and across VMIDs, G-stage write protection, a split superpage fenced
   by its base, a stream of by-address HFENCE.GVMA, and an HFENCE.GVMA that
   write-protects a guest table page while A/D updates are in flight.
+- Walk results that wait for the MSHR in the walk unit's output register
+  keep the stamp they were loaded with, and the L2 and the L1 judge them by
+  it. `dv/top/test_top_walk_result.py` finishes a covering fence in the
+  cycle before a result is loaded, while it is held with the MSHR not
+  ready, and in the cycle it is taken. Once a fence of its context finishes,
+  a held result takes no more joins, so a miss stamped with that fence walks
+  again (`test_no_join_after_fence` in `dv/unit/slice/test_slice.py`).
 - Global translations shared by the harts of one SPACE, checked against a
   reference model that shares them.
 - The fence and fill cases found by the Murphi message model.
@@ -113,7 +120,11 @@ configuration is named.
   and MSHR (`dv/unit/slice`), of the memory port (`dv/unit/mem`) and of the
   permission check.
 
-The reference model in `dv/model` predicts every response. As the second
+The reference model in `dv/model` predicts every response. Its scoreboard
+judges each fence by the forms and coverage of the interface specification,
+over both stages of a combined translation, and accepts a walk under an
+older root of the same ASID or VMID until a covering fence is done
+(`dv/env/test_scoreboard.py`). As the second
 reference, Spike (the PyPI package `spike`, which needs `dtc` from Debian's
 `device-tree-compiler`) runs the model's single-stage images, and QEMU
 (`qemu-system-riscv64` from Debian's `qemu-system-misc`) runs the two-stage
@@ -341,11 +352,11 @@ laid-out counts from the runs below.
 
 | Unit | Full size (cells, `make synth`) | Laid out at (`SYN_PARAMS`) | Cells | Why this size |
 |---|---|---|---|---|
-| `bsw_l1` | 59,863 (`ENTRIES 48`), 46,839 (`ENTRIES 32`) | `ENTRIES 16` | 34,785 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
+| `bsw_l1` | 59,179 (`ENTRIES 48`), 46,839 (`ENTRIES 32`) | `ENTRIES 16` | 34,785 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
 | `bsw_net` | 55,323 | `NUM_L1 8` | 30,729 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
 | `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
-| `bsw_l2` | 142,542 (before the fence short forms) | its bank array `bsw_l2_sa` at `L2_WAYS 2` | 33,627 | The smallest legal `bsw_l2` with its `fakeram7_64x256` macros (`L2_WAYS 2 L2_CAM 4`) has 63,580 cells, and `L2_ROWS` must stay 64 for the macros. The bank array alone keeps the four macros, the row interlock, the range clear and the tag compare of two ways |
-| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,378, 28,910, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
+| `bsw_l2` | 204,089 | its bank array `bsw_l2_sa` at `L2_WAYS 2` | 33,627 | The smallest legal `bsw_l2` with its `fakeram7_64x256` macros (`L2_WAYS 2 L2_CAM 4`) has 63,580 cells, and `L2_ROWS` must stay 64 for the macros. The bank array alone keeps the four macros, the row interlock, the range clear and the tag compare of two ways |
+| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,555, 31,245, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
 
 Inputs that go straight to a flop need about 150 ps of padding at the slow
 corner once the clock tree is in, because the external delay is taken from the
@@ -416,20 +427,17 @@ with 4 threads (4.3 GB peak).
 | Layout has finished for `bsw_regs`, `bsw_mem` and `bsw_shoot` only, after two runs of every unit | The second run of each other unit shared the machine with the tests and proofs of other work and ran at a third of its usual speed, so it was stopped before the end of detailed route, and the detailed route of `bsw_mshr` was killed by the memory limit. `bsw_shoot` finished and met every figure. Best figures of the others, worst setup slack at the slow corner: `bsw_mshr` -15.5 ps after global route, `bsw_l1` (`ENTRIES 16`) +1.4 ps after global route, `bsw_walk` -113.7 ps after global route, `bsw_net` (`NUM_L1 8`) +0.02 ps and `bsw_pwc` (`PWC_ENTRIES 16`) +0.01 ps after clock tree synthesis, and the L2 bank array `bsw_l2_sa` (`L2_WAYS 2`) -305.7 ps after placement (see Layout). No other unit has reached every net routed with its slack known. |
 | Failing paths in layout | `bsw_walk` misses setup by 113.7 ps after global route on its path from input to output, from the fence message `sf_msg` through an engine's cover compare to `walk_rsp_msg`, which gets 617 ps between the two 30% port budgets. It needs a register at the unit boundary (the result message or the fence message), which changes the cycle in which a fence meets a finishing walk and was not done. `bsw_mshr` misses by 15.5 ps from an engine mask flop to the `mshr_rsp_msg` register, after global route, before detailed route's repair (in `bsw_shoot` a path of -15.0 ps after global route was repaired in detailed route). In the slice these paths run between registers of neighbouring units, and the slice alone has +143.7 ps after synthesis. |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
-| The joined full-size netlist predates the last L2 changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2 and the park wake count on `mshr_free_count` came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
-| Paths to watch after placement | The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
+| The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
+| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). The least slack among them is in `bsw_mshr`, from `walk_rsp_msg` to `mshr_fill_miss` (+127.4 ps in 11 levels at full size, `make sta`). The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. A busy L1 slot reports its count from acceptance until the answer, so while a slice is saturated with walks the hold stays raised for most of a fence stream. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, 160 local fences of an unused ASID) the hold was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and the fences that met it reached done up to 2,412, 2,253 and 4,056 cycles after acceptance. Without the cycles of the hold, every fence was done within 33 cycles of its presentation, against 258 from the interface specification (Fence wait and recovery). |
-| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (14,100 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,665 cycles after the release. A third case holds misses 64 fences in the network itself. |
-| A miss that joins a walk whose result waits to be taken gets the result's older FILL_SEQ, and no slice case covers it | A leader can be joined until the MSHR takes its result, so the joiner's answer can carry a FILL_SEQ older than its own number. The L1 checks such a fill against more fences or drops it, and the interface counts the kept-translation exception from the walk's end. The slice testbench rejects any answer stamped older than its miss's number, so that check must be relaxed before a case of this join can be added. |
-| No checker asserts the 77-fence bound of a fill at the L2 pipeline | The interface derives it: at most 70 behind when the MSHR takes the result, one fence in progress, and six starts before P1. The walk engine's age checker asserts less than 96 while the result waits, but nothing measures the gap in P1. |
-| Rule 3 for a V=0 miss and a V=0 fence of another VMID has no case | The RTL ignores the VMID for V=0 in the full and short-form lookup compares. The slice case covers this for fills only. |
-| The 64 cycles of `Ttry` in the answer bound are not broken down, and its arrival-order premise is not argued beyond the slice | A head parked ahead of its slice makes later misses park, and with the park buffer full `miss_ready` stays low until the slice finishes up to four fences. It has not been shown that this wait fits in the 64 cycles. Nor is it shown that the network's arbitration of misses held while `miss_ready` is low and the round-robin over HOLD entries, which can grant a newer entry first, keep the `ceil((M - 1) / E)` walks. No full-size case breaks the bound. |
-| The reference model is too strict on root changes and too lenient on HFENCE.GVMA | It tries walks only under the request's own contexts, while the interface lets old-root entries under the same ASID or VMID serve requests until the fence is done (no false failure was seen). It judges fences stage by stage, so it would accept a stale VS-stage value after an HFENCE.GVMA without an address, which the interface says covers every V=1 translation of the VMID. Only `hyper_gvma` in `dv/top/test_top_hyper.py` checks that removal directly, and the rule that faults are never cached is checked only by directed cases. |
-| Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer in the guest rewrite tests was 3,326 cycles (`dv/top/test_top_hyper.py`, seed 7, memory latency 30 to 90 cycles, after a reset) and 2,020 cycles at seed 1, far inside the answer bound. It looks like queueing of nested walks on the two walk engines of a reduced slice and was not investigated further. |
+| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (23,372 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,565 cycles after the release. A third case holds misses 64 fences in the network itself. |
+| Rule 3 for V=0 lookups against another VMID has no slice case | `AsidReuseOtherVmid` in `dv/top/test_top_fences.py` checks V=0 requests against V=0 fences of another VMID end to end, and fails with rule 3 removed from a copy of the RTL. The L1 and `bsw_shoot` send VMID 0 in every V=0 miss and fence, so a slice that compared the VMID for V=0 lookups would also pass it. The slice cases cover this for fills only. |
+| Few direct checks of the broad guest fences | Only `GvmaRemovesGuestEntries` in `dv/top/test_top_hyper.py` and `GvmaCoversVsPointer` in `dv/top/test_top_review.py` fence VS-stage changes with HFENCE.GVMA alone, and the rule that faults are never cached is checked only by directed cases. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` has not been run since the model's fence judgement was made exact. |
+| Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py`, seed 7, 4,006 at seed 1), far inside the answer bound. The miss tracer (`BSW_MISS_TRACE=1`, see the test plan) breaks it down into waits for an L1 miss slot (384 cycles), the network while the park buffer was full (870), the park buffer (1,043), the MSHR for one of the two walk engines (1,462), six memory reads (396) and the walk itself, after a first walk was abandoned by a by-address HFENCE.GVMA of its VMID, which the interface allows. Every wait is queueing for the two walk engines of a reduced slice or memory latency. |
 | The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, short of a fence with a nested walk | `make formal` checks the formal top (one hart with its two L1s, two slices, one walk engine) for 14 cycles after reset. Outside CI, with every ready high and memory and PMA/PMP answering in every cycle, the deepest runs reached 17 cycles with free stimulus (`top deep`) and 24 cycles with only one request, one fence and nested Sv39 contexts (`top nest`), with steps past 20 taking several minutes each. No run with a fence, a complete nested walk with its A/D update and a fill was found in the first 63 cycles even with the stimulus at its earliest (`top timed`), and none has been found at any depth. No check therefore reaches the depth that the requirements ask for, and the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. |
 | Single match in the L2 banks is not proved | `make formal` checks the banks only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches. For the banks, the lemmas that would make the check inductive are written, and their twins run in every top-level test. The port rules of the banks are proved on the formal top (`top_match match`) and the row lemmas on `bsw_l2_sa` (`l2_sa lemmas`). The induction step with the entry lemmas and the pair check (`l2_sa ind`, run by hand) was stopped unfinished after 21 minutes of CPU time, and `abc pdr` did not converge with or without lemmas. No counterexample to induction was found. |
 | The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of one fixed seed each and do not have that hold. |
