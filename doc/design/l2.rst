@@ -650,7 +650,8 @@ Placement and routing have not been run. They were taken before the aged flags
 of the L2, MSHR and walk engines, the NAPOT range clear (7 flops and one
 comparator per bank entry), ``look_due``, the short forms of old fences (1,664
 flops) with their two 128-entry compares in P1 and P2, the wake count of the
-park buffer and the split of the walk engine were added. The slice netlist of
+park buffer, the split of the walk engine, the walk unit's output register
+and the MSHR's held-result mark were added. The slice netlist of
 the full-size top in the README had the aged flags of the MSHR and walk
 engines and none of the others, and the slice has not been synthesized since
 then. The port budgets are those of ``syn/constraint.sdc``, so a path that
@@ -676,10 +677,16 @@ ends at an output has only 70 % of the period.
 The worst path runs from the fence queue read pointer through the queue head,
 the slot choice (fence probe, fill and parked miss) and ``new_ok``
 to ``miss_ready``. The register-to-register path starts at the same pointer.
-The queue head is ``sf_msg`` while the fence unit is idle, so the path
-continues through the fence cover compare of a walk engine and
-``mem_req_abandon`` into the AW and W registers of ``bsw_mem``. These two paths
-are the first to check after placement.
+The queue head is ``sf_msg`` while the fence unit is idle, so in that netlist
+the path continued through the fence cover compare of a walk engine and
+``mem_req_abandon`` into the AW and W registers of ``bsw_mem``. The walk unit
+now judges a finish from a registered copy of ``sf_msg``, so that part of the
+path ends at a flop in the walk unit.
+
+Of the slice's units, the MSHR has been laid out alone, on the RTL before the
+held-result mark. Every net was routed without a DRC violation, and setup
+missed by 55.0 ps at the slow corner on the path from ``mshr_look_msg``
+through the page compare into ``p3_match`` (see the README).
 
 The hold figure is for information only. The worst hold failure is smaller
 than the 50 ps clock uncertainty, which is charged to hold checks too, and hold
