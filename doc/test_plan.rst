@@ -1261,39 +1261,38 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last ``.ci/run`` ran on an 8-core machine with ``BSW_JOBS=4``, while
-layout runs and syntheses shared the machine (load average 10 to 20). It
-passed every target in 4,878 s, with 177 tests passed and 4 expected failures
-(the known QEMU deviations). The run before it, with ``BSW_JOBS=8`` on the
-tree before the guest rewrite tests, the pipeline counterexample cases and
-the L2 bank lemmas, took 2,410 s.
+The last ``.ci/run`` ran on an 8-core machine with ``BSW_JOBS=8`` and
+nothing else running. It passed every target in 2,098 s, with 207 tests
+passed and 4 expected failures (the known QEMU deviations). An earlier run
+with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
+4,878 s on a tree with 177 tests.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 18 54
 
    * - Target
-     - Time (8 cores, 4 jobs, shared)
+     - Time (8 cores, 8 jobs)
      - Note
    * - ``lint``
-     - 204 s
+     - 117 s
      -
    * - ``test``
-     - 2,381 s
+     - 984 s
      - The full-size build and the serial full-size run of
        ``dv/top/test_top_perf.py`` set the length
    * - ``elab``
-     - 174 s
+     - 137 s
      -
    * - ``coverage``
      - 3 s
      -
    * - ``formal``
-     - 212 s
+     - 118 s
      - 15 tasks
    * - ``mutants``
-     - 1,899 s
-     - 30 rows, 4 at a time
+     - 710 s
+     - 30 rows, 8 at a time
 
 The run misses the half-hour aim. On two cores (``taskset -c 0,1`` with
 ``BSW_JOBS=2``, the other six cores busy) ``.ci/run`` took 4,338 s, on the

@@ -67,8 +67,8 @@ configuration is named.
   the L2 within 24 cycles of its answer unless a fence covers it or a fence
   older than the last 8 since its stamp matches its hashed context (see
   known issues, `dv/unit/slice/test_slice_napot.py`).
-  Under steady traffic to NAPOT pages a slice looks up 0.892 misses per cycle
-  against 0.899 on 4 KiB pages, and no NAPOT page is walked again after
+  Under steady traffic to NAPOT pages a slice looks up 0.888 misses per cycle
+  against 0.895 on 4 KiB pages, and no NAPOT page is walked again after
   warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
   configuration, seed 1).
 - VS-stage-only translation with HLV and HLVX, G-stage-only Sv39x4 and
@@ -186,10 +186,10 @@ of up to 16 cycles.
 |---|---|---|---|
 | L1 hit latency | 2 cycles | 2 cycles | `make test` |
 | L1 miss, L2 hit, idle cluster | 12 cycles | 11 cycles | `make test` |
-| Broadcast by-address fence, done after acceptance | 96 cycles | 23 cycles (mean 14.5) | `make test` |
+| Broadcast by-address fence, done after acceptance | 96 cycles | 21 cycles (mean 14.9) | `make test` |
 | Full flush, done after acceptance | 128 cycles | 14 cycles (mean 9.8) | `make test` |
-| Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,085 reads for 1,500 misses) | `make test` |
-| Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 16 of 16 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,084 reads for 1,500 misses) | `make test` |
+| Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
 | Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: every net routed, no DRC violation, setup -55.0 ps at the slow corner, hold +7.9 ps at the fast corner. The other units have no finished run, with `bsw_walk` at -3.7 ps after global route (see Layout and known issues) | `make pnr`, `make pnr-report` |
@@ -455,4 +455,4 @@ with 4 threads (4.3 GB peak).
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=4` on 8 cores, with layout runs and syntheses sharing the machine) passed in 4,878 s: lint 204 s, test 2,381 s (177 passed, 4 expected failures), elab 174 s, coverage 3 s, formal 212 s, mutants 1,899 s. The run before it, with all 8 cores and fewer tests, took 2,410 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`, the other six cores busy) `.ci/run` took 4,338 s (72 minutes) on the tree before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top. The current tree, with the guest rewrite tests, the new slice cases and the L2 bank lemmas added, has not been run on two cores. From their CPU time it should take about 90 minutes there, inside the 120-minute limit, but this was not measured. |
+| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=8` on 8 cores, with nothing else running) passed in 2,098 s: lint 117 s, test 984 s (207 passed, 4 expected failures), elab 137 s, coverage 3 s, formal 118 s, mutants 710 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`) `.ci/run` took 4,338 s (72 minutes) on an older tree, before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top. The current tree has not been run on two cores, and its time there was not measured. |
