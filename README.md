@@ -440,6 +440,7 @@ with 4 threads (4.3 GB peak).
 | The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
 | Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). The least slack among them is in `bsw_mshr`, from `walk_rsp_msg` to `mshr_fill_miss` (+127.4 ps in 11 levels at full size, `make sta`). The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
+| A held walk result stops taking joins after any fence of its context | The MSHR marks the entry of a result waiting in the walk unit's output register one cycle after any fence of its V, VMID and ASID finishes, whatever the fence's address, so a later miss to that page walks again even when the fence named another page. A walk still running in an engine when a covering by-address fence finishes is abandoned but not marked, so a miss stamped with that fence can join it and be retried, which the interface allows. Each costs only a walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
