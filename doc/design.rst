@@ -83,7 +83,10 @@ L2 macros count as registers. The figures below are after synthesis at the
 slow corner, with an ideal clock and no wire delay. Every unit was taken at
 its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
 that of commit 85bb98c, except ``bsw_walk``, which was timed on commit
-2282277 (walk result outputs from flops).
+2282277 (walk result outputs from flops). The MSHR's held-result mark came
+later (commit 60a2540). On that RTL ``bsw_mshr`` has 32,555 cells, its worst
+path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
+``mshr_fill_valid`` has +379.2 ps in 6 levels.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
