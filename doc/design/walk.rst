@@ -954,8 +954,8 @@ Limitations
 * The walk unit has been timed at 600 MHz with its output register only after
   synthesis (see `Timing <walk-timing_>`_). A layout of the walk unit before
   the output register failed setup after global route. With the register,
-  the layout reached global route with -3.7 ps of setup slack at the slow
-  corner, on a path from ``sf_msg`` through an engine's cover compare into
-  its taint flop, and its detailed route has not been run. The walk cache has been timed only as part of the slice, and its
+  the layout finished with every net routed and no DRC violation, and
+  missed setup by 6.8 ps at the slow corner on a path from ``sf_msg``
+  through an engine's cover compare into its taint flop (see the README). The walk cache has been timed only as part of the slice, and its
   layout was started and did not finish. The memory port has been laid out
   and meets setup and hold at both corners (see the README).

@@ -192,7 +192,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
-| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: every net routed, no DRC violation, setup -55.0 ps at the slow corner, hold +7.9 ps at the fast corner. The other units have no finished run, with `bsw_walk` at -3.7 ps after global route (see Layout and known issues) | `make pnr`, `make pnr-report` |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: every net routed, no DRC violation, setup -55.0 ps at the slow corner, hold +7.9 ps at the fast corner. `bsw_walk`: every net routed, no DRC violation, setup -6.8 ps at the slow corner, hold +3.9 ps at the fast corner. The other units have no finished run (see Layout and known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured with OpenSTA on the synthesized netlists, setup at the slow corner
@@ -377,9 +377,8 @@ units holds about 12 GB, so two of them side by side ran out of the
 machine's 23 GB and the detailed route of `bsw_l1` was killed. After that the
 detailed routes ran one at a time. `bsw_mshr` finished in 1 h 53 min, with
 every net routed and no DRC violation, and missed setup at the slow corner.
-`bsw_walk` reached global route, and its detailed route was not started
-because it would not have finished before the machine was needed for the CI
-run. `bsw_net`, `bsw_pwc` and the whole `bsw_l2` were not started in the third
+`bsw_walk` then finished alone, also with every net routed and no DRC
+violation, and missed setup at the slow corner. `bsw_net`, `bsw_pwc` and the whole `bsw_l2` were not started in the third
 run, so their rows keep the best figures of the second run, the last stage it
 reached and the worst setup slack at the slow corner from that stage's report
 (`4_cts_final.rpt`, `5_global_route.rpt` or `3_detailed_place.rpt`).
@@ -391,7 +390,7 @@ reached and the worst setup slack at the slow corner from that stage's report
 | `bsw_shoot` | 25,285 | 3,366 | 25,598 of 25,598 | 0 | +25.1 | +73.7 | +642.3 | +6.6 | met |
 | `bsw_mshr` | 36,047 | 4,660 | 35,992 of 35,992 | 0 | -55.0 | +62.5 | +231.8 | +7.9 | missed setup, RTL before the held-result mark |
 | `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | detailed route killed by the memory limit |
-| `bsw_walk` | 31,245 | | | | -3.7 after global route | | | | detailed route not started |
+| `bsw_walk` | 43,004 | 5,668 | 42,933 of 42,933 | 0 | -6.8 | +70.8 | +334.1 | +3.9 | missed setup, RTL with the output register |
 | `bsw_net` (`NUM_L1 8`) | 30,729 | | | | +0.02 after CTS | | | | stopped in global route |
 | `bsw_pwc` (`PWC_ENTRIES 16`) | 34,691 | | | | +0.01 after CTS | | | | stopped in global route |
 | `bsw_l2_sa` (`L2_WAYS 2`) | 33,627 | | | | -305.7 after placement | | | | stopped in clock tree synthesis |
@@ -407,9 +406,9 @@ the shared part of the compare. In the slice the input comes from a flop of
 the L2 pipeline on the same clock tree. The fix that the flow rules allow is
 a pipeline stage or a boundary register in the RTL and one more run, which
 has not been done. In `bsw_walk` the output register removed the path from
-`sf_msg` to `walk_rsp_msg`, and the worst path after global route now runs
-from `sf_msg` through an engine's cover compare into its taint flop, with
-hold buffers on it as well. In `bsw_shoot`
+`sf_msg` to `walk_rsp_msg`, and its worst path after detailed route
+(-6.8 ps) now runs from the input `sf_msg` through an engine's cover compare
+into its taint flop, with hold buffers on it as well. In `bsw_shoot`
 the path from `fence_valid` into a hart's fence queue had -15.0 ps after
 global route and was repaired in detailed route. In `bsw_l2_sa` the worst path
 after placement runs from the P2 VPN input through the tag compare to the
@@ -432,10 +431,10 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem` and `bsw_shoot` pass. `bsw_mshr` finished its third run and missed setup by 55.0 ps at the slow corner, and `bsw_l1`, `bsw_walk`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run (see the rows below). The joined full-size netlist was not built again on the current RTL, and the invariants are not yet proved unit by unit (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem` and `bsw_shoot` pass. `bsw_mshr` and `bsw_walk` finished their third runs and missed setup at the slow corner by 55.0 ps and 6.8 ps, and `bsw_l1`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run (see the rows below). The joined full-size netlist was not built again on the current RTL, and the invariants are not yet proved unit by unit (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot` and `bsw_mshr` only | The detailed route of a unit of about 35,000 cells holds about 12 GB, so only one can run at a time on a 23 GB machine, and each takes over an hour and a half. In the third run, two side by side ran out of memory and the detailed route of `bsw_l1` (`ENTRIES 16`) was killed (+1.4 ps after global route). `bsw_mshr` finished and missed setup. `bsw_walk` reached global route with -3.7 ps on the RTL with its output register, and its detailed route was not started. `bsw_net` (`NUM_L1 8`, +0.02 ps after clock tree synthesis), `bsw_pwc` (`PWC_ENTRIES 16`, +0.01 ps after clock tree synthesis) and the whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` were not started in the third run. The bank array `bsw_l2_sa` reached -305.7 ps after placement in the second run. |
-| Failing paths in layout | `bsw_mshr` misses setup by 55.0 ps after detailed route at the slow corner, from the input `mshr_look_msg` through the page compare to the `p3_match` register, eight levels with about 540 ps of hold buffers that hold repair put on the input paths of the unit run. The RTL fix allowed after this run (a pipeline stage in the compare or a boundary register) and its second run have not been done. The layout is of the RTL before the held-result mark, which adds 536 cells after synthesis and does not change the worst path there. `bsw_walk` has -3.7 ps after global route on an input-to-flop path, from `sf_msg` through an engine's cover compare into its taint flop, and no path from an input to an output is left in the unit but `sf_finish_valid` to `mem_req_abandon` and the fence cycles to `walk_req_ready` (+290.0 and +544.1 ps after synthesis). |
+| Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 cells holds about 12 GB, so only one can run at a time on a 23 GB machine, and each takes over an hour and a half. In the third run, two side by side ran out of memory and the detailed route of `bsw_l1` (`ENTRIES 16`) was killed (+1.4 ps after global route). `bsw_mshr` finished and missed setup. `bsw_walk` finished on the RTL with its output register and missed setup by 6.8 ps. `bsw_net` (`NUM_L1 8`, +0.02 ps after clock tree synthesis), `bsw_pwc` (`PWC_ENTRIES 16`, +0.01 ps after clock tree synthesis) and the whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` were not started in the third run. The bank array `bsw_l2_sa` reached -305.7 ps after placement in the second run. |
+| Failing paths in layout | `bsw_mshr` misses setup by 55.0 ps after detailed route at the slow corner, from the input `mshr_look_msg` through the page compare to the `p3_match` register, eight levels with about 540 ps of hold buffers that hold repair put on the input paths of the unit run. The RTL fix allowed after this run (a pipeline stage in the compare or a boundary register) and its second run have not been done. The layout is of the RTL before the held-result mark, which adds 536 cells after synthesis and does not change the worst path there. `bsw_walk` misses setup by 6.8 ps after detailed route on an input-to-flop path, from `sf_msg` through an engine's cover compare into its taint flop, padded by hold buffers too. Its RTL fix and second run have not been done, and no path from an input to an output is left in the unit but `sf_finish_valid` to `mem_req_abandon` and the fence cycles to `walk_req_ready` (+290.0 and +544.1 ps after synthesis). |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
 | The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
 | Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). The least slack among them is in `bsw_mshr`, from `walk_rsp_msg` to `mshr_fill_miss` (+127.4 ps in 11 levels at full size, `make sta`). The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
