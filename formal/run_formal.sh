@@ -14,6 +14,7 @@ proofs=(
   "top_match.sby match 600"
   "l2_sa.sby match 400"
   "l2_sa.sby lemmas 400"
+  "l2_sa.sby row 400"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"
