@@ -1385,6 +1385,13 @@ its log is next to that folder.
      - ``l2_cam match``
      - smtbmc, yices
      - k-induction, depth 3
+   * - No two valid entries of the two banks can match one lookup, and no
+       lookup hits two ways. The port rules of the banks are assumed.
+     - ``bsw_l2_sa``, 16 rows of 2 ways in each bank, one watched row per
+       bank
+     - ``l2_sa row``
+     - smtbmc, yices
+     - k-induction, depth 1
    * - No two valid entries of one level can match one lookup.
      - ``bsw_pwc_node``, 4 entries, VS-stage and G-stage forms
      - ``pwc node``, ``pwc gnode``
@@ -1445,6 +1452,10 @@ fence is dropped, and a covered fill of a request from before the fence
 answers its request without being installed. This rests on the slice, which
 must stamp every fill with the count of the last fence it had applied when
 the walk began. That is checked only in simulation, by the scoreboard.
+
+The bank proof assumes only the port rules that the slice pipeline keeps at
+``bsw_l2_sa``, and ``top_match match`` proves them on the formal top (see
+`Single match on the formal top`_, which also gives its lemmas).
 
 Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
@@ -1824,6 +1835,8 @@ added.
      - 6 s
    * - ``l2_cam match``
      - 10 s
+   * - ``l2_sa row``
+     - 65 s, run alone and not yet within the whole target
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
      - 6 s, 8 s, 10 s
    * - ``l1 fence``
@@ -2049,8 +2062,15 @@ checker refuses to elaborate below that.
      - ``l2_sa lemmas``
      - smtbmc, yices
      - k-induction, depth 1
-   * - The single-match check of the banks with every lemma, with the port
-       rules assumed
+   * - No two valid entries of the two banks match one lookup, and no lookup
+       hits two ways, on one watched row of each bank, with the port rules
+       assumed
+     - ``bsw_l2_sa`` alone (16 rows, 2 ways)
+     - ``l2_sa row``
+     - smtbmc, yices
+     - k-induction, depth 1
+   * - The single-match check of the banks over every row, with every lemma
+       and the port rules assumed
      - ``bsw_l2_sa`` alone (16 rows, 2 ways)
      - ``l2_sa ind``
      - smtbmc, yices
@@ -2061,8 +2081,9 @@ checker refuses to elaborate below that.
      - smtbmc, yices
      - Bounded, depth 12 (by hand, not in CI)
 
-``make formal`` runs ``top_match match``, ``l2_sa match`` and ``l2_sa
-lemmas`` with limits of 600, 400 and 400 seconds, ahead of the unit proofs.
+``make formal`` runs ``top_match match``, ``l2_sa match``, ``l2_sa
+lemmas`` and ``l2_sa row`` with limits of 600, 400, 400 and 400 seconds,
+ahead of the unit proofs.
 Run by itself on a machine with a load average of about 25 on 8 cores, with
 the pipeline checker added, ``top_match match`` took 234 s (133 s of CPU
 time). ``l2_sa lemmas`` took 269 s (157 s of CPU time) and ``l2_sa match``
@@ -2082,12 +2103,13 @@ L1 fill that clears no overlapping entry, induction fails at the L1 array
 check. With a CAM commit that clears no overlapping entry, induction fails at
 the CAM check.
 
-The bank check is not yet proved without a bound. A fill reads its rows in
-P1, compares them in P2 and writes its row in P3, so an induction step needs
-facts about the pipeline that the single-match check alone does not state.
-They are written as lemmas, which are asserted and proved like any other
-property. Every lemma is white-box: it reads the RAM words, the entry flops
-and the P2 and P3 registers of ``bsw_l2_sa`` through the binding.
+The bank check is proved without a bound by task ``l2_sa row``. A fill
+reads its rows in P1, compares them in P2 and writes its row in P3, so an
+induction step needs facts about the pipeline that the single-match check
+alone does not state. They are written as lemmas, which are asserted and
+proved like any other property. Every lemma is white-box and reads the RAM
+words, the entry flops and the P2 and P3 registers of ``bsw_l2_sa`` through
+the binding.
 
 .. list-table:: Lemmas of the bank check
    :header-rows: 1
@@ -2105,49 +2127,122 @@ and the P2 and P3 registers of ``bsw_l2_sa`` through the binding.
      - Port rules of the banks, proved on the slice
    * - The read data of each bank in P2 equals the current content of the row
        that the operation in P2 read.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Row lemma
    * - While P3 holds a fill, its victim is one way, its row and bank are
        those of its VPN and size, the way being written holds its tag and
        key, every other way of the row equals the current RAM row, and its new
        flop values (V, G, ASID and VMID hashes, 4 KiB bit, range hash) are
        those of its key.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Row lemma
    * - Every valid entry that the fill in P3 overlaps is its victim, is marked
        by its own clear of the 4 KiB or NAPOT row, or, for a NAPOT install,
        is a 4 KiB entry that the range clear removes.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Entry lemma
    * - The V, G, hash and 4 KiB flops of a valid entry agree with its RAM
        word.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Entry lemma
 
-The bank proof runs on ``bsw_l2_sa`` alone (task ``l2_sa ind``), where the
-port rules in the first row are assumptions (``BSW_SA_ALONE``). The pipeline
-checker ``bsw_formal_l2_pipe`` is bound to ``bsw_l2`` and asserts the same
-rules, with the lemmas on P1 that make them inductive, in task ``top_match
-match``, so the slice pipeline of the cluster top is proved to obey them.
-The entry lemmas and the single-match check compare the pair of entries that
-the prover chooses. A proof for a free pair holds for every pair, and the
-pair check is inductive on its own once the entry lemmas hold for both
-entries of the pair, because the only entry that a step can make valid is
-the victim of the fill in P3, and the entry lemmas cover that fill against
-every entry.
+A lookup reads exactly one row of each bank, the 4 KiB row in the bank of
+VPN bit 4 and the NAPOT row in the other bank. Two entries of one bank in
+different rows never share a page, because the placement puts the row into
+the page (bits 3 to 0 for a 4 KiB entry, the low tag bits for a live NAPOT
+entry). Every pair of entries that one lookup can match therefore lies in one
+row of each bank. The watched-row checker ``bsw_formal_l2_sa_row`` follows
+one row of each bank, chosen by the prover as a free constant per bank, so a
+proof covers every pair of rows and every lookup. It asserts that no two of
+the four watched entries (two ways in each watched row) can match one
+lookup, and that a lookup that reads both watched rows hits at most one way.
+The row and entry lemmas above are asserted for the watched rows and their
+entries and proved in the same task.
 
-Task ``l2_sa lemmas`` proves the port rules (assumed) and the row lemmas by
-induction at depth 1 on ``bsw_l2_sa`` alone. It runs in ``make formal``.
-Task ``l2_sa ind`` adds the entry lemmas and the single-match check. Its base
-case passes, but its induction step (depth 1) was stopped unfinished after 21
-minutes of CPU time on yices, with every lemma above in place, so the
-single-match invariant of the banks is not proved. No counterexample to
-induction was found. The other runs below were also stopped unfinished, under
-a load average of 20 to 26 on 8 cores. The task is kept in
-``formal/l2_sa.sby`` and is run by hand with ``sby -f l2_sa.sby ind`` in
-``formal``.
+In this task the RAM model is replaced by ``bsw_formal_ram_watch.sv``, which
+declares a module of the same name and ports. It keeps the content of its
+watched row only and answers a read of any other row with a free value, so
+every behaviour of the real RAM at the watched row is included. Each RAM word
+draws its own watched row, and the checker assumes that the words of a
+bank agree. The entry flops of every row are left as they are, and every
+input of ``bsw_l2_sa`` is free apart from the port rules. ``rst_n`` is low in
+the first cycle and free afterwards.
 
-.. list-table:: Unfinished runs of the bank induction
+.. list-table:: Assumptions and assertions of ``l2_sa row``
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Property
+     - Kind
+     - Where it is proved
+   * - The port rules in the first row of the lemma table, at the ports of
+       ``bsw_l2_sa``
+     - Assumed
+     - ``top_match match``, by ``bsw_formal_l2_pipe`` on both slices of
+       ``bsw_top_formal`` (k-induction, depth 3)
+   * - The RAM words of a bank watch one row
+     - Assumed
+     - Not a property of the design. It chooses the rows that the stand-in
+       keeps.
+   * - The row lemmas and entry lemmas, on the watched rows
+     - Asserted
+     - ``l2_sa row``
+   * - No two valid watched entries can match one lookup, and a lookup of
+       both watched rows hits at most one way
+     - Asserted
+     - ``l2_sa row``
+
+With the port rules proved in ``top_match match``, the single-match
+invariant of the banks is proved at the formal size (16 rows of 2 ways)
+without a gap. ``l2_sa row`` passed by k-induction at depth 1 in 65 s (63 s
+of CPU time), run alone with ``sby -f l2_sa.sby row`` under a load average
+of about 8 on 8 cores. Task ``l2_sa row_reach`` (cover mode, run by hand)
+shows that the assumptions leave the interesting states reachable. In 24 s it
+reached a 4 KiB fill over a valid watched entry at step 4, valid entries in
+both watched rows and a lookup hit in them at step 5, and NAPOT installs over
+a valid watched 4 KiB entry and over a valid watched NAPOT entry at step 6.
+
+To check that the proof can fail, ``l2_sa row`` was run against each of the
+deliberate test bugs below, each applied to a copy of ``bsw_l2_sa.v``. Every
+run that failed did so in the induction step within 20 s.
+
+.. list-table:: Deliberate test bugs of the watched-row proof
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Result
+   * - A 4 KiB fill no longer clears the NAPOT entries that it overlaps
+       (``p3_clear_napot`` loaded for installs only)
+     - Fails at the entry-mark lemma
+   * - A 4 KiB fill no longer clears the ways of its own row that it
+       overlaps (``p3_clear_4k`` loaded for probes only)
+     - Fails at the entry-mark lemma. The fault is real, because a global
+       fill can overlap two ways of its row that hold its page under
+       different ASIDs, and only one of them is the victim.
+   * - The range clear of a NAPOT install works in the wrong bank
+     - Fails at the pair check
+   * - Every fill writes the row of its 4 KiB index (``p3_row`` loaded from
+       ``row_4k_p2``)
+     - Fails at the placement lemma
+   * - A lookup ignores the ASID of a non-global entry
+     - Fails at the hit check
+   * - The victim ignores the overlapping ways and takes the first free way
+       or the round-robin way
+     - Passes. The fill also clears every way of its row that it overlaps,
+       so the choice of victim does not matter for single match.
+
+Before the watched-row proof, the same check was stated over every row of
+both banks, with the pair of entries chosen as two free entry indices, in
+task ``l2_sa ind``. It reads the whole RAM model, where ``l2_sa row`` reads
+one row of each bank. Its base case passes, but its induction step (depth 1)
+was stopped unfinished after 21 minutes of CPU time on yices, with every
+lemma above in place. No counterexample to induction was found. The other
+runs below were also stopped unfinished, under a load average of 20 to 26 on
+8 cores. The task is kept in ``formal/l2_sa.sby`` and is run by hand with
+``sby -f l2_sa.sby ind`` in ``formal``.
+
+.. list-table:: Unfinished runs of the bank induction over every row
    :header-rows: 1
    :widths: 60 40
 
@@ -2166,13 +2261,14 @@ a load average of 20 to 26 on 8 cores. The task is kept in
    * - ``bsw_l2`` and ``bsw_l2_sa`` with lemmas, abc pdr
      - 4 to 6 minutes, per-property time-outs from frame 1
 
-The row lemmas alone prove in about two and a half minutes of CPU time, of
-which the read-data lemma takes the largest share.
-
-To check that the lemma task can fail, ``l2_sa lemmas`` was run once on a copy
-of the tree in which P3 keeps the old row without the new way
-(``p3_row_data`` loaded from ``write_old``). The induction step failed at the
-row-data lemma in 7 s.
+Task ``l2_sa lemmas`` proves the row lemmas over every row, with the port
+rules assumed, by induction at depth 1 on ``bsw_l2_sa`` with the real RAM
+model. It runs in ``make formal``. The row lemmas alone prove in about two
+and a half minutes of CPU time, of which the read-data lemma takes the
+largest share. To check that the lemma task can fail, ``l2_sa lemmas`` was
+run once on a copy of the tree in which P3 keeps the old row without the new
+way (``p3_row_data`` loaded from ``write_old``). The induction step failed at
+the row-data lemma in 7 s.
 
 On the formal top a bounded check of the banks says little, because no entry
 of a bank can be valid within 17 cycles of reset even with every input free.
@@ -2183,9 +2279,9 @@ and fence inputs make the first entry valid at step 6 and two entries at
 step 7 (task ``l2_sa reach``). Before the scrub-free NAPOT install landed,
 depth 10 passed in 140 s within ``make formal``, each step past 8 taking about
 twice as long as the one before. On the current RTL step 7 alone did not
-finish in 5 minutes, so CI runs depth 7 (56 s by itself), which reaches the first valid entry
-of a bank but not two. The bank check in CI is therefore close to empty, and
-the single-match invariant of the banks rests on the simulation checks.
+finish in 5 minutes, so CI runs depth 7 (56 s by itself), which reaches the
+first valid entry of a bank but not two. It adds little to ``l2_sa row``,
+which is the proof of the banks.
 
 Limitations
 ~~~~~~~~~~~
@@ -2213,12 +2309,11 @@ Limitations
 * The formal top has one hart with APB idle, so the broadcast scope, other
   harts' L1s and the SPACE register are not in the cluster checks.
 * The fence invariant is proved without a bound in the L1 only.
-* The single-match invariant of the L2 set-associative banks is checked
-  only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
-  formal top`_). The lemmas that make it inductive are written, and the port
-  rules and row lemmas among them are proved, but the induction step with
-  the entry lemmas and the pair check does not finish. In simulation the
-  invariant is checked by ``a_sa_single`` on every lookup, by
+* The single-match invariant of the L2 set-associative banks is proved at
+  the formal size only (16 rows of 2 ways), on ``bsw_l2_sa`` with its port
+  rules assumed from ``top_match match``. The proof uses a RAM stand-in that
+  keeps one row, so the RAM model itself is not in it. In simulation the
+  invariant is checked at every size by ``a_sa_single`` on every lookup, by
   ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank write, and by
   the twins of every lemma in every cycle.
 * Exactly-once answers are proved without a bound in the L1 only, not in
@@ -2237,10 +2332,6 @@ The items below are not tested yet.
 
    * - Item
      - Plan
-   * - Single match in the L2 banks without a bound
-     - Task ``l2_sa ind`` with every lemma in place, made fast enough for
-       ``make formal``, for example by splitting the entry lemmas from the
-       pair check
    * - Deeper formal checks at the top level
      - The fence invariant and exactly-once answers on ``bsw_top_formal``
        to a depth that holds a nested walk with its A/D update and a fill,
