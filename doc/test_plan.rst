@@ -1390,7 +1390,7 @@ its log is next to that folder.
      - ``bsw_l2_sa``, 16 rows of 2 ways in each bank, one watched row per
        bank
      - ``l2_sa row``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 1
    * - No two valid entries of one level can match one lookup.
      - ``bsw_pwc_node``, 4 entries, VS-stage and G-stage forms
@@ -1836,7 +1836,7 @@ added.
    * - ``l2_cam match``
      - 10 s
    * - ``l2_sa row``
-     - 65 s, run alone and not yet within the whole target
+     - 18 s, run alone and not yet within the whole target
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
      - 6 s, 8 s, 10 s
    * - ``l1 fence``
@@ -2067,7 +2067,7 @@ checker refuses to elaborate below that.
        assumed
      - ``bsw_l2_sa`` alone (16 rows, 2 ways)
      - ``l2_sa row``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 1
    * - The single-match check of the banks over every row, with every lemma
        and the port rules assumed
@@ -2194,9 +2194,9 @@ the first cycle and free afterwards.
 
 With the port rules proved in ``top_match match``, the single-match
 invariant of the banks is proved at the formal size (16 rows of 2 ways)
-without a gap. ``l2_sa row`` passed by k-induction at depth 1 in 65 s (63 s
-of CPU time), run alone with ``sby -f l2_sa.sby row`` under a load average
-of about 8 on 8 cores. Task ``l2_sa row_reach`` (cover mode, run by hand)
+without a gap. ``l2_sa row`` passed by k-induction at depth 1 on bitwuzla
+in 18 s (16 s of CPU time), run alone with ``sby -f l2_sa.sby row`` under a
+load average of about 10 on 8 cores. On yices the same task took 65 s. Task ``l2_sa row_reach`` (cover mode, run by hand)
 shows that the assumptions leave the interesting states reachable. In 24 s it
 reached a 4 KiB fill over a valid watched entry at step 4, valid entries in
 both watched rows and a lookup hit in them at step 5, and NAPOT installs over
@@ -2204,7 +2204,8 @@ a valid watched 4 KiB entry and over a valid watched NAPOT entry at step 6.
 
 To check that the proof can fail, ``l2_sa row`` was run against each of the
 deliberate test bugs below, each applied to a copy of ``bsw_l2_sa.v``. Every
-run that failed did so in the induction step within 20 s.
+run that failed did so in the induction step within 20 s, on yices and on
+bitwuzla alike.
 
 .. list-table:: Deliberate test bugs of the watched-row proof
    :header-rows: 1
@@ -2217,9 +2218,10 @@ run that failed did so in the induction step within 20 s.
      - Fails at the entry-mark lemma
    * - A 4 KiB fill no longer clears the ways of its own row that it
        overlaps (``p3_clear_4k`` loaded for probes only)
-     - Fails at the entry-mark lemma. The fault is real, because a global
-       fill can overlap two ways of its row that hold its page under
-       different ASIDs, and only one of them is the victim.
+     - Fails at the entry-mark lemma. The same copy run as a bounded check
+       from reset fails there at step 9, so the fault is real. A global fill
+       can overlap two ways of its row that hold its page under different
+       ASIDs, and only one of them is the victim.
    * - The range clear of a NAPOT install works in the wrong bank
      - Fails at the pair check
    * - Every fill writes the row of its 4 KiB index (``p3_row`` loaded from

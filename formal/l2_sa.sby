@@ -25,7 +25,7 @@ match: abc bmc3
 lemmas: smtbmc yices
 ind: smtbmc yices
 reach: smtbmc yices
-row: smtbmc yices
+row: smtbmc bitwuzla
 row_reach: smtbmc yices
 
 [script]
