@@ -1836,7 +1836,7 @@ added.
    * - ``l2_cam match``
      - 10 s
    * - ``l2_sa row``
-     - 18 s, run alone and not yet within the whole target
+     - 18 s to 38 s, run alone and not yet within the whole target
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
      - 6 s, 8 s, 10 s
    * - ``l1 fence``
@@ -2176,29 +2176,34 @@ the first cycle and free afterwards.
      - Kind
      - Where it is proved
    * - The port rules in the first row of the lemma table, at the ports of
-       ``bsw_l2_sa``
+       ``bsw_l2_sa`` (``p_read_follows``, ``p_read_bubble``,
+       ``p_fill_size``, ``p_install_size``, ``p_row_interlock``)
      - Assumed
      - ``top_match match``, by ``bsw_formal_l2_pipe`` on both slices of
        ``bsw_top_formal`` (k-induction, depth 3)
-   * - The RAM words of a bank watch one row
+   * - The RAM words of a bank watch one row (``p_watch_tied``)
      - Assumed
      - Not a property of the design. It chooses the rows that the stand-in
        keeps.
-   * - The row lemmas and entry lemmas, on the watched rows
+   * - The row lemmas (``p_read_current``, ``p_write_row``,
+       ``p_range_write``, ``p_write_way``, ``p_write_place``,
+       ``p_write_flops``, ``p_write_data``) and the entry lemmas
+       (``p_write_marks``, ``p_flops_agree``), on the watched rows
      - Asserted
      - ``l2_sa row``
-   * - No two valid watched entries can match one lookup, and a lookup of
-       both watched rows hits at most one way
+   * - No two valid watched entries can match one lookup
+       (``p_no_overlap``), and a lookup of both watched rows hits at most
+       one way (``p_single_hit``)
      - Asserted
      - ``l2_sa row``
 
 With the port rules proved in ``top_match match``, the single-match
 invariant of the banks is proved at the formal size (16 rows of 2 ways)
 without a gap. ``l2_sa row`` passed by k-induction at depth 1 on bitwuzla
-in 18 s (16 s of CPU time), run alone with ``sby -f l2_sa.sby row`` under a
-load average of about 10 on 8 cores. On yices the same task took 65 s. Task ``l2_sa row_reach`` (cover mode, run by hand)
-shows that the assumptions leave the interesting states reachable. In 24 s it
-reached a 4 KiB fill over a valid watched entry at step 4, valid entries in
+in 18 s to 38 s, run alone with ``sby -f l2_sa.sby row`` under a load
+average of 10 to 12 on 8 cores. On yices the same task took 65 s. Task ``l2_sa row_reach`` (cover mode, run by hand)
+shows that the assumptions leave the interesting states reachable. In under
+30 s it reached a 4 KiB fill over a valid watched entry at step 4, valid entries in
 both watched rows and a lookup hit in them at step 5, and NAPOT installs over
 a valid watched 4 KiB entry and over a valid watched NAPOT entry at step 6.
 

@@ -65,8 +65,6 @@ module bsw_formal_l2_sa_row #(
     end
   endgenerate
 
-  integer i;
-  integer j;
   integer k;
 
   // Hold reset in the first cycle
@@ -316,56 +314,84 @@ module bsw_formal_l2_sa_row #(
 
   // Tie the RAM words of each bank to one watched row
   always @(*) begin
-    assume (watch_tied == 2'b11);
+    p_watch_tied : assume (watch_tied == 2'b11);
   end
 
   // Assume the port rules that the slice pipeline keeps
   // Task top_match match proves them on the cluster top with bsw_formal_l2_pipe.
   always @(*) begin
     if (rst_n) begin
-      assume (!p2_reads || (read_q && (read_vpn == sa_vpn_p2)));
-      assume (!(p3_write && sa_read_p1));
-      assume (!p2_fill || (p2_size == BSW_SIZE_4K));
-      assume (!p2_install || (p2_size == BSW_SIZE_64K));
-      assume (!(p3_write && (p2_fill || p2_install) && p2_meets_p3));
+      p_read_follows : assume (!p2_reads || (read_q && (read_vpn == sa_vpn_p2)));
+      p_read_bubble : assume (!(p3_write && sa_read_p1));
+      p_fill_size : assume (!p2_fill || (p2_size == BSW_SIZE_4K));
+      p_install_size : assume (!p2_install || (p2_size == BSW_SIZE_64K));
+      p_row_interlock : assume (!(p3_write && (p2_fill || p2_install) && p2_meets_p3));
     end
   end
 
   // Check that no two valid watched entries match one lookup and no lookup hits two ways
-  always @(*) begin
-    if (rst_n) begin
-      for (i = 0; i < WATCHED; i = i + 1) begin
-        for (j = i + 1; j < WATCHED; j = j + 1) begin
-          assert (!(ent_live[i] && ent_live[j] &&
-                    overlap(ent_place[i], ent_data[i], ent_place[j], ent_data[j])));
+  genvar x, z;
+  generate
+    for (x = 0; x < WATCHED; x = x + 1) begin : g_pair_first
+      for (z = x + 1; z < WATCHED; z = z + 1) begin : g_pair_second
+        always @(*) begin
+          if (rst_n) begin
+            p_no_overlap :
+            assert (!(ent_live[x] && ent_live[z] && overlap(
+                ent_place[x], ent_data[x], ent_place[z], ent_data[z]
+            )));
+          end
         end
       end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n) begin
+      p_single_hit :
       assert (!(p2_look && (watch_read == 2'b11)) ||
               ((sa_hits_p2 & (sa_hits_p2 - 1'b1)) == {2 * L2_WAYS{1'b0}}));
     end
   end
 
-  // Check the lemmas on the watched rows and on the write in P3
+  // Check the lemmas on the watched rows
+  generate
+    for (x = 0; x < 2; x = x + 1) begin : g_row_lemma
+      always @(*) begin
+        if (rst_n) begin
+          p_read_current : assert (!p2_reads || watch_fresh[x]);
+          p_write_row : assert (!p3_write || watch_kept[x]);
+        end
+      end
+    end
+  endgenerate
+
+  // Check the lemmas on the write in P3
   always @(*) begin
     if (rst_n) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        assert (!p2_reads || watch_fresh[i]);
-        assert (!p3_write || watch_kept[i]);
-      end
-      assert (!p3_range || p3_write);
+      p_range_write : assert (!p3_range || p3_write);
+      p_write_way :
       assert (!p3_write || ((p3_victim != {L2_WAYS{1'b0}}) &&
                             ((p3_victim & (p3_victim - 1'b1)) == {L2_WAYS{1'b0}})));
-      assert (!p3_write || new_placed);
-      assert (!p3_write || new_flops_agree);
-      assert (!p3_write || ((p3_row_data & victim_mask) == (new_row & victim_mask)));
-      for (i = 0; i < WATCHED; i = i + 1) begin
-        assert (!(p3_write && ent_unmarked[i]));
-        assert (!ent_on[i] || ent_agree[i]);
-      end
+      p_write_place : assert (!p3_write || new_placed);
+      p_write_flops : assert (!p3_write || new_flops_agree);
+      p_write_data : assert (!p3_write || ((p3_row_data & victim_mask) == (new_row & victim_mask)));
     end
   end
 
-  // Reach two valid entries in both watched rows, a hit there and a fill over a valid entry
+  // Check the lemmas on the watched entries
+  generate
+    for (x = 0; x < WATCHED; x = x + 1) begin : g_entry_lemma
+      always @(*) begin
+        if (rst_n) begin
+          p_write_marks : assert (!(p3_write && ent_unmarked[x]));
+          p_flops_agree : assert (!ent_on[x] || ent_agree[x]);
+        end
+      end
+    end
+  endgenerate
+
+  // Reach valid entries in both watched rows, a hit there and fills over valid entries
   always @(*) begin
 `ifdef BSW_COVER_WATCH
     if (rst_n) begin
