@@ -2199,13 +2199,14 @@ the first cycle and free afterwards.
 
 With the port rules proved in ``top_match match``, the single-match
 invariant of the banks is proved at the formal size (16 rows of 2 ways)
-without a gap. ``l2_sa row`` passed by k-induction at depth 1 on bitwuzla
-in 18 s to 38 s, run alone with ``sby -f l2_sa.sby row`` under a load
-average of 10 to 12 on 8 cores. On yices the same task took 65 s. Task ``l2_sa row_reach`` (cover mode, run by hand)
-shows that the assumptions leave the interesting states reachable. In under
-30 s it reached a 4 KiB fill over a valid watched entry at step 4, valid entries in
-both watched rows and a lookup hit in them at step 5, and NAPOT installs over
-a valid watched 4 KiB entry and over a valid watched NAPOT entry at step 6.
+without a gap. ``l2_sa row`` passed by k-induction at depth 1 on bitwuzla in
+18 s to 38 s, run alone with ``sby -f l2_sa.sby row`` under a load average
+of 10 to 12 on 8 cores. On yices the same task took 65 s. Task ``l2_sa
+row_reach`` (cover mode, run by hand) shows that the assumptions leave the
+interesting states reachable. In under 30 s it reached a 4 KiB fill over a
+valid watched entry at step 4, valid entries in both watched rows and a
+lookup hit in them at step 5, and NAPOT installs over a valid watched 4 KiB
+entry and over a valid watched NAPOT entry at step 6.
 
 To check that the proof can fail, ``l2_sa row`` was run against each of the
 deliberate test bugs below, each applied to a copy of ``bsw_l2_sa.v``. Every
