@@ -2321,12 +2321,12 @@ Limitations
   the formal size only (16 rows of 2 ways), on ``bsw_l2_sa`` with its port
   rules assumed from ``top_match match``. The proof uses a RAM stand-in that
   keeps one row, so the RAM model itself is not in it. The same task at the
-  full size (``L2_ROWS`` 64, ``L2_WAYS`` 8), run once by hand, passed its base
-  case, and its induction step was stopped unfinished after 10 minutes on
-  yices and 15 minutes on bitwuzla. In simulation the
-  invariant is checked at every size by ``a_sa_single`` on every lookup, by
-  ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank write, and by
-  the twins of every lemma in every cycle.
+  full size (``L2_ROWS`` 64, ``L2_WAYS`` 8), run once by hand, passed its
+  base case, and its induction step was stopped unfinished after 9 minutes
+  on yices and 13 minutes on bitwuzla, under a load average of 8 to 12. In
+  simulation the invariant is checked at every size by ``a_sa_single`` on
+  every lookup, by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
+  write, and by the twins of every lemma in every cycle.
 * Exactly-once answers are proved without a bound in the L1 only, not in
   the MSHR or the network.
 * The L1 answer bound is bounded and holds in the restricted environment
