@@ -30,3 +30,5 @@ rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
 rtl/sva/bsw_formal_twin_top.sv
 rtl/sva/bsw_formal_twin_bind_top.sv
+rtl/sva/bsw_formal_twin_shoot.sv
+rtl/sva/bsw_formal_twin_bind_shoot.sv
