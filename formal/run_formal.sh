@@ -25,6 +25,8 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "shoot.sby fence"
+  "shoot.sby reach"
 )
 
 mkdir -p "$work"

@@ -1,0 +1,31 @@
+[tasks]
+fence
+reach
+
+[options]
+fence: mode prove
+fence: depth 4
+reach: mode cover
+reach: depth 24
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --allow-use-before-declare -I . -G NUM_HARTS=1 -G NUM_SLICES=2 --top bsw_shoot \
+  bsw_fifo.v bsw_rr_arb.v bsw_shoot.v bsw_contract_fence.sv bsw_formal_twin_shoot.sv bsw_formal_shoot.sv bsw_formal_bind_shoot.sv
+prep -top bsw_shoot
+memory_map
+techmap t:$shiftx
+setundef -anyseq
+opt -fast
+
+[files]
+../rtl/include/bsw_defs.vh
+../rtl/common/bsw_fifo.v
+../rtl/common/bsw_rr_arb.v
+../rtl/shoot/bsw_shoot.v
+../rtl/sva/bsw_contract_fence.sv
+../rtl/sva/bsw_formal_twin_shoot.sv
+../rtl/formal/bsw_formal_shoot.sv
+../rtl/formal/bsw_formal_bind_shoot.sv

@@ -1,0 +1,231 @@
+// Shootdown formal checks
+`default_nettype none
+
+module bsw_formal_shoot #(
+    parameter NUM_HARTS  = 1,
+    parameter NUM_SLICES = 2
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [       NUM_HARTS-1:0] fence_valid,
+    input wire [       NUM_HARTS-1:0] fence_ready,
+    input wire [       NUM_HARTS-1:0] fence_done,
+    input wire [     2*NUM_HARTS-1:0] starve,
+    input wire                        fb_valid,
+    input wire [      BSW_FMSG_W-1:0] fb_msg,
+    input wire [     2*NUM_HARTS-1:0] l1_ack,
+    input wire [      NUM_SLICES-1:0] slice_ack,
+    input wire                        ac_hold,
+    input wire [      NUM_SLICES-1:0] ac_issued,
+    input wire [      NUM_SLICES-1:0] ac_waiting,
+    input wire [       BSW_SEQ_W-1:0] fence_next_seq,
+    input wire                        miss_aged,
+    input wire [     2*NUM_HARTS-1:0] l1_aged,
+    input wire [      NUM_SLICES-1:0] slice_aged,
+    input wire                        aged_hold,
+    input wire [                 2:0] flight,
+    input wire [                 1:0] head,
+    input wire [                 3:0] live,
+    input wire [    4*HART_SEL_W-1:0] hart,
+    input wire [   4*NUM_TARGETS-1:0] mask,
+    input wire [   2*NUM_TARGETS-1:0] next,
+    input wire [     NUM_TARGETS-1:0] ack_q,
+    input wire                        turn_last,
+    input wire [       NUM_HARTS-1:0] owed,
+    input wire                        ac_busy,
+    input wire [                 2:0] queue_count,
+    input wire [                 1:0] queue_rd_ptr,
+    input wire [                 1:0] queue_wr_ptr,
+    input wire [BSW_FMSG_W+LAT_W-1:0] queue_mem     [0:3]
+);
+
+  `include "bsw_defs.vh"
+
+  localparam NUM_L1 = 2 * NUM_HARTS;
+  localparam NUM_TARGETS = NUM_L1 + NUM_SLICES;
+  localparam LAT_W = 16;
+  localparam HART_SEL_W = (NUM_HARTS > 1) ? $clog2(NUM_HARTS) : 1;
+
+  genvar g;
+  genvar e;
+
+  // Hold reset in the first cycle
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Check the contract of every fence target
+  wire [NUM_TARGETS-1:0] target_ack = {slice_ack, l1_ack};
+  wire [NUM_TARGETS-1:0] target_aged = {slice_aged, l1_aged};
+  wire [NUM_TARGETS-1:0] target_issued = {ac_issued, {NUM_L1{1'b0}}};
+  wire [NUM_TARGETS-1:0] target_waiting = {ac_waiting, {NUM_L1{1'b0}}};
+  wire [NUM_TARGETS*BSW_SEQ_W-1:0] target_last;
+  wire [NUM_TARGETS*3-1:0] target_open;
+  wire [NUM_TARGETS*BSW_SEQ_W-1:0] target_acked;
+
+  generate
+    for (g = 0; g < NUM_TARGETS; g = g + 1) begin : g_target
+      bsw_contract_fence #(
+          .SHOOT_ASSERT (1),
+          .TARGET_ASSERT(0),
+          .SLICE        (g >= NUM_L1)
+      ) u_contract (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .fence_valid(fb_valid),
+          .fence_msg  (fb_msg),
+          .fence_ack  (target_ack[g]),
+          .aged       (target_aged[g]),
+          .ac_hold    (ac_hold),
+          .ac_issued  (target_issued[g]),
+          .ac_waiting (target_waiting[g]),
+          .last_seq   (target_last[g*BSW_SEQ_W+:BSW_SEQ_W]),
+          .open_count (target_open[g*3+:3]),
+          .acked_seq  (target_acked[g*BSW_SEQ_W+:BSW_SEQ_W])
+      );
+    end
+  endgenerate
+
+  // Check the port rules
+  bsw_formal_twin_shoot #(
+      .NUM_HARTS (NUM_HARTS),
+      .NUM_SLICES(NUM_SLICES)
+  ) u_twin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fence_valid   (fence_valid),
+      .fence_ready   (fence_ready),
+      .fence_done    (fence_done),
+      .starve        (starve),
+      .fb_valid      (fb_valid),
+      .fb_msg        (fb_msg),
+      .l1_ack        (l1_ack),
+      .slice_ack     (slice_ack),
+      .ac_hold       (ac_hold),
+      .ac_issued     (ac_issued),
+      .ac_waiting    (ac_waiting),
+      .fence_next_seq(fence_next_seq),
+      .miss_aged     (miss_aged),
+      .l1_aged       (l1_aged),
+      .slice_aged    (slice_aged),
+      .aged_hold     (aged_hold)
+  );
+
+  wire [BSW_SEQ_W-1:0] bcast_now = u_twin.bcast_now;
+  wire [BSW_SEQ_W-1:0] done_now = u_twin.done_now;
+  wire [BSW_SEQ_W-1:0] in_flight = u_twin.in_flight;
+  wire turn_aged_now = u_twin.turn_aged_now;
+  wire fb_hart_0 = (u_twin.fb_hart == 0);
+
+  // Relate the counts to the in-flight table
+  a_lemma_flight :
+  assert property (@(posedge clk) !rst_n || (flight == in_flight[2:0]));
+  a_lemma_head :
+  assert property (@(posedge clk) !rst_n || (head == done_now[1:0] + 2'd1));
+  a_lemma_msg_seq :
+  assert property (@(posedge clk) !rst_n ||
+      (fb_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_next_seq - 1'b1));
+
+  generate
+    for (g = 0; g < NUM_TARGETS; g = g + 1) begin : g_target_lemma
+      wire [BSW_SEQ_W-1:0] acked_now = target_acked[g*BSW_SEQ_W+:BSW_SEQ_W];
+
+      a_lemma_last :
+      assert property (@(posedge clk) !rst_n ||
+          (target_last[g*BSW_SEQ_W+:BSW_SEQ_W] == u_twin.sent_all_q));
+      a_lemma_acked :
+      assert property (@(posedge clk) !rst_n || (acked_now == u_twin.ack_count_q[g]));
+      a_lemma_open :
+      assert property (@(posedge clk) !rst_n || (target_open[g*3+:3] <= 3'd4));
+      a_lemma_ack_reg :
+      assert property (@(posedge clk) !rst_n ||
+          (acked_now == u_twin.acked_q[g] + {{BSW_SEQ_W - 1{1'b0}}, ack_q[g]}));
+      a_lemma_next :
+      assert property (@(posedge clk) !rst_n || (next[g*2+:2] == u_twin.acked_q[g][1:0] + 2'd1));
+      a_lemma_behind :
+      assert property (@(posedge clk) !rst_n || (bcast_now - u_twin.acked_q[g] <= 8'd4));
+    end
+
+    // An entry's fence is acknowledged by a target when it lies before the target's count
+    for (e = 0; e < 4; e = e + 1) begin : g_entry
+      wire [1:0] offset = e[1:0] - head;
+      wire [BSW_SEQ_W-1:0] place = {{BSW_SEQ_W - 2{1'b0}}, offset};
+
+      a_lemma_live :
+      assert property (@(posedge clk) !rst_n || (live[e] == ({1'b0, offset} < flight)));
+
+      for (g = 0; g < NUM_TARGETS; g = g + 1) begin : g_mask
+        a_lemma_mask :
+        assert property (@(posedge clk) !rst_n || !live[e] ||
+            (mask[e*NUM_TARGETS+g] == (place < u_twin.acked_q[g] - done_now)));
+      end
+    end
+  endgenerate
+
+  // Relate the queue of hart 0 to the counts
+  wire [BSW_SEQ_W-1:0] queued_0 = u_twin.accepted_q[0] - u_twin.sent_q[0] -
+      {{BSW_SEQ_W - 1{1'b0}}, fb_valid && fb_hart_0};
+
+  a_lemma_queue :
+  assert property (@(posedge clk) !rst_n || ((queued_0 <= 8'd4) && (queue_count == queued_0[2:0])));
+  a_lemma_queue_ptr :
+  assert property (@(posedge clk) !rst_n || (queue_wr_ptr == queue_rd_ptr + queue_count[1:0]));
+
+  wire [BSW_SEQ_W-1:0] open_0 = queued_0 + in_flight + {{BSW_SEQ_W - 1{1'b0}}, fence_done[0]};
+
+  generate
+    if (NUM_HARTS == 1) begin : g_one_hart
+      a_lemma_open_0 :
+      assert property (@(posedge clk) !rst_n ||
+          (u_twin.accepted_q[0] - u_twin.done_q[0] == open_0));
+      a_lemma_done_0 :
+      assert property (@(posedge clk) !rst_n || (u_twin.done_q[0] == u_twin.done_all_q));
+      a_lemma_hart_0 :
+      assert property (@(posedge clk) !rst_n || (hart == 0));
+      a_lemma_sent_0 :
+      assert property (@(posedge clk) !rst_n || (u_twin.sent_q[0] == u_twin.sent_all_q));
+    end
+
+    for (g = 0; g < 4; g = g + 1) begin : g_queue_entry
+      wire [1:0] offset = g[1:0] - queue_rd_ptr;
+
+      a_lemma_queue_entry :
+      assert property (@(posedge clk) !rst_n || ({1'b0, offset} >= queue_count) ||
+          ((queue_mem[g][BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == 0) &&
+           (queue_mem[g][BSW_FMSG_HART_LSB+:BSW_HART_W] == 0)));
+    end
+  endgenerate
+
+  // Relate the turn state to the port monitors
+  a_lemma_turn_last :
+  assert property (@(posedge clk) !rst_n || (turn_last == !u_twin.hold_q));
+  a_lemma_ac_busy :
+  assert property (@(posedge clk) !rst_n || (ac_busy == u_twin.issued_q));
+  a_lemma_owed :
+  assert property (@(posedge clk) !rst_n || (owed == u_twin.owed_now));
+  a_lemma_turn_flight :
+  assert property (@(posedge clk) !rst_n || ac_hold || ((flight == 3'd0) && !fb_valid));
+  a_lemma_turn_queue :
+  assert property (@(posedge clk) !rst_n || ac_hold || turn_aged_now || (queue_count == 3'd0));
+
+  // Reach the corners
+  c_done :
+  cover property (@(posedge clk) rst_n && (fence_done != 0));
+  c_flight_full :
+  cover property (@(posedge clk) rst_n && (in_flight == 8'd4));
+  c_queue_full :
+  cover property (@(posedge clk) rst_n && (queued_0 == 8'd4) && (in_flight == 8'd4));
+  c_turn :
+  cover property (@(posedge clk) rst_n && u_twin.hold_fall && (u_twin.done_all_q != 0));
+  c_turn_aged :
+  cover property (@(posedge clk) rst_n && !ac_hold && turn_aged_now && (queue_count != 0));
+  c_accept_owed :
+  cover property (@(posedge clk) rst_n && ((fence_valid & fence_ready) != 0) && u_twin.waiting_q);
+
+endmodule
+
+`default_nettype wire
