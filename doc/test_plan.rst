@@ -1436,6 +1436,14 @@ its log is next to that folder.
      - ``l1 bound``
      - abc bmc3
      - Bounded, depth 18
+   * - Every fence is done exactly two cycles after its last acknowledgment
+       and never before it, fences are broadcast with consecutive sequence
+       numbers, and the fence ports, the A/D hold and the aged hold follow
+       the interface specification (see `Shootdown proof`_).
+     - ``bsw_shoot``, 1 hart, 2 slices
+     - ``shoot fence``
+     - smtbmc, yices
+     - k-induction, depth 4
 
 In an L1, the fence invariant of the requirements follows from the four
 fence rows together. Entries that the fence covered are gone at its
@@ -1473,6 +1481,156 @@ cycles after reset, that is up to three requests and their misses. A fence
 stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
+
+Shootdown proof
+~~~~~~~~~~~~~~~
+
+``bsw_shoot`` is proved on its own at the formal size, one hart and two
+slices, so it has four fence targets: L1s 0 and 1 on bits 0 and 1 of
+``l1_ack`` and the two slices on ``slice_ack``. The checker
+``rtl/formal/bsw_formal_shoot.sv`` is bound to the unit by
+``rtl/formal/bsw_formal_bind_shoot.sv``. It instantiates one fence contract
+per target with the SHOOT side asserted and the TARGET side assumed, and the
+port checks of ``rtl/sva/bsw_formal_twin_shoot.sv``. Every other input is
+free. A hart may withdraw a presented fence or change its operands, and the
+starve flags, the aged flags and ``ac_waiting`` change at will, so no
+property depends on the behaviour of the cores or of the units that raise
+those flags.
+
+The fence contract ``rtl/sva/bsw_contract_fence.sv`` covers the boundary
+between ``bsw_shoot`` and one target. ``SHOOT_ASSERT`` and ``TARGET_ASSERT``
+choose whether each side's properties are assertions or assumptions, and
+``SLICE`` adds the A/D hold rules of a slice. In simulation
+``rtl/sva/bsw_bind_contract_fence.sv`` binds one instance with both sides
+asserted into every L1 and every slice. The contract exports the last
+sequence number broadcast (``last_seq``), the number of fences the target has
+not acknowledged (``open_count``) and the number of the last fence it has
+acknowledged (``acked_seq``), so that a target's proof can relate them to its
+own counts.
+
+.. list-table:: Fence contract
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_seq_next``
+     - SHOOT
+     - A broadcast carries the number one past the previous broadcast. The
+       first after reset carries 1.
+   * - ``p_open_limit``
+     - SHOOT
+     - A fence is broadcast only while fewer than four fences are
+       unacknowledged by the target.
+   * - ``p_aged_stop``
+     - SHOOT
+     - No fence is broadcast two cycles after the target's aged flag was
+       high, so at most two fences follow the rise of the flag.
+   * - ``p_hold_bcast``
+     - SHOOT, slice
+     - A fence is broadcast only if ``ac_hold`` was high in the two previous
+       cycles and ``ac_issued`` was low two cycles before.
+   * - ``p_hold_idle``
+     - SHOOT, slice
+     - While ``ac_hold`` is low, no fence is broadcast and none is
+       unacknowledged by the slice.
+   * - ``p_ack_open``
+     - TARGET
+     - ``fence_ack`` pulses only while a fence broadcast in an earlier cycle
+       is unacknowledged. An acknowledgment carries no number, so it counts
+       for the oldest unacknowledged fence.
+   * - ``p_issue_hold``
+     - TARGET, slice
+     - ``ac_issued`` rises only after a cycle with ``ac_hold`` low.
+   * - ``p_issue_wait``
+     - TARGET, slice
+     - ``ac_issued`` rises only after a cycle with ``ac_waiting`` high.
+
+The contract, the checker and the port checks write every property as a
+clocked assertion of one expression, which SymbiYosys and Verilator both
+read, so the proof and the simulation check the same text.
+
+The shootdown proof takes the TARGET rows of all four targets as
+assumptions (``p_ack_open`` of each L1 and slice, ``p_issue_hold`` and
+``p_issue_wait`` of each slice) and asserts the SHOOT rows of all four, the
+port checks below and the lemmas. Counts are kept modulo 256 and compared
+over the window that the design allows, at most four fences in flight and
+four queued.
+
+.. list-table:: Port checks of the shootdown unit
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Rule
+   * - ``a_done_acked``
+     - The fences done up to any cycle were acknowledged by every target at
+       least two cycles earlier.
+   * - ``a_done_prompt``
+     - A fence that every target has acknowledged is done two cycles after
+       the last acknowledgment. With ``a_done_acked`` this fixes each done to
+       exactly one cycle, so no fence gets a second done or none.
+   * - ``a_done_single``, ``a_done_open``, ``a_done_flight``
+     - At most one done per cycle, a hart's done only while one of its
+       fences is broadcast and not done, and at most four fences broadcast
+       and not done.
+   * - ``a_queue_count``, ``a_queue_room``
+     - At most four fences of a hart are accepted and not broadcast, and
+       ``fence_ready`` is high only while fewer than four are.
+   * - ``a_next_seq``
+     - ``fence_next_seq`` is one past the last number broadcast.
+   * - ``a_ready_reset``
+     - ``fence_ready`` is low in reset and in the first cycle after it.
+   * - ``a_ready_starve``, ``a_ready_aged``
+     - ``fence_ready`` is low in the cycle after any starve flag or the aged
+       hold was high.
+   * - ``a_ready_issued``, ``a_ready_hold``, ``a_accept_issued``
+     - ``fence_ready`` is high only if ``ac_hold`` is high and was high in
+       the previous cycle and no ``ac_issued`` was high in the previous
+       cycle. No fence is accepted while any ``ac_issued`` is high.
+   * - ``a_ready_wait``
+     - While an AtomicCompare waited in the previous cycle, ``fence_ready``
+       is high only for a hart that is owed its acceptance from the end of
+       the last turn.
+   * - ``a_turn_owed``
+     - A turn (``ac_hold`` low) starts only when no hart that presented a
+       fence at the end of the last turn, and kept presenting it while its
+       port stayed open, is still waiting for its acceptance.
+   * - ``a_turn_idle``, ``a_turn_accepted``
+     - While ``ac_hold`` is low, every fence broadcast is done, and every
+       fence accepted is done unless the turn started with the aged hold
+       raised.
+   * - ``a_bcast_issued``, ``a_bcast_aged``
+     - No fence is broadcast while any ``ac_issued`` is high or was high in
+       the previous cycle, or after a cycle with the aged hold raised.
+   * - ``a_aged_hold``
+     - The aged hold is the OR of every aged flag in the previous cycle.
+
+The port checks count fences from the ports only and run unchanged in every
+top-level test, where ``rtl/sva/bsw_formal_twin_bind_shoot.sv`` binds them to
+``bsw_shoot``. They read the hart of a broadcast from its message, so at the
+full size simulation checks them per hart as well.
+
+The lemmas relate the contract and port counts to the unit's state: the
+occupancy, head pointer and live bits of the in-flight table, each entry's
+acknowledgment bits against each target's count, the per-target pointers and
+registered acknowledgments, the queue occupancy, pointers and the sequence
+field (zero) of every occupied queue entry, and the turn registers and owed
+flags against the port monitors. Some lemmas hold for one hart only and are
+generated only at that size. With them the proof closes at depth 4.
+
+``shoot reach`` is a cover task that shows the proof is not vacuous: a done,
+four fences in flight, a full queue behind them, a turn after a done, a turn
+under the aged hold with fences queued, and an acceptance while an
+AtomicCompare waits are all reached, the deepest at step 11.
+
+The proof says nothing about progress. Whether every accepted fence is
+broadcast and done depends on the targets' acknowledgments, which the
+contract does not bound. The latency targets of 96 and 128 cycles, the
+latency reports, the content of the broadcast message and the wait of an
+AtomicCompare (``WAIT_BOUND``) are checked only in simulation, by
+``bsw_shoot_sva``, ``bsw_top_sva`` and the target tests.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -1790,6 +1948,12 @@ their checkers one by one and do not bind them.
    * - Cluster fence invariant
      - ``a_twin_top_fence``, with ``a_twin_top_mark`` and the cover
        ``c_twin_top_fence``
+   * - Shootdown port checks
+     - The same properties in ``bsw_formal_twin_shoot``, which the proof
+       instantiates and simulation binds
+   * - Fence contract
+     - The same properties in ``bsw_contract_fence``, bound to every L1 and
+       slice with both sides asserted
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,
@@ -1838,6 +2002,10 @@ added.
      - 103 s
    * - ``l1 bound``
      - 40 s
+
+The tasks ``shoot fence`` and ``shoot reach`` were timed alone with ``sby``,
+not in ``make formal``, under a load of about 12. ``shoot fence`` took 9 to
+23 s over several runs and ``shoot reach`` 10 to 11 s, model build included.
 
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
@@ -1979,10 +2147,34 @@ not in the design.
        presented again
      - ``top ci``
      - Counterexample at step 5
+   * - A fence retires without the acknowledgment of L1 0
+     - ``shoot fence``
+     - Induction fails
+   * - A fence is broadcast while an AtomicCompare was outstanding in the
+       previous cycle
+     - ``shoot fence``
+     - Induction fails
+   * - ``fence_ready`` ignores the room in the hart's queue
+     - ``shoot fence``
+     - Induction fails
+   * - A fence is broadcast while the aged hold is raised
+     - ``shoot fence``
+     - Induction fails
+   * - A turn starts while a hart is owed its acceptance
+     - ``shoot fence``
+     - Induction fails
+   * - The sequence number advances by two
+     - ``shoot fence``
+     - Induction fails
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it
 fails the target.
+
+The base case of ``shoot fence`` covers only four cycles, too few for these
+faults to show. Each of the six was therefore also run as a bounded check to
+depth 16, which found a counterexample for every one, at steps 8, 9, 11, 5,
+6 and 5 in the order of the table.
 
 Single match on the formal top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -430,6 +430,15 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        broadcast after a cycle with ``ac_issued`` high or the aged hold
        high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high for longer
        than ``WAIT_BOUND`` cycles
+   * - ``bsw_formal_twin_shoot``
+     - The port checks of the shootdown proof, listed in the test plan
+       under Shootdown proof
+   * - ``bsw_contract_fence``
+     - One instance in every L1 and slice. Broadcast numbers consecutive, at
+       most four fences unacknowledged, no broadcast two cycles after the
+       target's aged flag, acknowledgments only for open fences, and for a
+       slice the A/D hold rules between ``ac_hold``, ``ac_issued`` and
+       ``ac_waiting``
 
 ``bsw_age_sva`` is bound to every place that reports to the aged hold and
 checks the age of each stamp it holds, as the test plan describes.
