@@ -2003,9 +2003,10 @@ added.
    * - ``l1 bound``
      - 40 s
 
-The tasks ``shoot fence`` and ``shoot reach`` were timed alone with ``sby``,
-not in ``make formal``, under a load of about 12. ``shoot fence`` took 9 to
-23 s over several runs and ``shoot reach`` 10 to 11 s, model build included.
+The tasks ``shoot fence`` and ``shoot reach`` were timed with ``sby`` alone
+and with a copy of ``formal/run_formal.sh`` that lists only those two tasks,
+not in a full ``make formal``, under a load of about 12. ``shoot fence`` took 9 to
+24 s over several runs and ``shoot reach`` 10 to 15 s, model build included.
 
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
