@@ -27,6 +27,8 @@ proofs=(
   "l1.sby bound"
   "shoot.sby fence"
   "shoot.sby reach"
+  "shoot.sby harts"
+  "shoot.sby harts_reach"
 )
 
 mkdir -p "$work"

@@ -1,18 +1,28 @@
 [tasks]
 fence
 reach
+harts
+harts_reach
 
 [options]
 fence: mode prove
 fence: depth 4
 reach: mode cover
 reach: depth 24
+harts: mode prove
+harts: depth 4
+harts_reach: mode cover
+harts_reach: depth 24
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --allow-use-before-declare -I . -G NUM_HARTS=1 -G NUM_SLICES=2 --top bsw_shoot \
+read_verilog -formal bsw_formal_anyconst.v
+fence: read_slang --allow-use-before-declare -I . -G NUM_HARTS=1 -G NUM_SLICES=2 --top bsw_shoot \
+reach: read_slang --allow-use-before-declare -I . -G NUM_HARTS=1 -G NUM_SLICES=2 --top bsw_shoot \
+harts: read_slang --allow-use-before-declare -I . -G NUM_HARTS=2 -G NUM_SLICES=2 --top bsw_shoot \
+harts_reach: read_slang --allow-use-before-declare -I . -G NUM_HARTS=2 -G NUM_SLICES=2 --top bsw_shoot \
   bsw_fifo.v bsw_rr_arb.v bsw_shoot.v bsw_contract_fence.sv bsw_formal_twin_shoot.sv bsw_formal_shoot.sv bsw_formal_bind_shoot.sv
 prep -top bsw_shoot
 memory_map
@@ -27,5 +37,6 @@ opt -fast
 ../rtl/shoot/bsw_shoot.v
 ../rtl/sva/bsw_contract_fence.sv
 ../rtl/sva/bsw_formal_twin_shoot.sv
+../rtl/formal/bsw_formal_anyconst.v
 ../rtl/formal/bsw_formal_shoot.sv
 ../rtl/formal/bsw_formal_bind_shoot.sv

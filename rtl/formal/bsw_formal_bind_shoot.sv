@@ -32,11 +32,7 @@ bind bsw_shoot bsw_formal_shoot #(
     .ack_q         (shoot_ack_q),
     .turn_last     (shoot_turn_last_q),
     .owed          (shoot_owed_q),
-    .ac_busy       (shoot_ac_busy_q),
-    .queue_count   (g_hart[0].u_queue.fifo_count),
-    .queue_rd_ptr  (g_hart[0].u_queue.fifo_rd_ptr),
-    .queue_wr_ptr  (g_hart[0].u_queue.fifo_wr_ptr),
-    .queue_mem     (g_hart[0].u_queue.fifo_mem)
+    .ac_busy       (shoot_ac_busy_q)
 );
 
 `default_nettype wire

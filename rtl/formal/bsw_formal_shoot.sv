@@ -5,38 +5,34 @@ module bsw_formal_shoot #(
     parameter NUM_HARTS  = 1,
     parameter NUM_SLICES = 2
 ) (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire [       NUM_HARTS-1:0] fence_valid,
-    input wire [       NUM_HARTS-1:0] fence_ready,
-    input wire [       NUM_HARTS-1:0] fence_done,
-    input wire [     2*NUM_HARTS-1:0] starve,
-    input wire                        fb_valid,
-    input wire [      BSW_FMSG_W-1:0] fb_msg,
-    input wire [     2*NUM_HARTS-1:0] l1_ack,
-    input wire [      NUM_SLICES-1:0] slice_ack,
-    input wire                        ac_hold,
-    input wire [      NUM_SLICES-1:0] ac_issued,
-    input wire [      NUM_SLICES-1:0] ac_waiting,
-    input wire [       BSW_SEQ_W-1:0] fence_next_seq,
-    input wire                        miss_aged,
-    input wire [     2*NUM_HARTS-1:0] l1_aged,
-    input wire [      NUM_SLICES-1:0] slice_aged,
-    input wire                        aged_hold,
-    input wire [                 2:0] flight,
-    input wire [                 1:0] head,
-    input wire [                 3:0] live,
-    input wire [    4*HART_SEL_W-1:0] hart,
-    input wire [   4*NUM_TARGETS-1:0] mask,
-    input wire [   2*NUM_TARGETS-1:0] next,
-    input wire [     NUM_TARGETS-1:0] ack_q,
-    input wire                        turn_last,
-    input wire [       NUM_HARTS-1:0] owed,
-    input wire                        ac_busy,
-    input wire [                 2:0] queue_count,
-    input wire [                 1:0] queue_rd_ptr,
-    input wire [                 1:0] queue_wr_ptr,
-    input wire [BSW_FMSG_W+LAT_W-1:0] queue_mem     [0:3]
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [    NUM_HARTS-1:0] fence_valid,
+    input wire [    NUM_HARTS-1:0] fence_ready,
+    input wire [    NUM_HARTS-1:0] fence_done,
+    input wire [  2*NUM_HARTS-1:0] starve,
+    input wire                     fb_valid,
+    input wire [   BSW_FMSG_W-1:0] fb_msg,
+    input wire [  2*NUM_HARTS-1:0] l1_ack,
+    input wire [   NUM_SLICES-1:0] slice_ack,
+    input wire                     ac_hold,
+    input wire [   NUM_SLICES-1:0] ac_issued,
+    input wire [   NUM_SLICES-1:0] ac_waiting,
+    input wire [    BSW_SEQ_W-1:0] fence_next_seq,
+    input wire                     miss_aged,
+    input wire [  2*NUM_HARTS-1:0] l1_aged,
+    input wire [   NUM_SLICES-1:0] slice_aged,
+    input wire                     aged_hold,
+    input wire [              2:0] flight,
+    input wire [              1:0] head,
+    input wire [              3:0] live,
+    input wire [ 4*HART_SEL_W-1:0] hart,
+    input wire [4*NUM_TARGETS-1:0] mask,
+    input wire [2*NUM_TARGETS-1:0] next,
+    input wire [  NUM_TARGETS-1:0] ack_q,
+    input wire                     turn_last,
+    input wire [    NUM_HARTS-1:0] owed,
+    input wire                     ac_busy
 );
 
   `include "bsw_defs.vh"
@@ -47,6 +43,7 @@ module bsw_formal_shoot #(
   localparam HART_SEL_W = (NUM_HARTS > 1) ? $clog2(NUM_HARTS) : 1;
 
   genvar g;
+  genvar h;
   genvar e;
 
   // Hold reset in the first cycle
@@ -119,7 +116,6 @@ module bsw_formal_shoot #(
   wire [BSW_SEQ_W-1:0] done_now = u_twin.done_now;
   wire [BSW_SEQ_W-1:0] in_flight = u_twin.in_flight;
   wire turn_aged_now = u_twin.turn_aged_now;
-  wire fb_hart_0 = (u_twin.fb_hart == 0);
 
   // Relate the counts to the in-flight table
   a_lemma_flight :
@@ -166,39 +162,106 @@ module bsw_formal_shoot #(
     end
   endgenerate
 
-  // Relate the queue of hart 0 to the counts
-  wire [BSW_SEQ_W-1:0] queued_0 = u_twin.accepted_q[0] - u_twin.sent_q[0] -
-      {{BSW_SEQ_W - 1{1'b0}}, fb_valid && fb_hart_0};
+  // Relate each hart's queue and fences in flight to the counts
+  wire [1:0] last_entry = fence_next_seq[1:0] - 2'd1;
+  wire [BSW_HART_W-1:0] last_hart = hart[last_entry*HART_SEL_W+:HART_SEL_W];
+  wire [BSW_SEQ_W-1:0] sent_total[0:NUM_HARTS];
+  wire [BSW_SEQ_W-1:0] done_total[0:NUM_HARTS];
+  wire [NUM_HARTS-1:0] queue_empty;
 
-  a_lemma_queue :
-  assert property (@(posedge clk) !rst_n || ((queued_0 <= 8'd4) && (queue_count == queued_0[2:0])));
-  a_lemma_queue_ptr :
-  assert property (@(posedge clk) !rst_n || (queue_wr_ptr == queue_rd_ptr + queue_count[1:0]));
-
-  wire [BSW_SEQ_W-1:0] open_0 = queued_0 + in_flight + {{BSW_SEQ_W - 1{1'b0}}, fence_done[0]};
+  assign sent_total[0] = {BSW_SEQ_W{1'b0}};
+  assign done_total[0] = {BSW_SEQ_W{1'b0}};
 
   generate
-    if (NUM_HARTS == 1) begin : g_one_hart
-      a_lemma_open_0 :
-      assert property (@(posedge clk) !rst_n ||
-          (u_twin.accepted_q[0] - u_twin.done_q[0] == open_0));
-      a_lemma_done_0 :
-      assert property (@(posedge clk) !rst_n || (u_twin.done_q[0] == u_twin.done_all_q));
-      a_lemma_hart_0 :
-      assert property (@(posedge clk) !rst_n || (hart == 0));
-      a_lemma_sent_0 :
-      assert property (@(posedge clk) !rst_n || (u_twin.sent_q[0] == u_twin.sent_all_q));
-    end
-
-    for (g = 0; g < 4; g = g + 1) begin : g_queue_entry
-      wire [1:0] offset = g[1:0] - queue_rd_ptr;
-
-      a_lemma_queue_entry :
-      assert property (@(posedge clk) !rst_n || ({1'b0, offset} >= queue_count) ||
-          ((queue_mem[g][BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == 0) &&
-           (queue_mem[g][BSW_FMSG_HART_LSB+:BSW_HART_W] == 0)));
+    for (e = 0; e < 4; e = e + 1) begin : g_entry_hart
+      a_lemma_hart :
+      assert property (@(posedge clk) !rst_n || (hart[e*HART_SEL_W+:HART_SEL_W] < NUM_HARTS));
     end
   endgenerate
+
+  a_lemma_last_hart :
+  assert property (@(posedge clk) !rst_n || (u_twin.fb_hart == last_hart));
+
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_hart
+      wire [2:0] count = bsw_shoot.g_hart[h].u_queue.fifo_count;
+      wire [1:0] rd_ptr = bsw_shoot.g_hart[h].u_queue.fifo_rd_ptr;
+      wire [1:0] wr_ptr = bsw_shoot.g_hart[h].u_queue.fifo_wr_ptr;
+      wire [BSW_SEQ_W-1:0] queued = u_twin.g_hart[h].queued;
+      wire [BSW_SEQ_W-1:0] sent_now = u_twin.g_hart[h].sent_now;
+      reg [2:0] live_count;
+      integer slot;
+
+      always @(*) begin
+        live_count = 3'd0;
+        for (slot = 0; slot < 4; slot = slot + 1) begin
+          if (live[slot] && (hart[slot*HART_SEL_W+:HART_SEL_W] == h))
+            live_count = live_count + 3'd1;
+        end
+      end
+
+      assign sent_total[h+1] = sent_total[h] + u_twin.sent_q[h];
+      assign done_total[h+1] = done_total[h] + u_twin.done_q[h];
+
+      assign queue_empty[h]  = (count == 3'd0);
+
+      a_lemma_queue :
+      assert property (@(posedge clk) !rst_n || ((queued <= 8'd4) && (count == queued[2:0])));
+      a_lemma_queue_ptr :
+      assert property (@(posedge clk) !rst_n || (wr_ptr == rd_ptr + count[1:0]));
+      a_lemma_in_flight :
+      assert property (@(posedge clk) !rst_n ||
+          (sent_now - u_twin.done_q[h] - fence_done[h] == {5'd0, live_count}));
+      a_lemma_open :
+      assert property (@(posedge clk) !rst_n ||
+          (u_twin.accepted_q[h] - u_twin.done_q[h] == queued + {5'd0, live_count} + fence_done[h]));
+
+      for (e = 0; e < 4; e = e + 1) begin : g_queue_entry
+        wire [1:0] offset = e[1:0] - rd_ptr;
+        wire [BSW_FMSG_W+LAT_W-1:0] entry = bsw_shoot.g_hart[h].u_queue.fifo_mem[e];
+
+        a_lemma_queue_entry :
+        assert property (@(posedge clk) !rst_n || ({1'b0, offset} >= count) ||
+            ((entry[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == 0) &&
+             (entry[BSW_FMSG_HART_LSB+:BSW_HART_W] == h)));
+      end
+    end
+  endgenerate
+
+  a_lemma_sent_sum :
+  assert property (@(posedge clk) !rst_n || (sent_total[NUM_HARTS] == u_twin.sent_all_q));
+  a_lemma_done_sum :
+  assert property (@(posedge clk) !rst_n || (done_total[NUM_HARTS] == u_twin.done_all_q));
+
+  // Watch one fence from its broadcast to its done
+  // The sequence number is a free constant, so every fence is covered. The done of the watched
+  // fence must pulse on the hart that the fence was broadcast for.
+  wire [31:0] watch_seq_free;
+  wire [BSW_SEQ_W-1:0] watch_seq = watch_seq_free[BSW_SEQ_W-1:0];
+
+  bsw_formal_anyconst u_watch_seq (.value(watch_seq_free));
+
+  reg [BSW_HART_W-1:0] watch_hart_q;
+
+  wire watch_sent = fb_valid && (fb_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq);
+  wire [BSW_HART_W-1:0] watch_hart = watch_sent ? u_twin.fb_hart : watch_hart_q;
+  wire [BSW_SEQ_W-1:0] watch_place = watch_seq - done_now - 1'b1;
+  wire watch_in_flight = watch_place < in_flight;
+  wire [BSW_HART_W-1:0] watch_entry_hart = hart[watch_seq[1:0]*HART_SEL_W+:HART_SEL_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_hart_q <= {BSW_HART_W{1'b0}};
+    end else begin
+      watch_hart_q <= watch_hart;
+    end
+  end
+
+  a_done_hart :
+  assert property (@(posedge clk) !rst_n || (fence_done == 0) || (done_now != watch_seq) ||
+      fence_done[watch_hart_q]);
+  a_lemma_watch_hart :
+  assert property (@(posedge clk) !rst_n || !watch_in_flight || (watch_entry_hart == watch_hart));
 
   // Relate the turn state to the port monitors
   a_lemma_turn_last :
@@ -210,7 +273,7 @@ module bsw_formal_shoot #(
   a_lemma_turn_flight :
   assert property (@(posedge clk) !rst_n || ac_hold || ((flight == 3'd0) && !fb_valid));
   a_lemma_turn_queue :
-  assert property (@(posedge clk) !rst_n || ac_hold || turn_aged_now || (queue_count == 3'd0));
+  assert property (@(posedge clk) !rst_n || ac_hold || turn_aged_now || (&queue_empty));
 
   // Reach the corners
   c_done :
@@ -218,11 +281,14 @@ module bsw_formal_shoot #(
   c_flight_full :
   cover property (@(posedge clk) rst_n && (in_flight == 8'd4));
   c_queue_full :
-  cover property (@(posedge clk) rst_n && (queued_0 == 8'd4) && (in_flight == 8'd4));
+  cover property (@(posedge clk) rst_n && (u_twin.g_hart[0].queued == 8'd4) && (in_flight == 8'd4));
   c_turn :
   cover property (@(posedge clk) rst_n && u_twin.hold_fall && (u_twin.done_all_q != 0));
   c_turn_aged :
-  cover property (@(posedge clk) rst_n && !ac_hold && turn_aged_now && (queue_count != 0));
+  cover property (@(posedge clk) rst_n && !ac_hold && turn_aged_now && !(&queue_empty));
+  c_harts_mixed :
+  cover property (@(posedge clk) rst_n && (g_hart[0].live_count != 0) &&
+      (g_hart[NUM_HARTS-1].live_count != 0) && fence_done[NUM_HARTS-1]);
   c_accept_owed :
   cover property (@(posedge clk) rst_n && ((fence_valid & fence_ready) != 0) && u_twin.waiting_q);
 
