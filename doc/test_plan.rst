@@ -1440,8 +1440,8 @@ its log is next to that folder.
        and never before it, fences are broadcast with consecutive sequence
        numbers, and the fence ports, the A/D hold and the aged hold follow
        the interface specification (see `Shootdown proof`_).
-     - ``bsw_shoot``, 1 hart, 2 slices
-     - ``shoot fence``
+     - ``bsw_shoot``, 1 hart, 2 slices, and 2 harts, 2 slices
+     - ``shoot fence``, ``shoot harts``
      - smtbmc, yices
      - k-induction, depth 4
 
@@ -1487,7 +1487,10 @@ Shootdown proof
 
 ``bsw_shoot`` is proved on its own at the formal size, one hart and two
 slices, so it has four fence targets: L1s 0 and 1 on bits 0 and 1 of
-``l1_ack`` and the two slices on ``slice_ack``. The checker
+``l1_ack`` and the two slices on ``slice_ack`` (task ``shoot fence``). Task
+``shoot harts`` proves the same properties with two harts, six targets, so
+that fences of different harts share the queues' arbiter, the in-flight
+table and the done pulses. The checker
 ``rtl/formal/bsw_formal_shoot.sv`` is bound to the unit by
 ``rtl/formal/bsw_formal_bind_shoot.sv``. It instantiates one fence contract
 per target with the SHOOT side asserted and the TARGET side assumed, and the
@@ -1612,18 +1615,24 @@ top-level test, where ``rtl/sva/bsw_formal_twin_bind_shoot.sv`` binds them to
 ``bsw_shoot``. They read the hart of a broadcast from its message, so at the
 full size simulation checks them per hart as well.
 
+One fence, whose sequence number is a free constant chosen by the prover, is
+watched from its broadcast to its done. ``a_done_hart`` asserts that its done
+pulses on the hart named in its broadcast message, so with the counts above
+every hart gets exactly the dones of its own fences, in the global order.
+
 The lemmas relate the contract and port counts to the unit's state: the
 occupancy, head pointer and live bits of the in-flight table, each entry's
-acknowledgment bits against each target's count, the per-target pointers and
-registered acknowledgments, the queue occupancy, pointers and the sequence
-field (zero) of every occupied queue entry, and the turn registers and owed
-flags against the port monitors. Some lemmas hold for one hart only and are
-generated only at that size. With them the proof closes at depth 4.
+acknowledgment bits against each target's count and its hart against the
+hart counts, the per-target pointers and registered acknowledgments, each
+queue's occupancy, pointers and the sequence and hart fields of every
+occupied entry, and the turn registers and owed flags against the port
+monitors. With them both tasks close at depth 4.
 
-``shoot reach`` is a cover task that shows the proof is not vacuous: a done,
-four fences in flight, a full queue behind them, a turn after a done, a turn
-under the aged hold with fences queued, and an acceptance while an
-AtomicCompare waits are all reached, the deepest at step 11.
+``shoot reach`` and ``shoot harts_reach`` are cover tasks that show the
+proofs are not vacuous: a done, four fences in flight, a full queue behind
+them, a turn after a done, a turn under the aged hold with fences queued, an
+acceptance while an AtomicCompare waits, and a done of the last hart while
+both harts have fences in flight are all reached, the deepest at step 11.
 
 The proof says nothing about progress. Whether every accepted fence is
 broadcast and done depends on the targets' acknowledgments, which the
@@ -2003,10 +2012,10 @@ added.
    * - ``l1 bound``
      - 40 s
 
-The tasks ``shoot fence`` and ``shoot reach`` were timed with ``sby`` alone
-and with a copy of ``formal/run_formal.sh`` that lists only those two tasks,
-not in a full ``make formal``, under a load of about 12. ``shoot fence`` took 9 to
-24 s over several runs and ``shoot reach`` 10 to 15 s, model build included.
+The shootdown tasks were timed with ``sby`` alone, two at a time, not in a
+full ``make formal``, under a load of about 12 to 14. ``shoot fence`` took 9
+to 26 s over several runs, ``shoot harts`` 31 to 58 s, and the two cover
+tasks 10 to 19 s, model build included.
 
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
@@ -2167,15 +2176,19 @@ not in the design.
    * - The sequence number advances by two
      - ``shoot fence``
      - Induction fails
+   * - The done of a retiring fence pulses on every hart except its own
+     - ``shoot harts``
+     - Induction fails
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it
 fails the target.
 
-The base case of ``shoot fence`` covers only four cycles, too few for these
-faults to show. Each of the six was therefore also run as a bounded check to
-depth 16, which found a counterexample for every one, at steps 8, 9, 11, 5,
-6 and 5 in the order of the table.
+The base case of the shootdown tasks covers only four cycles, too few for these
+faults to show. Each of the seven was therefore also run as a bounded check
+to depth 16, which found a counterexample for every one, at steps 8, 9, 11,
+5, 6, 5 and 8 in the order of the table. For the last fault the bounded run
+was repeated with the lemmas removed, and ``a_done_hart`` failed at step 8.
 
 Single match on the formal top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
