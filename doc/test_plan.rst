@@ -1498,7 +1498,7 @@ port checks of ``rtl/sva/bsw_formal_twin_shoot.sv``. Every other input is
 free. A hart may withdraw a presented fence or change its operands, and the
 starve flags, the aged flags and ``ac_waiting`` change at will, so no
 property depends on the behaviour of the cores or of the units that raise
-those flags.
+those flags. ``rst_n`` is low in the first cycle and free afterwards.
 
 The fence contract ``rtl/sva/bsw_contract_fence.sv`` covers the boundary
 between ``bsw_shoot`` and one target. ``SHOOT_ASSERT`` and ``TARGET_ASSERT``
@@ -1554,10 +1554,10 @@ The contract, the checker and the port checks write every property as a
 clocked assertion of one expression, which SymbiYosys and Verilator both
 read, so the proof and the simulation check the same text.
 
-The shootdown proof takes the TARGET rows of all four targets as
-assumptions (``p_ack_open`` of each L1 and slice, ``p_issue_hold`` and
-``p_issue_wait`` of each slice) and asserts the SHOOT rows of all four, the
-port checks below and the lemmas. Counts are kept modulo 256 and compared
+The shootdown proofs take the TARGET rows of every target as assumptions
+(``p_ack_open`` of each L1 and slice, ``p_issue_hold`` and ``p_issue_wait``
+of each slice) and assert the SHOOT rows of every target, the port checks
+below and the lemmas. Counts are kept modulo 256 and compared
 over the window that the design allows, at most four fences in flight and
 four queued.
 
@@ -1634,7 +1634,7 @@ them, a turn after a done, a turn under the aged hold with fences queued, an
 acceptance while an AtomicCompare waits, and a done of the last hart while
 both harts have fences in flight are all reached, the deepest at step 11.
 
-The proof says nothing about progress. Whether every accepted fence is
+The proofs say nothing about progress. Whether every accepted fence is
 broadcast and done depends on the targets' acknowledgments, which the
 contract does not bound. The latency targets of 96 and 128 cycles, the
 latency reports, the content of the broadcast message and the wait of an
