@@ -26,6 +26,10 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "shoot.sby fence"
+  "shoot.sby reach"
+  "shoot.sby harts"
+  "shoot.sby harts_reach"
 )
 
 mkdir -p "$work"
