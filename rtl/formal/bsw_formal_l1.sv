@@ -4,6 +4,9 @@
 `ifndef BSW_FORMAL_ANSWER_BOUND
 `define BSW_FORMAL_ANSWER_BOUND 64
 `endif
+`ifndef BSW_FORMAL_FILL_ANSWER
+`define BSW_FORMAL_FILL_ANSWER 6
+`endif
 `ifndef BSW_FORMAL_STALL_LIMIT
 `define BSW_FORMAL_STALL_LIMIT 2
 `endif
@@ -14,7 +17,8 @@ module bsw_formal_l1 #(
     parameter L1_INDEX = 0,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
-    parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
+    parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND,
+    parameter FILL_ANSWER = `BSW_FORMAL_FILL_ANSWER
 ) (
     input wire                                    clk,
     input wire                                    rst_n,
@@ -36,6 +40,7 @@ module bsw_formal_l1 #(
     input wire                                    fence_valid,
     input wire [                  BSW_FMSG_W-1:0] fence_msg,
     input wire                                    fence_ack,
+    input wire                                    aged,
     input wire                                    fq_take,
     input wire                                    fq_applied,
     input wire [                  BSW_FMSG_W-1:0] fq_msg,
@@ -74,6 +79,7 @@ module bsw_formal_l1 #(
     input wire [                       NSLOT-1:0] fb_r1_cover,
     input wire [                       NSLOT-1:0] fb_r1_gap,
     input wire [                       NSLOT-1:0] rs_answer,
+    input wire [                       NSLOT-1:0] sl_resend,
     input wire [                   BSW_SEQ_W-1:0] sl_seq        [  0:NSLOT-1],
     input wire [                BSW_L1_AGE_W-1:0] sl_age        [  0:NSLOT-1],
     input wire [                   BSW_SEQ_W-1:0] rp_seq        [        0:1],
@@ -181,18 +187,55 @@ module bsw_formal_l1 #(
     end
   end
 
+  // Contract with the network
+  // The fence task takes the L1 side as an assumption, because abc pdr does not close with it
+  // asserted. Every other task proves that side.
+`ifdef BSW_ASSUME_L1_SIDE
+  localparam L1_SIDE_ASSERT = 0;
+`else
+  localparam L1_SIDE_ASSERT = 1;
+`endif
+
+  wire [          NSLOT-1:0] slot_open;
+  wire [NSLOT*BSW_SEQ_W-1:0] slot_open_seq;
+  wire [      BSW_SEQ_W-1:0] fence_seq_q;
+
+  bsw_contract_l1 #(
+      .L1_ASSERT (L1_SIDE_ASSERT),
+      .NET_ASSERT(0),
+      .L1_INDEX  (L1_INDEX)
+  ) u_contract (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .miss_valid   (miss_valid),
+      .miss_ready   (miss_ready),
+      .miss_msg     (miss_msg),
+      .fill_valid   (fill_valid),
+      .fill_msg     (fill_msg),
+      .fence_valid  (fence_valid),
+      .fence_msg    (fence_msg),
+      .miss_open    (slot_open),
+      .miss_open_seq(slot_open_seq),
+      .fence_last   (fence_seq_q)
+  );
+
   // Constrain the shootdown unit
-  // Sequence numbers advance by one per fence, and at most four fences are unacknowledged.
-  reg [BSW_SEQ_W-1:0] fence_seq_q;
-  reg [          2:0] fence_open_q;
+  // Sequence numbers advance by one per fence, and at most four fences are unacknowledged. No
+  // fence arrives two cycles after the L1 reports an aged stamp, as the aged hold of the
+  // shootdown unit takes that long to close the broadcast.
+  reg [2:0] fence_open_q;
+  reg       aged_prev_q;
+  reg       aged_past_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fence_seq_q  <= {BSW_SEQ_W{1'b0}};
       fence_open_q <= 3'd0;
+      aged_prev_q  <= 1'b0;
+      aged_past_q  <= 1'b0;
     end else begin
-      if (fence_valid) fence_seq_q <= fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
       fence_open_q <= fence_open_q + {2'd0, fence_valid} - {2'd0, fence_ack};
+      aged_prev_q  <= aged;
+      aged_past_q  <= aged_prev_q;
     end
   end
 
@@ -200,47 +243,33 @@ module bsw_formal_l1 #(
     if (rst_n && fence_valid) begin
       assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq_q + 1'b1);
       assume (fence_open_q < 3'd4);
+      assume (!aged_past_q);
     end
   end
 
-  // Constrain the slice
-  // Every miss sent gets exactly one fill. Its count lies between the count of the miss and four
-  // fences past the last fence sent to this L1, because a slice can apply the fences of the
-  // broadcast pipeline before this L1 does. For the answer bound, the fill comes within
-  // FILL_LATENCY cycles and needs no A/D update, the core and the slice stall at most
-  // STALL_LIMIT cycles, and no fence arrives. A stream of fences or retries can delay an answer
-  // far beyond any depth that a bounded check reaches.
-  reg  [       NSLOT-1:0] slot_open_q;
-  reg  [   BSW_SEQ_W-1:0] slot_seq_q                                                   [0:NSLOT-1];
-  reg  [             3:0] slot_age_q                                                   [0:NSLOT-1];
-  reg  [             3:0] miss_stall_q;
+  // Restrict the slice for the answer bound
+  // The fill comes within FILL_LATENCY cycles and needs no A/D update, the core and the slice
+  // stall at most STALL_LIMIT cycles, and no fence arrives. A stream of fences or retries can
+  // delay an answer far beyond any depth that a bounded check reaches.
+  reg  [           3:0] slot_age_q                                        [0:NSLOT-1];
+  reg  [           3:0] miss_stall_q;
 
-  wire                    miss_fire = miss_valid && miss_ready;
-  wire [  BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
-  wire [  BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
-  wire [BSW_L1_IDX_W-1:0] fill_l1 = fill_msg[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
-  wire [   BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
-  wire [   BSW_SEQ_W-1:0] fill_lead = fill_seq - slot_seq_q[fill_slot];
-  wire [   BSW_SEQ_W-1:0] fence_lead = fence_seq_q - slot_seq_q[fill_slot];
+  wire                  miss_fire = miss_valid && miss_ready;
+  wire [BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
+  wire [BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_open_q  <= {NSLOT{1'b0}};
       miss_stall_q <= 4'd0;
       for (i = 0; i < NSLOT; i = i + 1) begin
-        slot_seq_q[i] <= {BSW_SEQ_W{1'b0}};
         slot_age_q[i] <= 4'd0;
       end
     end else begin
       miss_stall_q <= (miss_valid && !miss_ready) ? miss_stall_q + 4'd1 : 4'd0;
       for (i = 0; i < NSLOT; i = i + 1) begin
-        if (fill_valid && (fill_slot == i)) begin
-          slot_open_q[i] <= 1'b0;
-        end else if (miss_fire && (miss_slot == i)) begin
-          slot_open_q[i] <= 1'b1;
-          slot_seq_q[i]  <= miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
-          slot_age_q[i]  <= 4'd0;
-        end else if (slot_open_q[i]) begin
+        if (miss_fire && (miss_slot == i)) begin
+          slot_age_q[i] <= 4'd0;
+        end else if (slot_open[i]) begin
           slot_age_q[i] <= slot_age_q[i] + 4'd1;
         end
       end
@@ -248,16 +277,10 @@ module bsw_formal_l1 #(
   end
 
   always @(*) begin
-    if (rst_n) begin
-      if (fill_valid) begin
-        assume (slot_open_q[fill_slot]);
-        assume (fill_l1 == L1_INDEX);
-        assume ({1'b0, fill_lead} <= {1'b0, fence_lead} + 9'd4);
-        assume (fence_lead < 8'd124);
-      end
 `ifdef BSW_CHECK_BOUND
+    if (rst_n) begin
       for (j = 0; j < NSLOT; j = j + 1) begin
-        if (slot_open_q[j] && (slot_age_q[j] >= FILL_LATENCY)) begin
+        if (slot_open[j] && (slot_age_q[j] >= FILL_LATENCY)) begin
           assume (fill_valid && (fill_slot == j));
         end
       end
@@ -269,8 +292,8 @@ module bsw_formal_l1 #(
         assume (fill_msg[BSW_FILL_S1_A_BIT] && fill_msg[BSW_FILL_S1_D_BIT]);
         assume (fill_msg[BSW_FILL_S2_D_BIT]);
       end
-`endif
     end
+`endif
   end
 
   // Covered entries are gone when the fence is acknowledged
@@ -374,11 +397,6 @@ module bsw_formal_l1 #(
       assert (rsp_wr_ptr == ((rsp_rd_ptr + rsp_count >= 3'd3) ?
               rsp_rd_ptr + rsp_count - 2'd3 : rsp_rd_ptr + rsp_count));
       assert (rsp_push_total - rsp_pop_total == {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count});
-      assert (fq_wr_ptr == fq_rd_ptr + fq_count[1:0]);
-      assert (aq_wr_ptr == aq_rd_ptr + aq_count[1:0]);
-      assert (fq_count <= 3'd4 && aq_count <= 3'd4);
-      assert ({1'b0, fence_open_q} == fence_held);
-      assert (fence_held <= 4'd4);
       for (i = 0; i < 4; i = i + 1) begin
         if (i < aq_count) begin
           assert (!target_ahead[i][BSW_SEQ_W-1] ?
@@ -513,15 +531,6 @@ module bsw_formal_l1 #(
 
   always @(*) begin
 `ifdef BSW_CHECK_FILL_LEMMA
-    if (rst_n) begin
-      assert (fence_seq_q == fc_count + {{(BSW_SEQ_W - 3) {1'b0}}, fq_count});
-      for (i = 0; i < 4; i = i + 1) begin
-        if (i < fq_count) begin
-          assert (fq_entry[fq_rd_ptr+i[1:0]][BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] ==
-                  fc_count + i[BSW_SEQ_W-1:0] + 1'b1);
-        end
-      end
-    end
     if (rst_n && fence_taken_q) begin
       assert (!watch_depth[BSW_SEQ_W-1]);
       if (watch_depth < BSW_FENCE_HIST) begin
@@ -679,6 +688,46 @@ module bsw_formal_l1 #(
     end
   end
 
+  // Answer of a fill within FILL_ANSWER cycles
+  // The fill of the watched request is followed from its arrival while no fence is pending and
+  // the core takes every response. The watch ends when the response is presented, or when the
+  // slot is resent because the fill was dropped or needs an A/D update.
+  reg fill_watch_q;
+  reg [BSW_SLOT_W-1:0] fill_watch_slot_q;
+  reg [3:0] fill_wait_q;
+
+  wire fill_watch_start = fill_valid && sl_busy[fill_slot] &&
+      (sl_req[fill_slot][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id) &&
+      (fill_msg[BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY) && (fq_count == 3'd0);
+  wire fill_watch_end = (rsp_valid && (rsp_id == watch_id)) || sl_resend[fill_watch_slot_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_watch_q      <= 1'b0;
+      fill_watch_slot_q <= {BSW_SLOT_W{1'b0}};
+      fill_wait_q       <= 4'd0;
+    end else if (fill_watch_q) begin
+      if (fill_watch_end) begin
+        fill_watch_q <= 1'b0;
+      end else if (fill_wait_q != 4'hf) begin
+        fill_wait_q <= fill_wait_q + 4'd1;
+      end
+    end else if (fill_watch_start) begin
+      fill_watch_q      <= 1'b1;
+      fill_watch_slot_q <= fill_slot;
+      fill_wait_q       <= 4'd1;
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_ANSWER
+    if (rst_n) begin
+      if (fill_watch_start || fill_watch_q) assume (rsp_ready && !fence_valid);
+      assert (!fill_watch_q || (fill_wait_q <= FILL_ANSWER));
+    end
+`endif
+  end
+
   // Request lemmas that make the answer check inductive
   wire answers_s1 = (kind_s1 == BSW_L1_OP_LOOKUP) || (kind_s1 == BSW_L1_OP_FILL);
 
@@ -689,13 +738,54 @@ module bsw_formal_l1 #(
       assert ({1'b0, rsp_count} + {2'd0, answers_s1} <= 3'd3);
       assert (!rp_valid[1] || rp_valid[0]);
       assert (!(rp_valid[0] && (kind_s1 == BSW_L1_OP_LOOKUP)) || !rp_valid[1]);
+    end
+`endif
+  end
+
+  // Phase and stamp lemmas that make the miss port rules inductive
+  // Every busy, sent slot is in exactly one phase. A stamp that the L1 holds trails the last fence
+  // received by at most 68 fences while the aged flag is low, and by one more for each cycle of
+  // the two that the hold takes to close the broadcast.
+  wire [BSW_SEQ_W-1:0] stamp_limit = !aged ? 8'd68 : !aged_prev_q ? 8'd69 :
+      !aged_past_q ? 8'd70 : 8'd71;
+
+  function automatic stamp_fresh(input [BSW_SEQ_W-1:0] stamp);
+    reg [BSW_SEQ_W-1:0] applied_behind;
+    reg [BSW_SEQ_W-1:0] received_behind;
+    begin
+      applied_behind = fc_count - stamp;
+      received_behind = fence_seq_q - stamp;
+      stamp_fresh = (applied_behind <= received_behind) && (received_behind <= stamp_limit);
+    end
+  endfunction
+
+  always @(*) begin
+`ifdef BSW_CHECK_MISS_LEMMA
+    if (rst_n) begin
+      assert (fq_wr_ptr == fq_rd_ptr + fq_count[1:0]);
+      assert (aq_wr_ptr == aq_rd_ptr + aq_count[1:0]);
+      assert (fq_count <= 3'd4 && aq_count <= 3'd4);
+      assert ({1'b0, fence_open_q} == fence_held);
+      assert (fence_held <= 4'd4);
+      assert (fence_seq_q == fc_count + {{(BSW_SEQ_W - 3) {1'b0}}, fq_count});
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i < fq_count) begin
+          assert (fq_entry[fq_rd_ptr+i[1:0]][BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] ==
+                  fc_count + i[BSW_SEQ_W-1:0] + 1'b1);
+        end
+      end
       assert ((kind_s1 != BSW_L1_OP_FILL) || sl_busy[slot_s1]);
       assert ((fb_valid & ~sl_busy) == {NSLOT{1'b0}});
       for (i = 0; i < NSLOT; i = i + 1) begin
-        assert ({1'b0, miss_valid && (miss_slot == i)} + {1'b0, slot_open_q[i]} +
+        assert ({1'b0, miss_valid && (miss_slot == i)} + {1'b0, slot_open[i]} +
                 {1'b0, fb_valid[i]} + {1'b0, (kind_s1 == BSW_L1_OP_FILL) && (slot_s1 == i)} ==
                 {1'b0, sl_busy[i] && sl_sent[i]});
+        if (sl_busy[i]) assert (stamp_fresh(sl_seq[i]));
       end
+      for (i = 0; i < 2; i = i + 1) begin
+        if (rp_valid[i]) assert (stamp_fresh(rp_seq[i]));
+      end
+      if (miss_valid) assert (stamp_fresh(miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]));
     end
 `endif
   end

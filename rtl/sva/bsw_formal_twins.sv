@@ -27,19 +27,13 @@ bind bsw_l1_array bsw_formal_twin_l1_array #(
     .ent_s2_mode (ent_s2_mode)
 );
 
-bind bsw_l1 bsw_formal_twin_l1_env #(
-    .L1_INDEX(L1_INDEX)
-) u_twin_l1_env (
+bind bsw_l1 bsw_formal_twin_l1_env u_twin_l1_env (
     .clk        (clk),
     .rst_n      (rst_n),
-    .miss_valid (miss_valid),
-    .miss_ready (miss_ready),
-    .miss_msg   (miss_msg),
-    .fill_valid (fill_valid),
-    .fill_msg   (fill_msg),
     .fence_valid(fence_valid),
     .fence_msg  (fence_msg),
-    .fence_ack  (fence_ack)
+    .fence_ack  (fence_ack),
+    .aged       (aged)
 );
 
 bind bsw_l2_cam bsw_formal_twin_l2_cam #(
