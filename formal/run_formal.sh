@@ -25,6 +25,7 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "l1.sby answer"
   "shoot.sby fence"
   "shoot.sby reach"
 )

@@ -4,9 +4,6 @@
 `ifndef BSW_FORMAL_ANSWER_BOUND
 `define BSW_FORMAL_ANSWER_BOUND 64
 `endif
-`ifndef BSW_FORMAL_FILL_ANSWER
-`define BSW_FORMAL_FILL_ANSWER 6
-`endif
 `ifndef BSW_FORMAL_STALL_LIMIT
 `define BSW_FORMAL_STALL_LIMIT 2
 `endif
@@ -17,8 +14,7 @@ module bsw_formal_l1 #(
     parameter L1_INDEX = 0,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
-    parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND,
-    parameter FILL_ANSWER = `BSW_FORMAL_FILL_ANSWER
+    parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
 ) (
     input wire                                    clk,
     input wire                                    rst_n,
@@ -188,17 +184,16 @@ module bsw_formal_l1 #(
   end
 
   // Contract with the network
-  // The fence task takes the L1 side as an assumption, because abc pdr does not close with it
-  // asserted. Every other task proves that side.
+  // The fence task takes the L1 side as an assumption, because abc pdr did not finish in six
+  // minutes with it asserted. Every other task proves that side.
 `ifdef BSW_ASSUME_L1_SIDE
   localparam L1_SIDE_ASSERT = 0;
 `else
   localparam L1_SIDE_ASSERT = 1;
 `endif
 
-  wire [          NSLOT-1:0] slot_open;
-  wire [NSLOT*BSW_SEQ_W-1:0] slot_open_seq;
-  wire [      BSW_SEQ_W-1:0] fence_seq_q;
+  wire [    NSLOT-1:0] slot_open;
+  wire [BSW_SEQ_W-1:0] fence_seq_q;
 
   bsw_contract_l1 #(
       .L1_ASSERT (L1_SIDE_ASSERT),
@@ -215,37 +210,31 @@ module bsw_formal_l1 #(
       .fence_valid  (fence_valid),
       .fence_msg    (fence_msg),
       .miss_open    (slot_open),
-      .miss_open_seq(slot_open_seq),
+      .miss_open_seq(),
       .fence_last   (fence_seq_q)
   );
 
-  // Constrain the shootdown unit
-  // Sequence numbers advance by one per fence, and at most four fences are unacknowledged. No
-  // fence arrives two cycles after the L1 reports an aged stamp, as the aged hold of the
-  // shootdown unit takes that long to close the broadcast.
-  reg [2:0] fence_open_q;
-  reg       aged_prev_q;
-  reg       aged_past_q;
+  // Contract with the shootdown unit
+  wire [2:0] fence_open_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fence_open_q <= 3'd0;
-      aged_prev_q  <= 1'b0;
-      aged_past_q  <= 1'b0;
-    end else begin
-      fence_open_q <= fence_open_q + {2'd0, fence_valid} - {2'd0, fence_ack};
-      aged_prev_q  <= aged;
-      aged_past_q  <= aged_prev_q;
-    end
-  end
-
-  always @(*) begin
-    if (rst_n && fence_valid) begin
-      assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq_q + 1'b1);
-      assume (fence_open_q < 3'd4);
-      assume (!aged_past_q);
-    end
-  end
+  bsw_contract_fence #(
+      .SHOOT_ASSERT (0),
+      .TARGET_ASSERT(1),
+      .SLICE        (0)
+  ) u_contract_fence (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fence_valid(fence_valid),
+      .fence_msg  (fence_msg),
+      .fence_ack  (fence_ack),
+      .aged       (aged),
+      .ac_hold    (1'b1),
+      .ac_issued  (1'b0),
+      .ac_waiting (1'b0),
+      .last_seq   (),
+      .open_count (fence_open_q),
+      .acked_seq  ()
+  );
 
   // Restrict the slice for the answer bound
   // The fill comes within FILL_LATENCY cycles and needs no A/D update, the core and the slice
@@ -688,34 +677,44 @@ module bsw_formal_l1 #(
     end
   end
 
-  // Answer of a fill within FILL_ANSWER cycles
+  wire answers_s1 = (kind_s1 == BSW_L1_OP_LOOKUP) || (kind_s1 == BSW_L1_OP_FILL);
+
+  // Answer of a fill within three cycles and one per fill taken first
   // The fill of the watched request is followed from its arrival while no fence is pending and
-  // the core takes every response. The watch ends when the response is presented, or when the
-  // slot is resent because the fill was dropped or needs an A/D update.
+  // the core takes every response. Its delay counts the cycles since the fill, except those in
+  // which a fill of another slot takes the compare port before it. The watch ends when the
+  // response is presented, or when the slot is resent because the fill was dropped or needs an
+  // A/D update.
   reg fill_watch_q;
+  reg fill_taken_q;
   reg [BSW_SLOT_W-1:0] fill_watch_slot_q;
-  reg [3:0] fill_wait_q;
+  reg [2:0] fill_delay_q;
 
   wire fill_watch_start = fill_valid && sl_busy[fill_slot] &&
       (sl_req[fill_slot][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id) &&
       (fill_msg[BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY) && (fq_count == 3'd0);
   wire fill_watch_end = (rsp_valid && (rsp_id == watch_id)) || sl_resend[fill_watch_slot_q];
+  wire fill_watch_take = fo_take && (fo_slot == fill_watch_slot_q);
+  wire fill_watch_behind = !fill_taken_q && fo_take && (fo_slot != fill_watch_slot_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_watch_q      <= 1'b0;
+      fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= {BSW_SLOT_W{1'b0}};
-      fill_wait_q       <= 4'd0;
+      fill_delay_q      <= 3'd0;
     end else if (fill_watch_q) begin
       if (fill_watch_end) begin
         fill_watch_q <= 1'b0;
-      end else if (fill_wait_q != 4'hf) begin
-        fill_wait_q <= fill_wait_q + 4'd1;
+      end else begin
+        if (fill_watch_take) fill_taken_q <= 1'b1;
+        if (!fill_watch_behind && (fill_delay_q != 3'd7)) fill_delay_q <= fill_delay_q + 3'd1;
       end
     end else if (fill_watch_start) begin
       fill_watch_q      <= 1'b1;
+      fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= fill_slot;
-      fill_wait_q       <= 4'd1;
+      fill_delay_q      <= 3'd1;
     end
   end
 
@@ -723,13 +722,42 @@ module bsw_formal_l1 #(
 `ifdef BSW_CHECK_ANSWER
     if (rst_n) begin
       if (fill_watch_start || fill_watch_q) assume (rsp_ready && !fence_valid);
-      assert (!fill_watch_q || (fill_wait_q <= FILL_ANSWER));
+      assert (!fill_watch_q || (fill_delay_q <= 3'd3));
+    end
+`endif
+  end
+
+  // Pipeline lemmas that make the fill answer check inductive
+  // Until the watched fill takes the compare port it waits in its buffer with the fence queue
+  // empty and room in the response buffer. It then spends one cycle in the second stage and is
+  // presented at the head of the response buffer in the next.
+  wire [BSW_SLOT_W-1:0] watch_slot = fill_watch_slot_q;
+
+  always @(*) begin
+`ifdef BSW_CHECK_ANSWER_LEMMA
+    if (rst_n && fill_watch_q) begin
+      assert (fq_count == 3'd0);
+      if (fill_delay_q <= 3'd2) begin
+        assert (sl_busy[watch_slot]);
+        assert (sl_req[watch_slot][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id);
+      end
+      if (!fill_taken_q) begin
+        assert (fill_delay_q == 3'd1);
+        assert (fb_valid[watch_slot]);
+        assert (fb_msg[watch_slot][BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY);
+        assert ({1'b0, rsp_count} + {2'd0, answers_s1} <= 3'd2);
+      end else if (fill_delay_q == 3'd2) begin
+        assert ((kind_s1 == BSW_L1_OP_FILL) && (slot_s1 == watch_slot));
+        assert (rsp_count <= 2'd1);
+      end else begin
+        assert (fill_delay_q == 3'd3);
+        assert (rsp_valid && (rsp_id == watch_id));
+      end
     end
 `endif
   end
 
   // Request lemmas that make the answer check inductive
-  wire answers_s1 = (kind_s1 == BSW_L1_OP_LOOKUP) || (kind_s1 == BSW_L1_OP_FILL);
 
   always @(*) begin
 `ifdef BSW_CHECK_REQ_LEMMA
@@ -746,6 +774,19 @@ module bsw_formal_l1 #(
   // Every busy, sent slot is in exactly one phase. A stamp that the L1 holds trails the last fence
   // received by at most 68 fences while the aged flag is low, and by one more for each cycle of
   // the two that the hold takes to close the broadcast.
+  reg aged_prev_q;
+  reg aged_past_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_prev_q <= 1'b0;
+      aged_past_q <= 1'b0;
+    end else begin
+      aged_prev_q <= aged;
+      aged_past_q <= aged_prev_q;
+    end
+  end
+
   wire [BSW_SEQ_W-1:0] stamp_limit = !aged ? 8'd68 : !aged_prev_q ? 8'd69 :
       !aged_past_q ? 8'd70 : 8'd71;
 

@@ -27,15 +27,6 @@ bind bsw_l1_array bsw_formal_twin_l1_array #(
     .ent_s2_mode (ent_s2_mode)
 );
 
-bind bsw_l1 bsw_formal_twin_l1_env u_twin_l1_env (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fence_valid(fence_valid),
-    .fence_msg  (fence_msg),
-    .fence_ack  (fence_ack),
-    .aged       (aged)
-);
-
 bind bsw_l2_cam bsw_formal_twin_l2_cam #(
     .L2_CAM(L2_CAM)
 ) u_twin_l2_cam (
