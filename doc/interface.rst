@@ -1469,6 +1469,16 @@ The table gives what one attempt can spend outside page-table walks.
      - 125
      - 89
 
+The last part of the path is the L1's own. Take a fill that arrives at an
+L1 in cycle *f* while the L1's fence queue is empty, and suppose that no
+fence arrives and ``trsp_ready`` is high from cycle *f* on. The response of
+its request is then presented with ``trsp_valid`` high by cycle *f* + 3 +
+*c*, where *c* is the number of fills of lower-numbered miss slots of the
+same L1 that take the L1's compare port before it. A RETRY, a fill that
+the L1 drops because a fence applied after its count may cover it, and a fill
+that needs an A/D update are not answered, and the miss is sent again
+instead. The table counts this part with *c* = 0.
+
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and
 L2 hits wait as well. The total is at most 128 cycles at every size up to the

@@ -1436,6 +1436,24 @@ its log is next to that folder.
      - ``l1 bound``
      - abc bmc3
      - Bounded, depth 18
+   * - A fill that arrives while the fence queue is empty is answered by
+       the third cycle after it, plus one cycle for each fill of another
+       slot that takes the compare port first, while no fence arrives and
+       the core takes every response. A RETRY, a dropped fill and a fill
+       that needs an A/D update resend the miss instead.
+     - ``bsw_l1``, 4 entries
+     - ``l1 answer``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - The L1 keeps its side of the L1 contract and the TARGET side of the
+       fence contract (see `L1 proof`_). A presented miss is held unchanged
+       until it is taken, carries the L1's index, never names a slot whose
+       miss is open, and trails the last fence sent to the L1 by fewer than
+       96 fences. ``fence_ack`` pulses only while a fence is unacknowledged.
+     - ``bsw_l1``, 4 entries
+     - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``
+     - smtbmc, yices or bitwuzla as above
+     - k-induction, depth 3 or 4 as above
    * - Every fence is done exactly two cycles after its last acknowledgment
        and never before it, fences are broadcast with consecutive sequence
        numbers, and the fence ports, the A/D hold and the aged hold follow
@@ -1473,14 +1491,127 @@ buffer) while it is open and nowhere otherwise, and that every busy, sent
 slot is in exactly one phase (miss register, at the slice, fill buffer,
 second stage).
 
-The answer bound is a bounded check only. Its environment returns every fill
-by the fifth cycle after the miss is taken, as an entry with A and D set or
-as a fault, never as a retry. The core and the slice never stall, and no
-fence arrives. At depth 18 it covers the requests accepted in the first four
-cycles after reset, that is up to three requests and their misses. A fence
-stream or repeated retries can delay an answer far beyond any depth a bounded
-check reaches, so the bound as a whole is checked only in simulation, by
-``a_answer_bound``.
+The answer bound of a whole request is a bounded check only. Its environment
+returns every fill by the fifth cycle after the miss is taken, as an entry
+with A and D set or as a fault, never as a retry. The core and the slice
+never stall, and no fence arrives. At depth 18 it covers the requests
+accepted in the first four cycles after reset, that is up to three requests
+and their misses. A fence stream or repeated retries can delay an answer far
+beyond any depth a bounded check reaches, so the bound as a whole is checked
+only in simulation, by ``a_answer_bound``. The L1's own part of the bound,
+from the fill to the response, is proved by ``l1 answer`` (see `L1 proof`_).
+
+L1 proof
+~~~~~~~~
+
+Every L1 task binds ``rtl/formal/bsw_formal_l1.sv`` to one ``bsw_l1`` and
+takes the environment of its miss, fill and fence ports from two contracts.
+The L1 contract ``rtl/sva/bsw_contract_l1.sv`` covers the boundary between
+one L1 and the network, and the fence contract covers the boundary with the
+shootdown unit (see `Shootdown proof`_). The L1's own sides (L1 and TARGET)
+are asserted and the neighbours' sides (NET and SHOOT) are assumed. The
+request and response ports are constrained by the checker itself, as the
+environment table below gives. In simulation
+``rtl/sva/bsw_bind_contract_l1.sv`` binds the L1 contract with both sides
+asserted into every L1.
+
+The L1 contract keeps a monitor of every miss that was taken and not yet
+filled, with its stamp, and of the last fence sent to the L1. It exports
+them (``miss_open``, ``miss_open_seq``, ``fence_last``) so that a
+neighbour's proof can relate them to its own state. ``L1_ASSERT`` and
+``NET_ASSERT`` choose whether each side's properties are assertions or
+assumptions, and ``L1_INDEX`` gives the L1's index.
+
+.. list-table:: L1 contract
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_miss_stable``
+     - L1
+     - A miss that is presented and not taken is presented again in the
+       next cycle with the same message.
+   * - ``p_miss_index``
+     - L1
+     - The miss ID carries the L1's index.
+   * - ``p_miss_fresh``
+     - L1
+     - No miss names a slot whose previous miss was taken and has not been
+       filled.
+   * - ``p_miss_stamp``
+     - L1
+     - The stamp trails the last fence sent to the L1 by fewer than 96
+       fences, so it is never ahead of it.
+   * - ``p_fill_open``
+     - NET
+     - A fill comes only for a slot whose miss was taken and not yet
+       filled, so every miss gets at most one fill.
+   * - ``p_fill_index``
+     - NET
+     - The fill ID carries the L1's index.
+   * - ``p_fill_window``
+     - NET
+     - The fill's count is not older than the stamp of its miss and at most
+       four fences past the last fence sent to the L1, because a slice can
+       apply the fences of the broadcast pipeline first.
+   * - ``p_fill_age``
+     - NET
+     - Fewer than 124 fences were sent to the L1 after the stamp of the miss
+       that is filled.
+
+.. list-table:: Contract sides in the L1 tasks
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Contract and side
+     - Properties
+     - Role
+   * - L1 contract, L1
+     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
+       ``p_miss_stamp``
+     - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
+       ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
+   * - L1 contract, NET
+     - ``p_fill_open``, ``p_fill_index``, ``p_fill_window``,
+       ``p_fill_age``
+     - Assumed in every task
+   * - Fence contract, TARGET
+     - ``p_ack_open``
+     - Asserted in every task
+   * - Fence contract, SHOOT
+     - ``p_seq_next``, ``p_open_limit``, ``p_aged_stop``
+     - Assumed in every task
+
+``l1 fence`` runs abc pdr, which did not finish in six minutes with the L1
+side asserted, so that task takes it as an assumption. The other tasks prove
+that side under the same environment, so the assumption admits no run that
+the L1 can produce.
+
+The L1 side needs lemmas of its own, which every k-induction task asserts.
+The fence queue and the acknowledgment queue keep their pointer relations,
+the fences not acknowledged equal those in both queues, the fence queue holds
+the numbers that follow the applied count, and every busy, sent slot is in
+exactly one phase. Every stamp held in a slot, a replay entry or the miss
+register trails the applied count by no more than it trails the last fence
+received, and trails that fence by at most 68 while the aged flag is low, 69
+if the flag was low in the previous cycle, 70 if it was low two cycles
+before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
+fences through.
+
+``l1 answer`` follows the fill of the watched request from its arrival. The
+task assumes that no fence arrives and that ``rsp_ready`` is high until the
+answer, and the fill must arrive while the fence queue is empty and must not
+be a RETRY. The delay counts the cycles since the fill, except those in which
+a fill of another slot takes the compare port before it, and must not exceed
+3 before the response is presented or the slot is resent. Its lemmas state
+that the watched fill waits in its buffer with the fence queue empty and room
+in the response buffer until it takes the port, spends one cycle in the
+second stage and is then at the head of the response buffer. The number of
+fills that take the port first is not bounded by this proof. Only fills of
+lower-numbered slots can, and a slot that is resent can take the port again
+after four cycles.
 
 Shootdown proof
 ~~~~~~~~~~~~~~~
@@ -1866,15 +1997,19 @@ core obeys them.
        until its response is taken, at the latest in the same cycle.
      - ``a_hold_req``, ``a_id_unique``
    * - L1 fence port
-     - Sequence numbers advance by one for each fence, and at most four
-       fences are unacknowledged.
-     - ``a_env_fence_seq``
+     - The SHOOT side of the fence contract. Sequence numbers advance by one
+       for each fence, at most four fences are unacknowledged, and no fence
+       arrives two cycles after the L1's aged flag was high.
+     - ``p_seq_next``, ``p_open_limit``, ``p_aged_stop`` in
+       ``bsw_contract_fence``
    * - L1 fill port
-     - A fill comes only for a slot whose miss was taken and not yet
-       answered, with this L1's index. Its count lies between the count of
-       the miss and four fences past the last fence sent to this L1, because
-       a slice can apply the fences of the broadcast pipeline first.
-     - ``a_env_fill_open``, ``a_env_fill_count``
+     - The NET side of the L1 contract. A fill comes only for a slot whose
+       miss was taken and not yet answered, with this L1's index. Its count
+       lies between the count of the miss and four fences past the last
+       fence sent to this L1, because a slice can apply the fences of the
+       broadcast pipeline first.
+     - ``p_fill_open``, ``p_fill_index``, ``p_fill_window``, ``p_fill_age``
+       in ``bsw_contract_l1``
    * - L1 array port
      - An entry is written only with a fill on the compare port, compared
        under the fill's own page size, and the VS-stage size is at least the
@@ -1954,6 +2089,9 @@ their checkers one by one and do not bind them.
    * - Fence contract
      - The same properties in ``bsw_contract_fence``, bound to every L1 and
        slice with both sides asserted
+   * - L1 contract
+     - The same properties in ``bsw_contract_l1``, bound to every L1 with
+       both sides asserted
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,
@@ -1972,8 +2110,8 @@ ports. Other tests read no marked PTE, so the fence twin stays idle in them.
 Results
 ~~~~~~~
 
-Every task passes. The run times below were measured by ``make formal``
-with two tasks at a time, on a machine with a load average of about 13 on 8
+Every task passes. The run times below, except those of the L1 tasks, were
+measured by ``make formal`` with two tasks at a time, on a machine with a load average of about 13 on 8
 cores. The whole target took 3 minutes 26 seconds. Under a load of about 16
 the same target took 4 minutes 32 seconds before the install task was
 added.
@@ -1991,17 +2129,23 @@ added.
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
      - 6 s, 8 s, 10 s
    * - ``l1 fence``
-     - 32 s
+     - 49 s
    * - ``l1 stale``
-     - 31 s
+     - 57 s
    * - ``l1 once``
-     - 53 s
+     - 60 s
    * - ``l1 fill``
-     - 92 s
+     - 81 s
    * - ``l1 install``
-     - 103 s
+     - 85 s
    * - ``l1 bound``
-     - 40 s
+     - 23 s
+   * - ``l1 answer``
+     - 99 s
+
+The L1 tasks were timed again after they took their environment from the
+contracts, with ``sby`` alone and two tasks at a time, under a load of about
+10, not in a full ``make formal``. ``l1 answer`` ran by itself.
 
 The tasks ``shoot fence`` and ``shoot reach`` were timed with ``sby`` alone
 and with a copy of ``formal/run_formal.sh`` that lists only those two tasks,
@@ -2136,6 +2280,14 @@ not in the design.
      - Induction fails
    * - A replayed miss stays in the replay entry after it moves to a slot
      - ``l1 once``
+     - Induction fails
+   * - The miss register also reloads slots whose miss was sent, so a slot
+       is sent again while its miss is open
+     - ``l1 once``
+     - Induction fails
+   * - The compare port keeps one more response buffer entry free, so a
+       waiting fill can find the port idle
+     - ``l1 answer``
      - Induction fails
    * - A buffered fill is not judged again when a covering fence is applied
      - ``l1 fill``
