@@ -2129,23 +2129,24 @@ added.
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
      - 6 s, 8 s, 10 s
    * - ``l1 fence``
-     - 49 s
+     - 32 s
    * - ``l1 stale``
-     - 57 s
+     - 45 s
    * - ``l1 once``
-     - 60 s
+     - 45 s
    * - ``l1 fill``
-     - 81 s
+     - 39 s
    * - ``l1 install``
-     - 85 s
+     - 62 s
    * - ``l1 bound``
-     - 23 s
+     - 33 s
    * - ``l1 answer``
-     - 99 s
+     - 114 s
 
 The L1 tasks were timed again after they took their environment from the
-contracts, with ``sby`` alone and two tasks at a time, under a load of about
-10, not in a full ``make formal``. ``l1 answer`` ran by itself.
+contracts, with a copy of ``formal/run_formal.sh`` that lists only those
+seven tasks, two at a time, under a load of about 10. A full ``make
+formal`` was not run.
 
 The tasks ``shoot fence`` and ``shoot reach`` were timed with ``sby`` alone
 and with a copy of ``formal/run_formal.sh`` that lists only those two tasks,

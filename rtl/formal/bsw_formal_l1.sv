@@ -677,6 +677,7 @@ module bsw_formal_l1 #(
     end
   end
 
+  // Second-stage operations that answer
   wire answers_s1 = (kind_s1 == BSW_L1_OP_LOOKUP) || (kind_s1 == BSW_L1_OP_FILL);
 
   // Answer of a fill within three cycles and one per fill taken first
