@@ -1611,7 +1611,10 @@ in the response buffer until it takes the port, spends one cycle in the
 second stage and is then at the head of the response buffer. The number of
 fills that take the port first is not bounded by this proof. Only fills of
 lower-numbered slots can, and a slot that is resent can take the port again
-after four cycles.
+after four cycles. A first version of the task with a fixed bound of 10
+cycles from the fill, without the allowance for other fills, was run once
+with smtbmc at depth 12 and once with abc pdr. Neither finished, after about
+five and ten minutes, and that version was not kept.
 
 Shootdown proof
 ~~~~~~~~~~~~~~~
@@ -2092,6 +2095,10 @@ their checkers one by one and do not bind them.
    * - L1 contract
      - The same properties in ``bsw_contract_l1``, bound to every L1 with
        both sides asserted
+   * - L1 fill answered by the third cycle plus one per fill taken first
+     - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
+       every fill of every slot. Its watch of a fill ends without a verdict
+       when a fence arrives or ``rsp_ready`` is low before the answer.
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,

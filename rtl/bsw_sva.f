@@ -23,6 +23,7 @@ rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_contract_l1.sv
 rtl/sva/bsw_bind_contract_l1.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
+rtl/sva/bsw_formal_twin_l1_answer.sv
 rtl/sva/bsw_formal_twin_l2_cam.sv
 rtl/sva/bsw_formal_twin_l2_sa.sv
 rtl/sva/bsw_formal_twin_l2_pipe.sv

@@ -27,6 +27,23 @@ bind bsw_l1_array bsw_formal_twin_l1_array #(
     .ent_s2_mode (ent_s2_mode)
 );
 
+bind bsw_l1 bsw_formal_twin_l1_answer u_twin_l1_answer (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fill_valid (fill_valid),
+    .fill_msg   (fill_msg),
+    .fence_valid(fence_valid),
+    .fq_count   (u_fence.fq_count),
+    .rsp_valid  (rsp_valid),
+    .rsp_ready  (rsp_ready),
+    .rsp_id     (rsp_id),
+    .fo_take    (fo_take),
+    .fo_slot    (fo_slot),
+    .sl_busy    (u_slots.sl_busy),
+    .sl_resend  (u_slots.sl_resend),
+    .sl_req     (u_slots.sl_req)
+);
+
 bind bsw_l2_cam bsw_formal_twin_l2_cam #(
     .L2_CAM(L2_CAM)
 ) u_twin_l2_cam (
