@@ -28,6 +28,8 @@ proofs=(
   "l1.sby answer"
   "shoot.sby fence"
   "shoot.sby reach"
+  "shoot.sby harts"
+  "shoot.sby harts_reach"
 )
 
 mkdir -p "$work"
