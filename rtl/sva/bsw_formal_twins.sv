@@ -27,19 +27,21 @@ bind bsw_l1_array bsw_formal_twin_l1_array #(
     .ent_s2_mode (ent_s2_mode)
 );
 
-bind bsw_l1 bsw_formal_twin_l1_env #(
-    .L1_INDEX(L1_INDEX)
-) u_twin_l1_env (
+bind bsw_l1 bsw_formal_twin_l1_answer u_twin_l1_answer (
     .clk        (clk),
     .rst_n      (rst_n),
-    .miss_valid (miss_valid),
-    .miss_ready (miss_ready),
-    .miss_msg   (miss_msg),
     .fill_valid (fill_valid),
     .fill_msg   (fill_msg),
     .fence_valid(fence_valid),
-    .fence_msg  (fence_msg),
-    .fence_ack  (fence_ack)
+    .fq_count   (u_fence.fq_count),
+    .rsp_valid  (rsp_valid),
+    .rsp_ready  (rsp_ready),
+    .rsp_id     (rsp_id),
+    .fo_take    (fo_take),
+    .fo_slot    (fo_slot),
+    .sl_busy    (u_slots.sl_busy),
+    .sl_resend  (u_slots.sl_resend),
+    .sl_req     (u_slots.sl_req)
 );
 
 bind bsw_l2_cam bsw_formal_twin_l2_cam #(
