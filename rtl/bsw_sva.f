@@ -2,6 +2,8 @@ rtl/sva/bsw_l1_sva.sv
 rtl/sva/bsw_bind_l1.sv
 rtl/sva/bsw_net_sva.sv
 rtl/sva/bsw_bind_net.sv
+rtl/sva/bsw_contract_slice.sv
+rtl/sva/bsw_bind_contract_slice.sv
 rtl/sva/bsw_l2_sva.sv
 rtl/sva/bsw_mshr_sva.sv
 rtl/sva/bsw_bind_l2.sv
