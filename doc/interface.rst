@@ -1424,6 +1424,15 @@ satisfy its access goes back to HOLD and waits as long again. A miss that its
 slice parked because it was ahead of the slice's fences takes its place only
 when it is looked up again, after the slice has finished those fences.
 
+In the network itself, a miss that an L1 hands over is taken by its home
+slice at most ``L + 1`` cycles later, provided that the slice's
+``miss_ready`` is high from the handover until the slice takes it. The miss
+may find both buffer entries full and lose the round robin once to each of
+the other ``L - 1`` L1s. A fill that a slice hands over is presented to its
+L1 at most ``NUM_SLICES`` cycles later, because the L1 takes a fill in every
+cycle and the fill loses the L1's round robin at most once to each other
+slice. With two L1s and two slices these bounds are 3 and 2 cycles.
+
 The table gives what one attempt can spend outside page-table walks.
 
 .. list-table:: Cycles of one attempt outside walks

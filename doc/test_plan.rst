@@ -1436,6 +1436,32 @@ its log is next to that folder.
      - ``l1 bound``
      - abc bmc3
      - Bounded, depth 18
+   * - Every miss that the network presents to a slice was taken from an L1
+       and has not been presented to a slice since, goes to its home slice
+       and keeps its stamp. The watched miss arrives with its whole message
+       unchanged. Every fill presented to an L1 was taken from a slice and
+       has not been presented since, names an open miss of that L1 and lies
+       in the L1's count window. The watched fill arrives unchanged. The
+       network side of the slice contract holds at both slices.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net once``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
+   * - ``miss_aged`` is high in the cycle after a miss presented by an L1 or
+       held in the network is 64 to 127 fences behind the last number
+       broadcast, and high only in the cycle after some such miss is at
+       least 64 fences behind it, modulo 256.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net aged``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
+   * - A miss is taken by its home slice at most 3 cycles after an L1 hands
+       it over, if that slice's ``miss_ready`` is high meanwhile, and a fill
+       reaches its L1 at most 2 cycles after a slice hands it over.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net bound``
+     - smtbmc, bitwuzla
+     - k-induction, depth 6
 
 In an L1, the fence invariant of the requirements follows from the four
 fence rows together. Entries that the fence covered are gone at its
@@ -1473,6 +1499,55 @@ cycles after reset, that is up to three requests and their misses. A fence
 stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
+
+The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
+the formal size. The checker places one contract checker
+``bsw_contract_slice`` on each slice port, with the network side asserted
+and the slice side assumed, and drives one fence broadcast to all of them.
+Until the L1 contract is merged, the checker states the L1 side of each miss
+port itself. The table lists every assumption.
+
+.. list-table:: Assumptions of the network proofs
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Source
+     - Name
+     - Rule
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_stable``
+     - A presented fill stays presented and unchanged until it is taken.
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_open``
+     - A fill names a miss that is open at that slice.
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_count``
+     - The fill's count is at most four fences ahead of the last fence
+       broadcast, counted from the miss's stamp, and that fence is less than
+       ``124 - NUM_SLICES`` fences past the stamp.
+   * - Checker, L1 side
+     - Miss port
+     - A presented miss stays presented and unchanged until it is taken,
+       names its own L1, and uses no ID whose fill the L1 has not received.
+   * - Checker, shootdown side
+     - Fence order
+     - Each fence broadcast carries the number after the previous one.
+   * - Checker, ``net bound`` only
+     - Ready
+     - The home slice's ``miss_ready`` is high from the cycle in which the
+       watched miss is taken until the slice takes it.
+
+``fence_next_seq`` is free in every cycle, so the age proof does not depend
+on how the shootdown unit numbers its fences. One miss ID is watched. It is a
+free constant, so the proofs cover every ID. The checker follows every ID
+through the network with one bit for the miss path and one for the fill
+path, and the lemmas state where each open ID is. An ID open at its L1 is in
+exactly one of the miss path, a slice and the fill path, and within a path
+in exactly one skid register, buffer entry or fill register, with the stamp
+recorded at its L1. A skid register holds a miss of its own L1 for its home
+slice. A fill skid register is first in its L1's round robin, so it waits one
+cycle at the most. The bound task needs depth 6 because a miss that meets a
+full buffer and a lost round robin stays in the network for three cycles.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -1839,6 +1914,13 @@ added.
    * - ``l1 bound``
      - 40 s
 
+The network tasks were added later and timed on their own with ``sby -f
+net.sby <task>``, two at a time under a load of about 12. ``net once`` took
+53 s, ``net aged`` 50 s and ``net bound`` 34 s. With yices in place of
+bitwuzla, the induction step of ``net once`` alone took 4 minutes 55 seconds.
+The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
+of 1, a bounded run of the same task finds a counterexample at step 7.
+
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
 took 255 s, of which about two thirds is the model build. Run alone it took
@@ -1979,6 +2061,16 @@ not in the design.
        presented again
      - ``top ci``
      - Counterexample at step 5
+   * - A miss skid register is loaded again while it is full
+     - ``net once``
+     - Induction fails, counterexample at step 5 in a bounded run
+   * - A fill that wins the round robin of an L1 other than L1 0 is also
+       kept in its skid register
+     - ``net once``
+     - Induction fails, counterexample at step 5 in a bounded run
+   * - The tail entry of a slice buffer is left out of the age check
+     - ``net aged``
+     - Induction fails, counterexample at step 5 in a bounded run
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it

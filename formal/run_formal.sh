@@ -25,6 +25,9 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "net.sby once"
+  "net.sby aged"
+  "net.sby bound"
 )
 
 mkdir -p "$work"
