@@ -2064,8 +2064,8 @@ not in the design.
    * - A miss skid register is loaded again while it is full
      - ``net once``
      - Induction fails, counterexample at step 5 in a bounded run
-   * - A fill that wins the round robin of an L1 other than L1 0 is also
-       kept in its skid register
+   * - A fill of slice 1 counts as taken when the fill of slice 0 wins an
+       L1's round robin, not when its own does
      - ``net once``
      - Induction fails, counterexample at step 5 in a bounded run
    * - The tail entry of a slice buffer is left out of the age check
