@@ -1455,6 +1455,14 @@ its log is next to that folder.
      - ``net aged``
      - smtbmc, bitwuzla
      - k-induction, depth 3
+   * - ``miss_aged`` is high exactly in the cycle after a miss presented by
+       an L1 or held in the network is 64 to 127 fences behind the last
+       number broadcast, and every miss held in the network is less than 100
+       fences behind the last fence broadcast.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net exact``
+     - smtbmc, bitwuzla
+     - k-induction, depth 4
    * - A miss is taken by its home slice at most 3 cycles after an L1 hands
        it over, if that slice's ``miss_ready`` is high meanwhile, and a fill
        reaches its L1 at most 2 cycles after a slice hands it over.
@@ -1501,11 +1509,10 @@ check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
 
 The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
-the formal size. The checker places one contract checker
-``bsw_contract_slice`` on each slice port, with the network side asserted
-and the slice side assumed, and drives one fence broadcast to all of them.
-Until the L1 contract is merged, the checker states the L1 side of each miss
-port itself. The table lists every assumption.
+the formal size. The checker places the contract checker ``bsw_contract_l1``
+on each L1 port and ``bsw_contract_slice`` on each slice port, with the
+network side of both asserted and the other side assumed, and drives one
+fence broadcast to all of them. The table lists every assumption.
 
 .. list-table:: Assumptions of the network proofs
    :header-rows: 1
@@ -1525,20 +1532,38 @@ port itself. The table lists every assumption.
      - The fill's count is at most four fences ahead of the last fence
        broadcast, counted from the miss's stamp, and that fence is less than
        ``124 - NUM_SLICES`` fences past the stamp.
-   * - Checker, L1 side
-     - Miss port
-     - A presented miss stays presented and unchanged until it is taken,
-       names its own L1, and uses no ID whose fill the L1 has not received.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_stable``
+     - A presented miss stays presented and unchanged until it is taken.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_index``
+     - A miss names its own L1.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_fresh``
+     - A miss uses no slot whose fill the L1 has not received.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_stamp``
+     - A presented miss is less than 96 fences behind the last fence
+       broadcast.
    * - Checker, shootdown side
      - Fence order
      - Each fence broadcast carries the number after the previous one.
+   * - Checker, shootdown side, ``net exact`` only
+     - Next number
+     - ``fence_next_seq`` is one past the last fence broadcast, counting a
+       fence broadcast in the same cycle.
+   * - Checker, shootdown side, ``net exact`` only
+     - Aged hold
+     - No fence is broadcast two cycles after ``miss_aged`` is high.
    * - Checker, ``net bound`` only
      - Ready
      - The home slice's ``miss_ready`` is high from the cycle in which the
        watched miss is taken until the slice takes it.
 
-``fence_next_seq`` is free in every cycle, so the age proof does not depend
-on how the shootdown unit numbers its fences. One miss ID is watched. It is a
+In ``net aged`` the input ``fence_next_seq`` is free in every cycle, so that
+proof does not depend on the shootdown unit. ``net exact`` adds the two rules
+of the shootdown unit above and shows that no stamp held in the network
+comes near a wrap, so a number ahead of the count is never flagged. One miss ID is watched. It is a
 free constant, so the proofs cover every ID. The checker follows every ID
 through the network with one bit for the miss path and one for the fill
 path, and the lemmas state where each open ID is. An ID open at its L1 is in
@@ -1915,8 +1940,9 @@ added.
      - 40 s
 
 The network tasks were added later and timed on their own with ``sby -f
-net.sby <task>``, two at a time under a load of about 12. ``net once`` took
-53 s, ``net aged`` 50 s and ``net bound`` 34 s. With yices in place of
+net.sby <task>``, one or two at a time under a load of about 12. ``net
+once`` took 42 s, ``net aged`` 52 s, ``net exact`` 59 s and ``net bound``
+53 s. With yices in place of
 bitwuzla, the induction step of ``net once`` alone took 4 minutes 55 seconds.
 The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
 of 1, a bounded run of the same task finds a counterexample at step 7.
@@ -2069,8 +2095,9 @@ not in the design.
      - ``net once``
      - Induction fails, counterexample at step 5 in a bounded run
    * - The tail entry of a slice buffer is left out of the age check
-     - ``net aged``
-     - Induction fails, counterexample at step 5 in a bounded run
+     - ``net aged``, ``net exact``
+     - Induction fails in ``net aged``, counterexample at step 5 in a
+       bounded run of either task
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it

@@ -27,6 +27,7 @@ proofs=(
   "l1.sby bound"
   "net.sby once"
   "net.sby aged"
+  "net.sby exact"
   "net.sby bound"
 )
 

@@ -34,6 +34,7 @@ module bsw_formal_net #(
 );
 
   `include "bsw_defs.vh"
+  `include "bsw_l1.vh"
 
   localparam SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam NUM_IDS = NUM_L1 << BSW_SLOT_W;
@@ -173,30 +174,36 @@ module bsw_formal_net #(
     if (rst_n && fence_valid) assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq + 8'd1);
   end
 
-  // Constrain the L1s
-  // An L1 holds a miss stable until it is taken, names itself in the ID and sends no ID whose
-  // fill it has not received.
-  reg [NUM_L1-1:0] l1_hold_q;
-  reg [NUM_L1*BSW_MISS_W-1:0] l1_msg_q;
-  reg [NUM_IDS-1:0] l1_open_q;
-  reg [NUM_IDS*BSW_SEQ_W-1:0] l1_stamp_q;
-  reg [BSW_SEQ_W-1:0] l1_fence_seq_q;
+  // Check both sides of every L1 boundary
+  wire [NUM_IDS-1:0] l1_open;
+  wire [NUM_IDS*BSW_SEQ_W-1:0] l1_stamp;
+  wire [NUM_L1*BSW_SEQ_W-1:0] l1_fence_last;
+  wire [BSW_SEQ_W-1:0] l1_fence_seq = l1_fence_last[BSW_SEQ_W-1:0];
+
+  generate
+    for (g = 0; g < NUM_L1; g = g + 1) begin : g_l1
+      bsw_contract_l1 #(
+          .L1_ASSERT (0),
+          .NET_ASSERT(1),
+          .L1_INDEX  (g)
+      ) u_contract (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .miss_valid   (l1_miss_valid[g]),
+          .miss_ready   (l1_miss_ready[g]),
+          .miss_msg     (l1_miss_msg[g*BSW_MISS_W+:BSW_MISS_W]),
+          .fill_valid   (l1_fill_valid[g]),
+          .fill_msg     (l1_fill_msg[g*BSW_FILL_W+:BSW_FILL_W]),
+          .fence_valid  (fence_valid),
+          .fence_msg    (fence_msg),
+          .miss_open    (l1_open[g*BSW_L1_SLOTS+:BSW_L1_SLOTS]),
+          .miss_open_seq(l1_stamp[g*BSW_L1_SLOTS*BSW_SEQ_W+:BSW_L1_SLOTS*BSW_SEQ_W]),
+          .fence_last   (l1_fence_last[g*BSW_SEQ_W+:BSW_SEQ_W])
+      );
+    end
+  endgenerate
 
   wire [NUM_L1-1:0] l1_miss_fire = l1_miss_valid & l1_miss_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l1_hold_q      <= {NUM_L1{1'b0}};
-      l1_fence_seq_q <= {BSW_SEQ_W{1'b0}};
-    end else begin
-      l1_hold_q <= l1_miss_valid & ~l1_miss_ready;
-      if (fence_valid) l1_fence_seq_q <= fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    l1_msg_q <= l1_miss_msg;
-  end
 
   // Name the miss and fill of each port
   reg [NUM_L1*ID_W-1:0] l1_miss_id;
@@ -215,21 +222,6 @@ module bsw_formal_net #(
     end
   end
 
-  always @(*) begin
-    if (rst_n) begin
-      for (i = 0; i < NUM_L1; i = i + 1) begin
-        if (l1_hold_q[i]) begin
-          assume (l1_miss_valid[i] &&
-                  (l1_miss_msg[i*BSW_MISS_W+:BSW_MISS_W] == l1_msg_q[i*BSW_MISS_W+:BSW_MISS_W]));
-        end
-        if (l1_miss_valid[i]) begin
-          assume (l1_miss_id[i*ID_W+BSW_SLOT_W+:BSW_L1_IDX_W] == i);
-          assume (!l1_open_q[l1_miss_id[i*ID_W+:ID_W]]);
-        end
-      end
-    end
-  end
-
   // Follow every miss and fill through the network
   reg [NUM_IDS-1:0] miss_path_q;
   reg [NUM_IDS-1:0] fill_path_q;
@@ -237,20 +229,13 @@ module bsw_formal_net #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l1_open_q   <= {NUM_IDS{1'b0}};
       miss_path_q <= {NUM_IDS{1'b0}};
       fill_path_q <= {NUM_IDS{1'b0}};
     end else begin
       for (j = 0; j < NUM_IDS; j = j + 1) begin
         for (i = 0; i < NUM_L1; i = i + 1) begin
-          if (l1_miss_fire[i] && (l1_miss_id[i*ID_W+:ID_W] == j)) begin
-            l1_open_q[j]   <= 1'b1;
-            miss_path_q[j] <= 1'b1;
-          end
-          if (l1_fill_valid[i] && (l1_fill_id[i*ID_W+:ID_W] == j)) begin
-            l1_open_q[j]   <= 1'b0;
-            fill_path_q[j] <= 1'b0;
-          end
+          if (l1_miss_fire[i] && (l1_miss_id[i*ID_W+:ID_W] == j)) miss_path_q[j] <= 1'b1;
+          if (l1_fill_valid[i] && (l1_fill_id[i*ID_W+:ID_W] == j)) fill_path_q[j] <= 1'b0;
         end
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
           if (sl_miss_valid[s] && sl_miss_ready[s] && (sl_miss_id[s*ID_W+:ID_W] == j)) begin
@@ -268,7 +253,6 @@ module bsw_formal_net #(
     for (j = 0; j < NUM_IDS; j = j + 1) begin
       for (i = 0; i < NUM_L1; i = i + 1) begin
         if (l1_miss_fire[i] && (l1_miss_id[i*ID_W+:ID_W] == j)) begin
-          l1_stamp_q[j*BSW_SEQ_W+:BSW_SEQ_W] <= miss_seq_of(l1_miss_msg[i*BSW_MISS_W+:BSW_MISS_W]);
           home_q[j*SLICE_W+:SLICE_W] <= home_of(l1_miss_msg[i*BSW_MISS_W+:BSW_MISS_W]);
         end
       end
@@ -298,25 +282,12 @@ module bsw_formal_net #(
     reg [BSW_SEQ_W-1:0] fill_lead;
     reg [BSW_SEQ_W-1:0] fence_lead;
     begin
-      stamp = l1_stamp_q[fill_id_of(fill)*BSW_SEQ_W+:BSW_SEQ_W];
+      stamp = l1_stamp[fill_id_of(fill)*BSW_SEQ_W+:BSW_SEQ_W];
       fill_lead = fill_seq_of(fill) - stamp;
-      fence_lead = l1_fence_seq_q - stamp;
+      fence_lead = l1_fence_seq - stamp;
       fill_fits = ({1'b0, fill_lead} <= {1'b0, fence_lead} + 9'd4) && (fence_lead < limit);
     end
   endfunction
-
-  // Deliver fills only for open misses of the L1, inside the count window
-  always @(*) begin
-    if (rst_n) begin
-      for (i = 0; i < NUM_L1; i = i + 1) begin
-        if (l1_fill_valid[i]) begin
-          assert (l1_fill_id[i*ID_W+BSW_SLOT_W+:BSW_L1_IDX_W] == i);
-          assert (l1_open_q[l1_fill_id[i*ID_W+:ID_W]]);
-          assert (fill_fits(l1_fill_msg[i*BSW_FILL_W+:BSW_FILL_W], FENCE_LEAD_LIMIT));
-        end
-      end
-    end
-  end
 
   // Deliver every miss once, unchanged, to its home slice, and every fill once to its L1
   always @(*) begin
@@ -328,7 +299,7 @@ module bsw_formal_net #(
           assert (home_q[sl_miss_id[s*ID_W+:ID_W]*SLICE_W+:SLICE_W] == s);
           assert (miss_seq_of(
               sl_miss_msg[s*BSW_MISS_W+:BSW_MISS_W]
-          ) == l1_stamp_q[sl_miss_id[s*ID_W+:ID_W]*BSW_SEQ_W+:BSW_SEQ_W]);
+          ) == l1_stamp[sl_miss_id[s*ID_W+:ID_W]*BSW_SEQ_W+:BSW_SEQ_W]);
           if (sl_miss_id[s*ID_W+:ID_W] == watch) begin
             assert (sl_miss_msg[s*BSW_MISS_W+:BSW_MISS_W] == watch_miss_q);
           end
@@ -363,8 +334,8 @@ module bsw_formal_net #(
     end
     for (j = 0; j < NUM_IDS; j = j + 1) begin
       if (miss_path_q[j]) begin
-        aged_now   = aged_now || stamp_aged(l1_stamp_q[j*BSW_SEQ_W+:BSW_SEQ_W]);
-        behind_now = behind_now || stamp_behind(l1_stamp_q[j*BSW_SEQ_W+:BSW_SEQ_W]);
+        aged_now   = aged_now || stamp_aged(l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]);
+        behind_now = behind_now || stamp_behind(l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]);
       end
     end
   end
@@ -384,6 +355,35 @@ module bsw_formal_net #(
     if (rst_n) begin
       assert (!aged_seen_q || miss_aged);
       assert (!miss_aged || behind_seen_q);
+    end
+`endif
+  end
+
+  // Raise the age flag exactly for aged misses
+  // This needs the shootdown unit's numbering and aged hold. The next number is one past the
+  // fence being broadcast, and no fence is broadcast two cycles after the flag is raised.
+  reg aged_last_q;
+  reg aged_before_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_last_q   <= 1'b0;
+      aged_before_q <= 1'b0;
+    end else begin
+      aged_last_q   <= miss_aged;
+      aged_before_q <= aged_last_q;
+    end
+  end
+
+  always @(*) begin
+`ifdef BSW_CHECK_AGED_EXACT
+    if (rst_n) begin
+      assume (fence_next_seq == fence_seq + 8'd1 + {7'd0, fence_valid});
+      if (fence_valid) assume (!aged_before_q);
+      assert (miss_aged == aged_seen_q);
+      for (j = 0; j < NUM_IDS; j = j + 1) begin
+        if (miss_path_q[j]) assert ((fence_seq - l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]) < 8'd100);
+      end
     end
 `endif
   end
@@ -436,7 +436,9 @@ module bsw_formal_net #(
   always @(*) begin
 `ifdef BSW_CHECK_LEMMA
     if (rst_n) begin
-      assert (l1_fence_seq_q == fence_seq);
+      for (i = 0; i < NUM_L1; i = i + 1) begin
+        assert (l1_fence_last[i*BSW_SEQ_W+:BSW_SEQ_W] == fence_seq);
+      end
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
         assert (sl_fence_seq[s*BSW_SEQ_W+:BSW_SEQ_W] == fence_seq);
       end
@@ -450,7 +452,7 @@ module bsw_formal_net #(
           assert (miss_path_q[miss_id_of(entry)]);
           assert (skid_home[i*SLICE_W+:SLICE_W] == home_of(entry));
           assert (home_q[miss_id_of(entry)*SLICE_W+:SLICE_W] == home_of(entry));
-          assert (miss_seq_of(entry) == l1_stamp_q[miss_id_of(entry)*BSW_SEQ_W+:BSW_SEQ_W]);
+          assert (miss_seq_of(entry) == l1_stamp[miss_id_of(entry)*BSW_SEQ_W+:BSW_SEQ_W]);
           if (miss_id_of(entry) == watch) assert (entry == watch_miss_q);
         end
       end
@@ -466,7 +468,7 @@ module bsw_formal_net #(
             assert (miss_path_q[miss_id_of(entry)]);
             assert (home_of(entry) == s);
             assert (home_q[miss_id_of(entry)*SLICE_W+:SLICE_W] == s);
-            assert (miss_seq_of(entry) == l1_stamp_q[miss_id_of(entry)*BSW_SEQ_W+:BSW_SEQ_W]);
+            assert (miss_seq_of(entry) == l1_stamp[miss_id_of(entry)*BSW_SEQ_W+:BSW_SEQ_W]);
             if (miss_id_of(entry) == watch) assert (entry == watch_miss_q);
           end
         end
@@ -523,12 +525,12 @@ module bsw_formal_net #(
           holders = holders + {2'd0, sl_open[s*NUM_IDS+j]};
           if (sl_open[s*NUM_IDS+j]) begin
             assert (sl_stamp[(s*NUM_IDS+j)*BSW_SEQ_W+:BSW_SEQ_W] ==
-                    l1_stamp_q[j*BSW_SEQ_W+:BSW_SEQ_W]);
+                    l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]);
           end
         end
         assert (miss_places == {1'b0, miss_path_q[j]});
         assert (fill_places == {1'b0, fill_path_q[j]});
-        assert (holders == {2'd0, l1_open_q[j]});
+        assert (holders == {2'd0, l1_open[j]});
       end
     end
 `endif
