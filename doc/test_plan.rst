@@ -1442,7 +1442,8 @@ its log is next to that folder.
        unchanged. Every fill presented to an L1 was taken from a slice and
        has not been presented since, names an open miss of that L1 and lies
        in the L1's count window. The watched fill arrives unchanged. The
-       network side of the slice contract holds at both slices.
+       network sides of the L1 and slice contracts hold at every port, in
+       this task and in the other network tasks.
      - ``bsw_net``, 2 L1s, 2 slices
      - ``net once``
      - smtbmc, bitwuzla
