@@ -1830,14 +1830,26 @@ core obeys them.
    * - Walk-cache ports
      - None. Every input is free.
      - None needed
+   * - Network miss and fill ports
+     - The L1 side of ``bsw_contract_l1`` and the slice side of
+       ``bsw_contract_slice``
+     - The contract checkers, bound with both sides asserted
+   * - Network fence inputs
+     - Each fence carries the number after the previous one.
+       ``fence_next_seq`` is one past the last fence broadcast, and no
+       fence is broadcast two cycles after ``miss_aged`` is high (``net
+       exact`` only).
+     - ``a_env_fence_seq``, and ``a_aged_hold`` with ``a_aged`` in
+       ``bsw_shoot_sva``. ``fence_next_seq`` is compared with the broadcast
+       only through ``a_twin_net_aged``.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
 
 Every proved property has a concurrent SVA twin that runs in Verilator. The
 new twins are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
-``rtl/sva/bsw_formal_twins.sv`` and ``rtl/sva/bsw_formal_twin_bind_top.sv``,
-which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
+``rtl/sva/bsw_formal_twins.sv``, ``rtl/sva/bsw_formal_twin_bind_top.sv`` and
+``rtl/sva/bsw_formal_twin_bind_net.sv``, which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
 their checkers one by one and do not bind them.
 
 .. list-table::
@@ -1891,6 +1903,17 @@ their checkers one by one and do not bind them.
    * - Cluster fence invariant
      - ``a_twin_top_fence``, with ``a_twin_top_mark`` and the cover
        ``c_twin_top_fence``
+   * - Network delivery and the network sides of the L1 and slice
+       contracts
+     - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
+       ``bsw_formal_twin_net``, which follow every ID, and the contract
+       checkers themselves, bound at every L1 and slice with both sides
+       asserted
+   * - Network age flag
+     - ``a_twin_net_aged`` (the exact form of ``net exact``)
+   * - Network bounds
+     - ``a_twin_net_miss_bound`` and ``a_twin_net_fill_bound``, with the
+       bounds ``NUM_L1 + 1`` and ``NUM_SLICES`` of the simulated build
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,

@@ -32,3 +32,5 @@ rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
 rtl/sva/bsw_formal_twin_top.sv
 rtl/sva/bsw_formal_twin_bind_top.sv
+rtl/sva/bsw_formal_twin_net.sv
+rtl/sva/bsw_formal_twin_bind_net.sv
