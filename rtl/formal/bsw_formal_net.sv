@@ -133,7 +133,7 @@ module bsw_formal_net #(
     assume (id_known(watch));
   end
 
-  // Check both sides of every slice boundary
+  // Assert the network side of each slice port
   wire [NUM_SLICES*NUM_IDS-1:0] sl_open;
   wire [NUM_SLICES*NUM_IDS*BSW_SEQ_W-1:0] sl_stamp;
   wire [NUM_SLICES*BSW_SEQ_W-1:0] sl_fence_seq;
@@ -174,7 +174,7 @@ module bsw_formal_net #(
     if (rst_n && fence_valid) assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq + 8'd1);
   end
 
-  // Check both sides of every L1 boundary
+  // Assert the network side of each L1 port
   wire [NUM_IDS-1:0] l1_open;
   wire [NUM_IDS*BSW_SEQ_W-1:0] l1_stamp;
   wire [NUM_L1*BSW_SEQ_W-1:0] l1_fence_last;
@@ -317,7 +317,7 @@ module bsw_formal_net #(
 `endif
   end
 
-  // Raise the age flag for every aged miss the network holds, and for no other reason
+  // Raise the age flag for the aged misses the network holds
   reg aged_now;
   reg behind_now;
   reg aged_seen_q;
