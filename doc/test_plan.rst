@@ -1963,10 +1963,10 @@ added.
    * - ``l1 bound``
      - 40 s
 
-The network tasks were added later and timed on their own with ``sby -f
-net.sby <task>``, one or two at a time under a load of about 12. ``net
-once`` took 42 s, ``net aged`` 52 s, ``net exact`` 59 s and ``net bound``
-53 s. With yices in place of
+The network tasks were added later and timed by ``formal/run_formal.sh``
+with only their four lines, two at a time under a load of about 10. ``net
+once`` took 31 s, ``net aged`` 44 s, ``net exact`` 79 s and ``net bound``
+49 s. With yices in place of
 bitwuzla, the induction step of ``net once`` alone took 4 minutes 55 seconds.
 The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
 of 1, a bounded run of the same task finds a counterexample at step 7.
