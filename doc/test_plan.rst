@@ -1966,9 +1966,8 @@ added.
 The network tasks were added later and timed by ``formal/run_formal.sh``
 with only their four lines, two at a time under a load of about 10. ``net
 once`` took 31 s, ``net aged`` 44 s, ``net exact`` 79 s and ``net bound``
-49 s. With yices in place of
-bitwuzla, the induction step of ``net once`` alone took 4 minutes 55 seconds.
-The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
+49 s. With yices in place of bitwuzla, the induction step of ``net once``
+alone took 4 minutes 55 seconds. The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
 of 1, a bounded run of the same task finds a counterexample at step 7.
 
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
