@@ -1929,6 +1929,11 @@ region for every local fence form, warms both L1s of hart 0, remaps the page,
 presents the fence and reads the page again, with random traffic on both
 ports. Other tests read no marked PTE, so the fence twin stays idle in them.
 
+The network twin was run once against the second deliberate fault of the
+network proof (see `Results`_), applied to a copy of ``bsw_net``.
+``test_top_traffic`` failed at 672 ns on ``a_fill_count`` of ``bsw_net_sva``,
+and with that checker left out, at 674 ns on ``a_twin_net_fill``.
+
 Results
 ~~~~~~~
 
