@@ -31,6 +31,10 @@ proofs=(
   "shoot.sby reach"
   "shoot.sby harts"
   "shoot.sby harts_reach"
+  "net.sby once"
+  "net.sby aged"
+  "net.sby exact"
+  "net.sby bound"
 )
 
 mkdir -p "$work"
