@@ -25,6 +25,7 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "slice_once.sby mem"
 )
 
 mkdir -p "$work"

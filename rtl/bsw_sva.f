@@ -17,6 +17,8 @@ rtl/sva/bsw_top_sva.sv
 rtl/sva/bsw_bind_top.sv
 rtl/sva/bsw_age_sva.sv
 rtl/sva/bsw_bind_age.sv
+rtl/sva/bsw_contract_mem.sv
+rtl/sva/bsw_bind_contract_mem.sv
 rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_formal_twin_l1_env.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
