@@ -1436,6 +1436,38 @@ its log is next to that folder.
      - ``l1 bound``
      - abc bmc3
      - Bounded, depth 18
+   * - Every miss taken from the network is held in exactly one place in
+       the slice until its fill is taken, and a fill is presented only for
+       an open ID, so every miss is answered by exactly one fill.
+     - ``bsw_slice``, formal size
+     - ``slice_once slice``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - The same through the L2 pipeline, park buffer, response queue and
+       output register, with the MSHR ports free.
+     - ``bsw_l2``, 16 rows, 2 ways, 2 CAM entries
+     - ``slice_once l2``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - An allocated miss is held in exactly one entry or in the output
+       register until its answer is taken, an answer comes only for an
+       allocated ID, and no walk is issued for an entry that is walking.
+     - ``bsw_mshr``, 2 entries
+     - ``slice_once mshr``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - Every walk request is held by its engine or the output register
+       until its answer is taken, and an answer comes only for a dispatched
+       MSHR index.
+     - ``bsw_walk``, 1 engine
+     - ``slice_once walk``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - The memory port obeys the slice side of the memory contract.
+     - ``bsw_mem``, 1 engine
+     - ``slice_once mem``
+     - smtbmc, yices
+     - k-induction, depth 2
 
 In an L1, the fence invariant of the requirements follows from the four
 fence rows together. Entries that the fence covered are gone at its
@@ -1473,6 +1505,240 @@ cycles after reset, that is up to three requests and their misses. A fence
 stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
+
+Memory contract
+~~~~~~~~~~~~~~~
+
+``rtl/sva/bsw_contract_mem.sv`` states the rules of the AXI5 manager and the
+PMA/PMP check port of one slice, as the interface specification gives them.
+Parameter ``SLICE_ASSERT`` makes the slice's rules assertions and
+``MEM_ASSERT`` the memory's, and 0 makes them assumptions. In simulation,
+``rtl/sva/bsw_bind_contract_mem.sv`` binds it on every slice with both sides
+asserted, so the testbench memory and PMA/PMP checker are checked too. The
+monitor state (open reads and AtomicCompares by ID, the AtomicCompare being
+sent, the open check count, the held handshakes and the compare value) is
+exported for the lemmas of the proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_ar_stable``, ``p_aw_stable``, ``p_w_stable``, ``p_pmp_stable``
+     - SLICE
+     - A request that was not taken is presented again with the same ID,
+       address, data, ``wlast`` or PMA/PMP fields.
+   * - ``p_ar_fields``
+     - SLICE
+     - A read is one aligned 8-byte INCR beat with the PTE attributes.
+   * - ``p_aw_fields``
+     - SLICE
+     - A write is an aligned AtomicCompare of two 8-byte beats, INCR for
+       address bit 3 clear and WRAP for bit 3 set.
+   * - ``p_ar_id_free``, ``p_aw_one``, ``p_ar_aw_ids``
+     - SLICE
+     - A new AR or AW takes an ID with no transaction outstanding, counted
+       from the first cycle of its valid, and a new AW comes only after both W
+       beats of the previous AtomicCompare are taken. Because IDs are 3 bits
+       wide, at most eight reads are outstanding.
+   * - ``p_aw_with_w``, ``p_w_inside``, ``p_w_fields``
+     - SLICE
+     - W beat 0 is presented in the first cycle of its AW, W comes only for
+       the AtomicCompare being sent, ``wstrb`` is all ones, and ``wlast`` is
+       set on beat 1 only.
+   * - ``p_w_swap``
+     - SLICE
+     - Beat 1 is beat 0 with A set, and D set or kept.
+   * - ``p_rb_ready``
+     - SLICE
+     - ``rready`` and ``bready`` are low in the first cycle after reset and
+       high afterwards.
+   * - ``p_r_open``, ``p_b_open``
+     - MEM
+     - An R beat has ``rlast`` set and an ID of an open read or of an
+       AtomicCompare whose AW and both W beats were taken. A B response has
+       the ID of such an AtomicCompare.
+   * - ``p_pmp_rsp_open``
+     - MEM
+     - A PMA/PMP response comes only while an accepted check is unanswered.
+   * - ``p_*_ready_limit``, ``p_*_latency``
+     - MEM
+     - With ``LIMITS`` 1, the readiness and latency limits of the cluster
+       environment (``READY_WAIT``, ``LAT_READ``, ``LAT_ATOMIC`` and
+       ``LAT_PMP``). The simulation binding and the exactly-once proofs
+       leave them out.
+
+Slice exactly-once proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/slice_once.sby`` proves on ``bsw_slice`` that every miss accepted
+from the network is answered by exactly one fill with its ID. The slice has
+the parameters it has inside ``bsw_top_formal``: one walk engine, 16 rows of
+2 ways, 2 CAM entries, 2 MSHR entries and 2 entries in each walk cache. One
+miss ID is watched. It is a free constant chosen by the prover, so the proof
+covers every ID. The checkers count the copies of the watched ID in every
+place that can hold a miss, and assert that the count is one while the ID is
+open (accepted and its fill not yet taken) and zero otherwise. A fill with
+the watched ID is presented only while it is open, so no miss is answered
+twice or without a request.
+
+.. list-table:: Places that hold a miss
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Places
+   * - ``bsw_l2``
+     - P1, P2 and P3 lookups, the four park entries between head and tail,
+       the six response queue entries, the fill output register, and a flag
+       for a miss handed to the MSHR
+   * - ``bsw_mshr``
+     - Every entry that is not free, whatever its state (HOLD, WALK, JOIN,
+       ANSWER, RETRY or DOOM), and the output register
+   * - ``bsw_walk``
+     - The busy engine, by its MSHR index, and the output register
+
+The proof is split at the internal ports of the slice, and each unit has its
+own checker in ``rtl/formal``, bound to the unit. In the unit tasks (``l2``,
+``mshr``, ``walk`` and ``mem``) the rules of a neighbouring unit are
+assumptions. Task ``slice`` reads the whole slice with every unit checker
+and the slice checker ``bsw_formal_slice_once``, and ``BSW_SLICE_WHOLE``
+turns those assumptions into assertions, so they are proved there against
+the real neighbour. The slice checker ties the units' views together: the L2
+and the MSHR watch one ID, the L2's flag of a miss in the MSHR equals the
+MSHR's own record, and the walks open in the walk unit are those that the
+MSHR holds as walking.
+
+.. list-table:: Internal port rules
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Rule
+     - Proved by
+     - Statement
+   * - ``a_mshr_answer``
+     - ``bsw_mshr``
+     - The MSHR answers the watched ID only while the L2 has handed it a
+       miss with that ID that is not yet answered.
+   * - ``a_alloc_closed``
+     - ``bsw_l2``
+     - The L2 does not allocate the watched ID while the MSHR holds it.
+   * - ``a_walk_answer``
+     - ``bsw_walk``
+     - The walk unit answers an MSHR index only while its walk is open.
+   * - ``a_walk_closed``
+     - ``bsw_mshr``
+     - The MSHR dispatches no index whose walk is open.
+   * - ``a_req_aligned``
+     - ``bsw_walk``
+     - Every request to the memory port has an 8-byte aligned address.
+
+The lemmas that make the proofs inductive state where the state of a unit
+stands. In the L2, the park pointers and count agree, the response queue
+pointers and count agree, and the park and response room that P0 checks
+holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
+and 6). In the MSHR, the free pointer is the lowest free entry from the
+second cycle after reset, an entry is ANSWER exactly when the engine holds
+it, an entry is WALK or DOOM exactly when its walk is open, and a JOIN entry
+has another entry as its leader, in HOLD, WALK or DOOM, with the same V,
+VMID and ASID. In the walk unit, the engine state is a defined state and the
+PTE address registers are 8-byte aligned. No lemma reads ``p3_match`` of the
+MSHR or the taint flops of the walk engines. A JOIN entry that was given its
+leader through ``p3_match`` is covered by the induction depth of 3 instead.
+
+The memory port proof relates the ring pointers of ``bsw_mem`` to the open
+check count of the contract, places every AXI ID either in the AR register,
+in the AW and W registers, or among the contract's open reads and
+AtomicCompares, and keeps the swap value in the W register equal to the
+compare value sent with A and D set. It assumes that the walk engine sends
+8-byte aligned addresses, which task ``slice`` proves.
+
+Task ``slice`` leaves the fence port, ``ac_hold`` and ``fill_ready`` free.
+The network is constrained only by two rules, which are written in the slice
+checker with the same expressions as ``p_miss_stable`` and ``p_miss_fresh``
+of ``bsw_contract_slice``: a miss is held stable until it is accepted, and an
+open ID is not presented again. The memory is constrained by the MEM side of
+``bsw_contract_mem``. The slice side of ``bsw_contract_slice`` and the
+target side of ``bsw_contract_fence`` are instantiated in task ``slice_once
+contracts``, which is not in ``make formal`` (see below).
+
+.. list-table:: Assumptions and guarantees of task ``slice``
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Contract
+     - Side
+     - Properties
+   * - ``bsw_contract_mem``
+     - MEM, assumed
+     - ``p_r_open``, ``p_b_open``, ``p_pmp_rsp_open``
+   * - ``bsw_contract_mem``
+     - SLICE, asserted
+     - ``p_ar_stable``, ``p_ar_fields``, ``p_ar_id_free``, ``p_ar_aw_ids``,
+       ``p_aw_stable``, ``p_aw_fields``, ``p_aw_one``, ``p_aw_with_w``,
+       ``p_w_inside``, ``p_w_stable``, ``p_w_fields``, ``p_w_swap``,
+       ``p_rb_ready``, ``p_pmp_stable``
+   * - Network rules of ``bsw_formal_slice_once``
+     - NET, assumed
+     - ``a_miss_stable`` (as ``p_miss_stable``), ``a_miss_closed`` in
+       ``bsw_formal_slice_l2`` (as ``p_miss_fresh`` for the watched ID)
+   * - Slice rules of ``bsw_formal_slice_once`` and ``bsw_formal_slice_l2``
+     - SLICE, asserted
+     - ``p_fill_stable`` (as ``p_fill_stable``), ``p_fill_open`` (as
+       ``p_fill_open`` for the watched ID), ``p_held_once``
+
+Each unit task was checked against one deliberate test bug on a copy of the
+tree. None of them is in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Fault
+     - Task
+     - Result
+   * - The response queue also takes a pipeline answer that bypasses it
+     - ``slice_once l2``
+     - Induction fails
+   * - The park room check lets a fifth miss into the park buffer
+     - ``slice_once l2``
+     - Induction fails
+   * - A RETRY entry stays in RETRY after its answer
+     - ``slice_once mshr``
+     - Induction fails
+   * - The walk output register drops a result that was not taken
+     - ``slice_once walk``
+     - Induction fails
+   * - A read ID is taken without checking that it is free
+     - ``slice_once mem``
+     - Induction fails
+   * - ``arlen`` is 1
+     - ``slice_once mem``
+     - Induction fails
+
+Task ``slice_once reach`` (cover mode, not in ``make formal``) shows that the
+watched miss can be answered after a walk. It reaches such an answer at step
+9. On this machine, under a load average of about 10 on 8 cores, ``slice``
+took 48 s, ``l2`` 27 s, ``mem`` 6 s, ``walk`` 3 s and ``mshr`` 2 s, each run
+by itself.
+
+The proofs show that no miss is lost or answered twice. They do not show
+that a miss is answered within a bound, because a fence stream or repeated
+retries can hold a miss for longer than any induction depth reaches. The
+answer bound is checked in simulation by ``a_answer_bound``.
+
+Task ``slice_once contracts`` adds ``bsw_contract_slice`` (NET assumed,
+SLICE asserted) and ``bsw_contract_fence`` (SHOOT assumed, TARGET asserted)
+to task ``slice``. Its base case passes at depth 3, but its induction step
+fails at ``p_fill_open`` and ``p_fill_count`` of the network contract, so it
+is not in ``make formal`` and proves nothing yet. ``p_fill_open`` of the
+contract covers every ID at once, while the lemmas place the watched ID
+only. ``p_fill_count`` bounds the count of every fill by the stamp of its
+miss and the last fence broadcast, which needs lemmas on every count held in
+the slice. You run it with ``sby -f slice_once.sby contracts`` in
+``formal``.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -2221,8 +2487,8 @@ Limitations
   invariant is checked by ``a_sa_single`` on every lookup, by
   ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank write, and by
   the twins of every lemma in every cycle.
-* Exactly-once answers are proved without a bound in the L1 only, not in
-  the MSHR or the network.
+* Exactly-once answers are proved without a bound in the L1 and in the
+  slice (see `Slice exactly-once proofs`_), not in the network.
 * The L1 answer bound is bounded and holds in the restricted environment
   above.
 

@@ -25,6 +25,10 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "slice_once.sby slice"
+  "slice_once.sby l2"
+  "slice_once.sby mshr"
+  "slice_once.sby walk"
   "slice_once.sby mem"
 )
 

@@ -10,26 +10,26 @@ module bsw_formal_slice_mem #(
     input wire                      mem_req_valid,
     input wire                      mem_req_ready,
     input wire                      mem_req_atomic,
-    input wire [2:0]                mem_req_low,
-    input wire [(1<<RING_W)-1:0]    ring_valid,
-    input wire [(1<<RING_W)-1:0]    ring_atomic,
-    input wire [(1<<RING_W)*3-1:0]  ring_low,
-    input wire [2:0]                eng_low,
+    input wire [               2:0] mem_req_low,
+    input wire [   (1<<RING_W)-1:0] ring_valid,
+    input wire [   (1<<RING_W)-1:0] ring_atomic,
+    input wire [ (1<<RING_W)*3-1:0] ring_low,
+    input wire [               2:0] eng_low,
     input wire                      ac_wait,
-    input wire [2:0]                ar_low,
-    input wire [2:0]                aw_low,
-    input wire [      RING_W:0]     ring_alloc,
-    input wire [      RING_W:0]     ring_send,
-    input wire [      RING_W:0]     ring_check,
-    input wire [      RING_W:0]     ring_issue,
+    input wire [               2:0] ar_low,
+    input wire [               2:0] aw_low,
+    input wire [          RING_W:0] ring_alloc,
+    input wire [          RING_W:0] ring_send,
+    input wire [          RING_W:0] ring_check,
+    input wire [          RING_W:0] ring_issue,
     input wire                      pmp_valid,
-    input wire [             7:0]   trk_need_r,
-    input wire [             7:0]   trk_need_b,
-    input wire [             7:0]   trk_atomic,
+    input wire [               7:0] trk_need_r,
+    input wire [               7:0] trk_need_b,
+    input wire [               7:0] trk_atomic,
     input wire                      ar_valid,
-    input wire [BSW_AXI_ID_W-1:0]   ar_id,
+    input wire [  BSW_AXI_ID_W-1:0] ar_id,
     input wire                      aw_valid,
-    input wire [BSW_AXI_ID_W-1:0]   aw_id,
+    input wire [  BSW_AXI_ID_W-1:0] aw_id,
     input wire                      w_valid,
     input wire                      w_last,
     input wire [BSW_AXI_DATA_W-1:0] w_data,
@@ -168,7 +168,13 @@ module bsw_formal_slice_mem #(
 
   // Take aligned PTE addresses from the walk engine
   always @(*) begin
-    if (rst_n && mem_req_valid) assume (mem_req_low == 3'd0);
+    if (rst_n && mem_req_valid) begin
+`ifdef BSW_SLICE_WHOLE
+      a_req_aligned : assert (mem_req_low == 3'd0);
+`else
+      a_req_aligned : assume (mem_req_low == 3'd0);
+`endif
+    end
   end
 
   // Note an AtomicCompare taken since reset, which writes the engine's address
@@ -213,23 +219,28 @@ module bsw_formal_slice_mem #(
       l_ac_wait : assert (!ac_wait || eng_written);
       l_addr_low : assert ((!ar_valid || (ar_low == 3'd0)) && (!aw_valid || (aw_low == 3'd0)));
       l_running : assert (running == mem_running);
-      l_ring_order : assert ((alloc_unissued <= 8) && (sent_unissued <= alloc_unissued) &&
+      l_ring_order :
+      assert ((alloc_unissued <= 8) && (sent_unissued <= alloc_unissued) &&
                              (checked_unissued <= sent_unissued));
       l_check_open : assert (check_open == {1'b0, sent_unchecked});
       l_pmp_valid : assert (pmp_valid == (ring_send != ring_alloc));
       l_need_r : assert (trk_need_r == (reads_here | atomic_r_open | ac_onehot));
       l_need_b : assert (trk_need_b == (atomic_b_open | ac_onehot));
-      l_atomic_kind : assert (((reads_here & trk_atomic) == 8'd0) &&
-                              ((atomics_here & ~trk_atomic) == 8'd0));
+      l_atomic_kind :
+      assert (((reads_here & trk_atomic) == 8'd0) && ((atomics_here & ~trk_atomic) == 8'd0));
       l_ar_alone : assert (!ar_valid || (((read_open | atomics_here) & ar_onehot) == 8'd0));
-      l_ac_alone : assert (!ac_present || (((atomic_r_open | atomic_b_open | read_open) & ac_onehot) == 8'd0));
-      l_held : assert ((!ar_held || ar_valid) && (!aw_held || atomic_sending) && (!w_held || w_valid));
-      l_sending : assert (!atomic_sending ||
+      l_ac_alone :
+      assert (!ac_present || (((atomic_r_open | atomic_b_open | read_open) & ac_onehot) == 8'd0));
+      l_held :
+      assert ((!ar_held || ar_valid) && (!aw_held || atomic_sending) && (!w_held || w_valid));
+      l_sending :
+      assert (!atomic_sending ||
                           ((aw_valid == !atomic_aw_taken) && (w_valid == (atomic_beats != 2'd2)) &&
                            (aw_id == atomic_id) && (!w_valid || (w_last == (atomic_beats == 2'd1))) &&
                            (atomic_beats != 2'd3)));
       l_fresh : assert (atomic_sending || !ac_present || (aw_valid && w_valid && !w_last));
-      l_swap : assert (!w_valid || !w_last || (w_data[BSW_PTE_A_BIT] &&
+      l_swap :
+      assert (!w_valid || !w_last || (w_data[BSW_PTE_A_BIT] &&
                        ((w_data & ~AD_MASK) == (compare_value & ~AD_MASK)) &&
                        (w_data[BSW_PTE_D_BIT] || !compare_value[BSW_PTE_D_BIT])));
     end

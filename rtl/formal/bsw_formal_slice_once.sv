@@ -1,0 +1,155 @@
+// Slice exactly-once formal checks
+`default_nettype none
+
+module bsw_formal_slice_once #(
+    parameter NUM_L1 = 2,
+    parameter NUM_SLICES = 2,
+    parameter SLICE_INDEX = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Network ports
+    input wire                  miss_valid,
+    input wire                  miss_ready,
+    input wire [BSW_MISS_W-1:0] miss_msg,
+    input wire                  fill_valid,
+    input wire                  fill_ready,
+    input wire [BSW_FILL_W-1:0] fill_msg,
+
+    // Fence port
+    input wire                  fence_valid,
+    input wire [BSW_FMSG_W-1:0] fence_msg,
+    input wire                  fence_ack,
+    input wire                  aged,
+    input wire                  ac_hold,
+    input wire                  ac_issued,
+    input wire                  ac_waiting,
+
+    // Unit checker state
+    input wire [BSW_MISS_ID_W-1:0] l2_watch_id,
+    input wire [BSW_MISS_ID_W-1:0] mshr_watch_id,
+    input wire                     l2_watch_in_mshr,
+    input wire                     mshr_watch_open,
+    input wire [              1:0] mshr_walk_open,
+    input wire [             15:0] walk_open
+);
+
+  `include "bsw_defs.vh"
+
+  // Hold reset in the first cycle
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+`ifdef BSW_SLICE_CONTRACTS
+  // Network contract, slice side asserted
+  localparam NUM_IDS = NUM_L1 << BSW_SLOT_W;
+
+  wire [NUM_IDS-1:0] miss_open;
+  wire [NUM_IDS*BSW_SEQ_W-1:0] miss_stamp;
+  wire [BSW_SEQ_W-1:0] net_fence_seq;
+
+  bsw_contract_slice #(
+      .NUM_L1      (NUM_L1),
+      .NUM_SLICES  (NUM_SLICES),
+      .SLICE_INDEX (SLICE_INDEX),
+      .NET_ASSERT  (0),
+      .SLICE_ASSERT(1)
+  ) u_contract_slice (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .miss_valid (miss_valid),
+      .miss_ready (miss_ready),
+      .miss_msg   (miss_msg),
+      .fill_valid (fill_valid),
+      .fill_ready (fill_ready),
+      .fill_msg   (fill_msg),
+      .fence_valid(fence_valid),
+      .fence_msg  (fence_msg),
+      .miss_open  (miss_open),
+      .miss_stamp (miss_stamp),
+      .fence_seq  (net_fence_seq)
+  );
+
+  // Fence contract, target side asserted
+  wire [BSW_SEQ_W-1:0] last_seq;
+  wire [2:0] open_count;
+  wire [BSW_SEQ_W-1:0] acked_seq;
+
+  bsw_contract_fence #(
+      .SHOOT_ASSERT (0),
+      .TARGET_ASSERT(1),
+      .SLICE        (1)
+  ) u_contract_fence (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fence_valid(fence_valid),
+      .fence_msg  (fence_msg),
+      .fence_ack  (fence_ack),
+      .aged       (aged),
+      .ac_hold    (ac_hold),
+      .ac_issued  (ac_issued),
+      .ac_waiting (ac_waiting),
+      .last_seq   (last_seq),
+      .open_count (open_count),
+      .acked_seq  (acked_seq)
+  );
+`endif
+
+  // Keep the network's miss and the slice's fill until taken
+  reg                  miss_hold_q;
+  reg [BSW_MISS_W-1:0] miss_msg_q;
+  reg                  fill_hold_q;
+  reg [BSW_FILL_W-1:0] fill_msg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_hold_q <= 1'b0;
+      miss_msg_q  <= {BSW_MISS_W{1'b0}};
+      fill_hold_q <= 1'b0;
+      fill_msg_q  <= {BSW_FILL_W{1'b0}};
+    end else begin
+      miss_hold_q <= miss_valid && !miss_ready;
+      miss_msg_q  <= miss_msg;
+      fill_hold_q <= fill_valid && !fill_ready;
+      fill_msg_q  <= fill_msg;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      a_miss_stable : assume (!miss_hold_q || (miss_valid && (miss_msg == miss_msg_q)));
+      p_fill_stable : assert (!fill_hold_q || (fill_valid && (fill_msg == fill_msg_q)));
+
+      // Check one watched ID in every unit, and tie the units' views of their ports together
+      a_one_watch : assume (l2_watch_id == mshr_watch_id);
+      l_mshr_view : assert (l2_watch_in_mshr == mshr_watch_open);
+      l_walk_view : assert (walk_open == {14'd0, mshr_walk_open});
+    end
+  end
+
+`ifdef BSW_COVER_SLICE
+  // Reach an answer of the watched miss that came back from a walk
+  reg walked;
+  wire [BSW_MISS_ID_W-1:0] fill_id = fill_msg[BSW_FILL_ID_LSB+:BSW_MISS_ID_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walked <= 1'b0;
+    else if (l2_watch_in_mshr) walked <= 1'b1;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      c_walk_answer : cover (walked && fill_valid && fill_ready && (fill_id == l2_watch_id));
+    end
+  end
+`endif
+
+endmodule
+
+`default_nettype wire
