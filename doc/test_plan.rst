@@ -1438,7 +1438,8 @@ its log is next to that folder.
      - Bounded, depth 18
    * - Every miss taken from the network is held in exactly one place in
        the slice until its fill is taken, and a fill is presented only for
-       an open ID, so every miss is answered by exactly one fill.
+       an open ID, so every miss is answered by exactly one fill. The slice
+       also keeps the target side of the fence contract.
      - ``bsw_slice``, formal size
      - ``slice_once slice``
      - smtbmc, yices
@@ -1655,14 +1656,20 @@ AtomicCompares, and keeps the swap value in the W register equal to the
 compare value sent with A and D set. It assumes that the walk engine sends
 8-byte aligned addresses, which task ``slice`` proves.
 
-Task ``slice`` leaves the fence port, ``ac_hold`` and ``fill_ready`` free.
-The network is constrained only by two rules, which are written in the slice
+Task ``slice`` also proves the target side of ``bsw_contract_fence`` for the
+slice and assumes its shootdown side. Three more lemmas carry it. The count
+of unacknowledged fences in the contract equals the fences in the slice
+sequencer's queue, plus the one it is working on, plus a pending
+acknowledgment. The sequencer's queue pointers agree with its count, and its
+state is a defined one. The ``ac_issued`` register of the memory port equals
+the tracker's record of an open AtomicCompare. ``fill_ready`` is free. The
+network is constrained only by two rules, which are written in the slice
 checker with the same expressions as ``p_miss_stable`` and ``p_miss_fresh``
 of ``bsw_contract_slice``: a miss is held stable until it is accepted, and an
 open ID is not presented again. The memory is constrained by the MEM side of
-``bsw_contract_mem``. The slice side of ``bsw_contract_slice`` and the
-target side of ``bsw_contract_fence`` are instantiated in task ``slice_once
-contracts``, which is not in ``make formal`` (see below).
+``bsw_contract_mem``. The slice side of ``bsw_contract_slice`` is
+instantiated in task ``slice_once contracts``, which is not in ``make
+formal`` (see below).
 
 .. list-table:: Assumptions and guarantees of task ``slice``
    :header-rows: 1
@@ -1680,6 +1687,13 @@ contracts``, which is not in ``make formal`` (see below).
        ``p_aw_stable``, ``p_aw_fields``, ``p_aw_one``, ``p_aw_with_w``,
        ``p_w_inside``, ``p_w_stable``, ``p_w_fields``, ``p_w_swap``,
        ``p_rb_ready``, ``p_pmp_stable``
+   * - ``bsw_contract_fence``, ``SLICE`` 1
+     - SHOOT, assumed
+     - ``p_seq_next``, ``p_open_limit``, ``p_aged_stop``, ``p_hold_bcast``,
+       ``p_hold_idle``
+   * - ``bsw_contract_fence``, ``SLICE`` 1
+     - TARGET, asserted
+     - ``p_ack_open``, ``p_issue_hold``, ``p_issue_wait``
    * - Network rules of ``bsw_formal_slice_once``
      - NET, assumed
      - ``a_miss_stable`` (as ``p_miss_stable``), ``a_miss_closed`` in
@@ -1729,16 +1743,30 @@ that a miss is answered within a bound, because a fence stream or repeated
 retries can hold a miss for longer than any induction depth reaches. The
 answer bound is checked in simulation by ``a_answer_bound``.
 
-Task ``slice_once contracts`` adds ``bsw_contract_slice`` (NET assumed,
-SLICE asserted) and ``bsw_contract_fence`` (SHOOT assumed, TARGET asserted)
-to task ``slice``. Its base case passes at depth 3, but its induction step
-fails at ``p_fill_open`` and ``p_fill_count`` of the network contract, so it
-is not in ``make formal`` and proves nothing yet. ``p_fill_open`` of the
-contract covers every ID at once, while the lemmas place the watched ID
-only. ``p_fill_count`` bounds the count of every fill by the stamp of its
-miss and the last fence broadcast, which needs lemmas on every count held in
-the slice. You run it with ``sby -f slice_once.sby contracts`` in
-``formal``.
+Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
+(NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
+the fill of every ID, the slice checker adds one lemma per ID at this task:
+every open ID is held in exactly one of the 17 places of the table above
+(the L2's flag of a miss in the MSHR is replaced by the two MSHR entries and
+its output register), and a closed ID in none. The base case passes at depth
+3, but the induction step fails at ``p_fill_count``, so the task is not in
+``make formal`` and proves nothing yet. You run it with ``sby -f
+slice_once.sby contracts`` in ``formal``.
+
+``p_fill_count`` has two parts. The first, that the number of a fill is at
+most four fences past the last broadcast, counted from the stamp of its
+miss, needs lemmas on every number held in the slice, which are not written.
+The second, that the stamp of an open miss is less than 122 fences behind
+the last broadcast, cannot be proved from the slice's contracts as they
+stand. A miss can wait in an MSHR entry (HOLD or WALK) for as long as the
+memory and the A/D retries of other walks take, and neither the slice's
+``aged`` output nor ``p_aged_stop`` of the fence contract covers the stamp of
+a miss in an MSHR entry. The limit holds in the cluster only because the L1
+slot of the miss reports its age (see "Sequence-number limit" in the
+interface specification). The proof needs that as an assumption on the
+fence broadcast at the slice's boundary: no fence is broadcast while the
+stamp of an open miss of the slice is 70 or more fences behind the last
+broadcast.
 
 Cluster proofs
 ~~~~~~~~~~~~~~

@@ -8,12 +8,13 @@ here=$(cd "$(dirname "$0")" && pwd)
 jobs=${BSW_JOBS:-2}
 
 # Proofs as sby file, task and an optional limit in seconds that replaces the default. The
-# cluster tasks take longest, so they start first.
+# cluster and whole-slice tasks take longest, so they start first.
 proofs=(
   "top.sby ci 600"
   "top_match.sby match 600"
   "l2_sa.sby match 400"
   "l2_sa.sby lemmas 400"
+  "slice_once.sby slice 400"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"
@@ -25,7 +26,6 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
-  "slice_once.sby slice"
   "slice_once.sby l2"
   "slice_once.sby mshr"
   "slice_once.sby walk"

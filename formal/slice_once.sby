@@ -56,7 +56,7 @@ walk:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engin
 walk:   rtl/formal/bsw_formal_slice_walk.sv rtl/formal/bsw_formal_bind_slice_walk.sv
 walk: prep -top bsw_walk
 slice: read_verilog -formal rtl/formal/bsw_formal_anyconst.v
-slice: read_slang -D BSW_SLICE_WHOLE --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
+slice: read_slang -D BSW_SLICE_WHOLE -D BSW_SLICE_FENCE_CONTRACT --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
 slice:   -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
 slice:   rtl/common/bsw_fifo.v rtl/common/bsw_rr_arb.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v \
 slice:   rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v \
@@ -64,7 +64,7 @@ slice:   rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bs
 slice:   rtl/mshr/bsw_mshr.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
 slice:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
 slice:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v rtl/mem/bsw_mem.v \
-slice:   rtl/slice/bsw_slice.v rtl/sva/bsw_contract_mem.sv \
+slice:   rtl/slice/bsw_slice.v rtl/sva/bsw_contract_mem.sv rtl/sva/bsw_contract_fence.sv \
 slice:   rtl/formal/bsw_formal_slice_mem.sv rtl/formal/bsw_formal_bind_slice_mem.sv \
 slice:   rtl/formal/bsw_formal_slice_mshr.sv rtl/formal/bsw_formal_bind_slice_mshr.sv \
 slice:   rtl/formal/bsw_formal_slice_l2.sv rtl/formal/bsw_formal_bind_slice_l2.sv \
@@ -72,7 +72,7 @@ slice:   rtl/formal/bsw_formal_slice_walk.sv rtl/formal/bsw_formal_bind_slice_wa
 slice:   rtl/formal/bsw_formal_slice_once.sv rtl/formal/bsw_formal_bind_slice_once.sv
 slice: prep -top bsw_slice
 contracts: read_verilog -formal rtl/formal/bsw_formal_anyconst.v
-contracts: read_slang -D BSW_SLICE_WHOLE -D BSW_SLICE_CONTRACTS --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
+contracts: read_slang -D BSW_SLICE_WHOLE -D BSW_SLICE_NET_CONTRACT -D BSW_SLICE_FENCE_CONTRACT --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
 contracts:   -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
 contracts:   rtl/common/bsw_fifo.v rtl/common/bsw_rr_arb.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v \
 contracts:   rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v \
@@ -88,7 +88,7 @@ contracts:   rtl/formal/bsw_formal_slice_walk.sv rtl/formal/bsw_formal_bind_slic
 contracts:   rtl/formal/bsw_formal_slice_once.sv rtl/formal/bsw_formal_bind_slice_once.sv
 contracts: prep -top bsw_slice
 reach: read_verilog -formal rtl/formal/bsw_formal_anyconst.v
-reach: read_slang -D BSW_SLICE_WHOLE -D BSW_COVER_SLICE --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
+reach: read_slang -D BSW_SLICE_WHOLE -D BSW_SLICE_FENCE_CONTRACT -D BSW_COVER_SLICE --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
 reach:   -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
 reach:   rtl/common/bsw_fifo.v rtl/common/bsw_rr_arb.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v \
 reach:   rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v \
@@ -96,7 +96,7 @@ reach:   rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bs
 reach:   rtl/mshr/bsw_mshr.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
 reach:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
 reach:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v rtl/mem/bsw_mem.v \
-reach:   rtl/slice/bsw_slice.v rtl/sva/bsw_contract_mem.sv \
+reach:   rtl/slice/bsw_slice.v rtl/sva/bsw_contract_mem.sv rtl/sva/bsw_contract_fence.sv \
 reach:   rtl/formal/bsw_formal_slice_mem.sv rtl/formal/bsw_formal_bind_slice_mem.sv \
 reach:   rtl/formal/bsw_formal_slice_mshr.sv rtl/formal/bsw_formal_bind_slice_mshr.sv \
 reach:   rtl/formal/bsw_formal_slice_l2.sv rtl/formal/bsw_formal_bind_slice_l2.sv \

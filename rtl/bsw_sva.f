@@ -34,3 +34,7 @@ rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
 rtl/sva/bsw_formal_twin_top.sv
 rtl/sva/bsw_formal_twin_bind_top.sv
+rtl/sva/bsw_formal_twin_slice_l2.sv
+rtl/sva/bsw_formal_twin_slice_mshr.sv
+rtl/sva/bsw_formal_twin_slice_walk.sv
+rtl/sva/bsw_formal_twin_bind_slice.sv

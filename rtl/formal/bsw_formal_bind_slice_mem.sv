@@ -7,6 +7,7 @@ bind bsw_mem bsw_formal_slice_mem #(
     .clk(clk),
     .rst_n(rst_n),
     .mem_running(mem_running),
+    .ac_issued_q(ac_issued_q),
     .mem_req_valid(mem_req_valid[0]),
     .mem_req_ready(mem_req_ready[0]),
     .mem_req_atomic(mem_req_atomic[0]),

@@ -95,26 +95,34 @@ module bsw_formal_slice_l2 #(
   // Count the copies of the watched miss
   wire [1:0] park_used = park_tail - park_head;
   wire [2:0] queue_used = (queue_wr >= queue_rd) ? (queue_wr - queue_rd) : (queue_wr + 3'd6 - queue_rd);
+  wire [3:0] park_slot_used;
+  wire [5:0] queue_slot_used;
   reg [3:0] park_copies;
   reg [3:0] queue_copies;
   integer i;
-  reg [1:0] park_age;
-  reg [2:0] queue_age;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 4; slot = slot + 1) begin : g_park
+      wire [1:0] age = slot - park_head;
+      assign park_slot_used[slot] = ({1'b0, age} < park_fill);
+    end
+    for (slot = 0; slot < 6; slot = slot + 1) begin : g_queue
+      wire [2:0] age = (slot >= queue_rd) ? (slot - queue_rd) : (slot + 6 - queue_rd);
+      assign queue_slot_used[slot] = (age < queue_count);
+    end
+  endgenerate
 
   always @(*) begin
     park_copies  = 4'd0;
     queue_copies = 4'd0;
     for (i = 0; i < 4; i = i + 1) begin
-      park_age = i[1:0] - park_head;
-      if (({1'b0, park_age} < park_fill) && (park_ids[i*ID_W+:ID_W] == watch_id)) begin
+      if (park_slot_used[i] && (park_ids[i*ID_W+:ID_W] == watch_id))
         park_copies = park_copies + 4'd1;
-      end
     end
     for (i = 0; i < 6; i = i + 1) begin
-      queue_age = (i[2:0] >= queue_rd) ? (i[2:0] - queue_rd) : (i[2:0] + 3'd6 - queue_rd);
-      if ((queue_age < queue_count) && (queue_ids[i*ID_W+:ID_W] == watch_id)) begin
+      if (queue_slot_used[i] && (queue_ids[i*ID_W+:ID_W] == watch_id))
         queue_copies = queue_copies + 4'd1;
-      end
     end
   end
 

@@ -7,6 +7,7 @@ module bsw_formal_slice_mem #(
     input wire                      clk,
     input wire                      rst_n,
     input wire                      mem_running,
+    input wire                      ac_issued_q,
     input wire                      mem_req_valid,
     input wire                      mem_req_ready,
     input wire                      mem_req_atomic,
@@ -219,6 +220,7 @@ module bsw_formal_slice_mem #(
       l_ac_wait : assert (!ac_wait || eng_written);
       l_addr_low : assert ((!ar_valid || (ar_low == 3'd0)) && (!aw_valid || (aw_low == 3'd0)));
       l_running : assert (running == mem_running);
+      l_ac_issued : assert (ac_issued_q == ((trk_atomic & (trk_need_r | trk_need_b)) != 8'd0));
       l_ring_order :
       assert ((alloc_unissued <= 8) && (sent_unissued <= alloc_unissued) &&
                              (checked_unissued <= sent_unissued));

@@ -32,7 +32,18 @@ module bsw_formal_slice_once #(
     input wire                     l2_watch_in_mshr,
     input wire                     mshr_watch_open,
     input wire [              1:0] mshr_walk_open,
-    input wire [             15:0] walk_open
+    input wire [             15:0] walk_open,
+
+    // Places that hold a miss
+    input wire [17*BSW_MISS_ID_W-1:0] place_id,
+    input wire [                16:0] place_used,
+
+    // Slice fence sequencer
+    input wire [2:0] seq_state,
+    input wire [2:0] seq_queue_count,
+    input wire [1:0] seq_queue_rd,
+    input wire [1:0] seq_queue_wr,
+    input wire       seq_ack
 );
 
   `include "bsw_defs.vh"
@@ -46,7 +57,7 @@ module bsw_formal_slice_once #(
     if (!started) assume (!rst_n);
   end
 
-`ifdef BSW_SLICE_CONTRACTS
+`ifdef BSW_SLICE_NET_CONTRACT
   // Network contract, slice side asserted
   localparam NUM_IDS = NUM_L1 << BSW_SLOT_W;
 
@@ -76,6 +87,38 @@ module bsw_formal_slice_once #(
       .fence_seq  (net_fence_seq)
   );
 
+  // Hold every open ID in exactly one place, since the contract checks the fill of every ID
+  genvar id;
+  generate
+    for (id = 0; id < NUM_IDS; id = id + 1) begin : g_id
+      integer place;
+      reg [4:0] copies;
+      always @(*) begin
+        copies = 5'd0;
+        for (place = 0; place < 17; place = place + 1) begin
+          if (place_used[place] && (place_id[place*BSW_MISS_ID_W+:BSW_MISS_ID_W] == id)) begin
+            copies = copies + 5'd1;
+          end
+        end
+        if (rst_n) l_id_held_once : assert (copies == {4'd0, miss_open[id]});
+      end
+    end
+  endgenerate
+
+  genvar place_known;
+  generate
+    for (place_known = 0; place_known < 17; place_known = place_known + 1) begin : g_place
+      always @(*) begin
+        if (rst_n && place_used[place_known]) begin
+          l_id_known : assert (place_id[place_known*BSW_MISS_ID_W+:BSW_MISS_ID_W] < NUM_IDS);
+        end
+      end
+    end
+  endgenerate
+
+`endif
+
+`ifdef BSW_SLICE_FENCE_CONTRACT
   // Fence contract, target side asserted
   wire [BSW_SEQ_W-1:0] last_seq;
   wire [2:0] open_count;
@@ -99,6 +142,18 @@ module bsw_formal_slice_once #(
       .open_count (open_count),
       .acked_seq  (acked_seq)
   );
+
+  // Count the fences taken and not yet acknowledged in the slice's sequencer
+  wire [1:0] seq_queue_used = seq_queue_wr - seq_queue_rd;
+  wire [2:0] seq_open = seq_queue_count + {2'd0, seq_state != 3'd0} + {2'd0, seq_ack};
+
+  always @(*) begin
+    if (rst_n) begin
+      l_seq_state : assert (seq_state <= 3'd4);
+      l_seq_queue : assert ((seq_queue_count <= 3'd4) && (seq_queue_used == seq_queue_count[1:0]));
+      l_seq_open : assert (open_count == seq_open);
+    end
+  end
 `endif
 
   // Keep the network's miss and the slice's fill until taken
