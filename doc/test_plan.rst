@@ -1636,8 +1636,11 @@ MSHR holds as walking.
      - ``bsw_walk``
      - Every request to the memory port has an 8-byte aligned address.
 
-The lemmas that make the proofs inductive state where the state of a unit
-stands. In the L2, the park pointers and count agree, the response queue
+The L2 checker also asserts that an MSHR allocation comes in the cycle
+after the MSHR lookup of the same miss, which the MSHR's copy of the miss
+relies on, and that a P3 lookup leaves by at most one way (answer, park
+buffer or MSHR). The lemmas that make the proofs inductive state where the
+state of a unit stands. In the L2, the park pointers and count agree, the response queue
 pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
@@ -1703,8 +1706,8 @@ formal`` (see below).
      - ``p_fill_stable`` (as ``p_fill_stable``), ``p_fill_open`` (as
        ``p_fill_open`` for the watched ID), ``p_held_once``
 
-Each unit task was checked against one deliberate test bug on a copy of the
-tree. None of them is in the design.
+Each task was checked against at least one deliberate test bug on a copy of
+the tree. None of them is in the design.
 
 .. list-table::
    :header-rows: 1
@@ -1713,6 +1716,10 @@ tree. None of them is in the design.
    * - Fault
      - Task
      - Result
+   * - A miss joins a leader whose walk result the MSHR takes in the same
+       cycle
+     - ``slice_once slice``
+     - Induction fails
    * - The response queue also takes a pipeline answer that bypasses it
      - ``slice_once l2``
      - Induction fails
@@ -1734,9 +1741,9 @@ tree. None of them is in the design.
 
 Task ``slice_once reach`` (cover mode, not in ``make formal``) shows that the
 watched miss can be answered after a walk. It reaches such an answer at step
-9. On this machine, under a load average of about 10 on 8 cores, ``slice``
-took 48 s, ``l2`` 27 s, ``mem`` 6 s, ``walk`` 3 s and ``mshr`` 2 s, each run
-by itself.
+9. On this machine, under a load average of 8 to 12 on 8 cores, ``slice``
+took 47 s to 151 s, ``l2`` 27 s, ``mem`` 6 s, ``walk`` 3 s and ``mshr`` 2 s,
+each run by itself. ``make formal`` gives ``slice`` a limit of 400 s.
 
 The proofs show that no miss is lost or answered twice. They do not show
 that a miss is answered within a bound, because a fence stream or repeated
@@ -2084,6 +2091,18 @@ their checkers one by one and do not bind them.
    * - Cluster fence invariant
      - ``a_twin_top_fence``, with ``a_twin_top_mark`` and the cover
        ``c_twin_top_fence``
+   * - Slice exactly-once answers
+     - ``a_slice_held_once``, ``a_slice_fill_open`` and
+       ``a_slice_alloc_closed`` in ``bsw_formal_twin_slice_l2``,
+       ``a_mshr_held_once``, ``a_mshr_answer_open`` and ``a_mshr_walk_fresh``
+       in ``bsw_formal_twin_slice_mshr``, and ``a_walk_held_once`` and
+       ``a_walk_answer_open`` in ``bsw_formal_twin_slice_walk``, for every ID
+       and MSHR index at once, bound by
+       ``rtl/sva/bsw_formal_twin_bind_slice.sv``
+   * - Memory and fence contracts of a slice
+     - The contract checkers themselves, bound on every slice with both sides
+       asserted by ``rtl/sva/bsw_bind_contract_mem.sv`` and
+       ``rtl/sva/bsw_bind_contract_fence.sv``
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,
