@@ -1752,13 +1752,16 @@ answer bound is checked in simulation by ``a_answer_bound``.
 
 Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
 (NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
-the fill of every ID, the slice checker adds one lemma per ID at this task:
-every open ID is held in exactly one of the 17 places of the table above
-(the L2's flag of a miss in the MSHR is replaced by the two MSHR entries and
-its output register), and a closed ID in none. The base case passes at depth
-3, but the induction step fails at ``p_fill_count``, so the task is not in
-``make formal`` and proves nothing yet. You run it with ``sby -f
-slice_once.sby contracts`` in ``formal``.
+the fill of every ID, the slice checker adds lemmas over every ID at this
+task: an ID is open exactly when one of the 17 places of the table above
+holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
+entries and its output register), and no two places hold one ID. The base
+case passes at depth 3, but the induction step fails at ``p_fill_count``, so
+the task is not in ``make formal`` and proves nothing yet. On a copy of the
+tree without ``p_fill_count``, the task proved in 152 s, so ``p_fill_stable``
+and ``p_fill_open`` of the contract hold with these lemmas. With the same
+lemmas written as counts per ID instead of pairs, it took 768 s. You run the
+task with ``sby -f slice_once.sby contracts`` in ``formal``.
 
 ``p_fill_count`` has two parts. The first, that the number of a fill is at
 most four fences past the last broadcast, counted from the stamp of its

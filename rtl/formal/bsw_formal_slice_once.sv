@@ -89,18 +89,26 @@ module bsw_formal_slice_once #(
 
   // Hold every open ID in exactly one place, since the contract checks the fill of every ID
   genvar id;
+  genvar pa;
+  genvar pb;
   generate
     for (id = 0; id < NUM_IDS; id = id + 1) begin : g_id
-      integer place;
-      reg [4:0] copies;
+      wire [16:0] here;
+      for (pa = 0; pa < 17; pa = pa + 1) begin : g_here
+        assign here[pa] = place_used[pa] && (place_id[pa*BSW_MISS_ID_W+:BSW_MISS_ID_W] == id);
+      end
       always @(*) begin
-        copies = 5'd0;
-        for (place = 0; place < 17; place = place + 1) begin
-          if (place_used[place] && (place_id[place*BSW_MISS_ID_W+:BSW_MISS_ID_W] == id)) begin
-            copies = copies + 5'd1;
+        if (rst_n) l_id_held : assert ((here != 17'd0) == miss_open[id]);
+      end
+    end
+    for (pa = 0; pa < 17; pa = pa + 1) begin : g_pair
+      for (pb = pa + 1; pb < 17; pb = pb + 1) begin : g_other
+        always @(*) begin
+          if (rst_n && place_used[pa] && place_used[pb]) begin
+            l_id_apart :
+            assert (place_id[pa*BSW_MISS_ID_W+:BSW_MISS_ID_W] != place_id[pb*BSW_MISS_ID_W+:BSW_MISS_ID_W]);
           end
         end
-        if (rst_n) l_id_held_once : assert (copies == {4'd0, miss_open[id]});
       end
     end
   endgenerate
