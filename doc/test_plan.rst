@@ -1763,20 +1763,32 @@ and ``p_fill_open`` of the contract hold with these lemmas. With the same
 lemmas written as counts per ID instead of pairs, it took 768 s. You run the
 task with ``sby -f slice_once.sby contracts`` in ``formal``.
 
-``p_fill_count`` has two parts. The first, that the number of a fill is at
-most four fences past the last broadcast, counted from the stamp of its
-miss, needs lemmas on every number held in the slice, which are not written.
-The second, that the stamp of an open miss is less than 122 fences behind
-the last broadcast, cannot be proved from the slice's contracts as they
-stand. A miss can wait in an MSHR entry (HOLD or WALK) for as long as the
-memory and the A/D retries of other walks take, and neither the slice's
-``aged`` output nor ``p_aged_stop`` of the fence contract covers the stamp of
-a miss in an MSHR entry. The limit holds in the cluster only because the L1
-slot of the miss reports its age (see "Sequence-number limit" in the
-interface specification). The proof needs that as an assumption on the
-fence broadcast at the slice's boundary: no fence is broadcast while the
-stamp of an open miss of the slice is 70 or more fences behind the last
-broadcast.
+``p_fill_count`` asks that the number of a fill lie between the stamp of its
+miss and four fences past the last broadcast, and that the stamp be less
+than 122 fences behind the last broadcast. Three things stand in the way.
+
+* The network side of ``bsw_contract_slice`` does not bound the stamp of a
+  miss against the last broadcast. A cover run on the slice (depth 9, with
+  ``p_fill_count`` removed from a copy) finds a miss stamped 128 ahead of
+  the slice, which P3 takes as behind and answers with RETRY, so the fill
+  is numbered below its stamp.
+* A miss can wait in an MSHR entry (HOLD or WALK) for as long as the memory
+  and the A/D retries of other walks take, and neither the slice's ``aged``
+  output nor ``p_aged_stop`` of the fence contract covers the stamp of a
+  miss in an MSHR entry. The limit holds in the cluster because the L1 slot
+  of the miss reports its age (see "Sequence-number limit" in the interface
+  specification).
+* By the protocol, misses may join a walk result held in the walk unit's
+  output register until a fence of its context finishes. A fence of another
+  context can finish first, and a miss stamped with that fence then joins
+  and is answered with the held number, which is one below its stamp. Rule
+  1 at the L1 judges such a fill correctly, but ``p_fill_count`` rejects it.
+  This case was found by reading the design and was not reached by a cover
+  run, which stopped at depth 12 without a trace.
+
+The proof therefore needs the stamp limits as assumptions on the network
+and the fence broadcast at the slice's boundary, and a window in
+``p_fill_count`` that admits the held-result join, before it can close.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
