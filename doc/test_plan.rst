@@ -1783,8 +1783,11 @@ than 122 fences behind the last broadcast. Three things stand in the way.
   context can finish first, and a miss stamped with that fence then joins
   and is answered with the held number, which is one below its stamp. Rule
   1 at the L1 judges such a fill correctly, but ``p_fill_count`` rejects it.
-  This case was found by reading the design and was not reached by a cover
-  run, which stopped at depth 12 without a trace.
+  This case was found by reading the design. A cover run for it, with the
+  stamp of a presented miss held within 70 fences behind the last
+  broadcast, found no trace in 12 steps and was stopped in step 13 after 9
+  minutes. At the formal size the case needs the L2 fill queue to be full
+  while the result waits, which takes more steps than that.
 
 The proof therefore needs the stamp limits as assumptions on the network
 and the fence broadcast at the slice's boundary, and a window in
