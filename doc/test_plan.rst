@@ -1779,15 +1779,17 @@ than 122 fences behind the last broadcast. Three things stand in the way.
   of the miss reports its age (see "Sequence-number limit" in the interface
   specification).
 * By the protocol, misses may join a walk result held in the walk unit's
-  output register until a fence of its context finishes. A fence of another
-  context can finish first, and a miss stamped with that fence then joins
-  and is answered with the held number, which is one below its stamp. Rule
-  1 at the L1 judges such a fill correctly, but ``p_fill_count`` rejects it.
-  This case was found by reading the design. A cover run for it, with the
-  stamp of a presented miss held within 70 fences behind the last
-  broadcast, found no trace in 12 steps and was stopped in step 13 after 9
-  minutes. At the formal size the case needs the L2 fill queue to be full
-  while the result waits, which takes more steps than that.
+  output register until a fence of its context finishes. Fences of another
+  context can finish first, and a miss stamped with them then joins and is
+  answered with the held number, below its stamp. Rule 1 at the L1 judges
+  such a fill, but ``p_fill_count`` rejects it. The case
+  ``test_join_waiting_result`` of ``dv/unit/slice/test_slice.py`` makes such
+  fills, one to nine fences below the stamp, and that testbench does not
+  bind the contract. A cover run for the case on the formal slice, with the
+  stamp of a presented miss held within 70 fences behind the last broadcast,
+  found no trace in 12 steps and was stopped in step 13 after 9 minutes,
+  because at the formal size the result waits only while the L2 fill queue
+  is full.
 
 The proof therefore needs the stamp limits as assumptions on the network
 and the fence broadcast at the slice's boundary, and a window in
