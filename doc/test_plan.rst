@@ -2172,6 +2172,10 @@ added.
    * - ``l1 bound``
      - 40 s
 
+The ``slice_once`` tasks were added after these runs and have not been run
+by ``make formal``. Their times when run alone are given in `Slice
+exactly-once proofs`_.
+
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
 took 255 s, of which about two thirds is the model build. Run alone it took
