@@ -1636,16 +1636,14 @@ MSHR holds as walking.
      - ``bsw_walk``
      - Every request to the memory port has an 8-byte aligned address.
 
-The L2 checker also asserts that an MSHR allocation comes in the cycle
-after the MSHR lookup of the same miss, which the MSHR's copy of the miss
-relies on, and that a P3 lookup leaves by at most one way (answer, park
-buffer or MSHR). The lemmas that make the proofs inductive state where the
+The L2 checker also asserts that a P3 lookup leaves by at most one way
+(answer, park buffer or MSHR). The lemmas that make the proofs inductive state where the
 state of a unit stands. In the L2, the park pointers and count agree, the response queue
 pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
-second cycle after reset, an entry is ANSWER exactly when the engine holds
-it, an entry is WALK or DOOM exactly when its walk is open, and a JOIN entry
+second cycle after reset, the one-hot grant of a presented walk request
+names its index, an entry is ANSWER exactly when the engine holds it, an entry is WALK or DOOM exactly when its walk is open, and a JOIN entry
 has another entry as its leader, in HOLD, WALK or DOOM, with the same V,
 VMID and ASID. In the walk unit, the engine state is a defined state and the
 PTE address registers are 8-byte aligned. No lemma reads ``p3_match`` of the

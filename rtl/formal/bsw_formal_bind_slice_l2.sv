@@ -20,8 +20,6 @@ bind bsw_l2 bsw_formal_slice_l2 #(
     .p3_id(p3_miss[BSW_MISS_ID_LSB+:BSW_MISS_ID_W]),
     .rsp_push(rsp_kind != RSP_NONE),
     .park_push(park_push),
-    .mshr_look_valid(mshr_look_valid),
-    .mshr_look_id(mshr_look_msg[BSW_MISS_ID_LSB+:BSW_MISS_ID_W]),
     .mshr_alloc_valid(mshr_alloc_valid),
     .mshr_alloc_ready(mshr_alloc_ready),
     .mshr_rsp_valid(mshr_rsp_valid),

@@ -31,6 +31,8 @@ bind bsw_mshr bsw_formal_slice_mshr #(
     .walk_req_valid(walk_req_valid),
     .walk_req_ready(walk_req_ready),
     .walk_req_index(issue_index),
+    .issue_valid(issue_valid),
+    .issue_grant(issue_onehot),
     .walk_rsp_valid(walk_rsp_valid),
     .walk_rsp_ready(walk_rsp_ready),
     .walk_rsp_index(rsp_index)

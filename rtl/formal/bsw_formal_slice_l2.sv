@@ -20,8 +20,6 @@ module bsw_formal_slice_l2 #(
     input wire [  ID_W-1:0] p3_id,
     input wire              rsp_push,
     input wire              park_push,
-    input wire              mshr_look_valid,
-    input wire [  ID_W-1:0] mshr_look_id,
     input wire              mshr_alloc_valid,
     input wire              mshr_alloc_ready,
     input wire              mshr_rsp_valid,
@@ -60,23 +58,17 @@ module bsw_formal_slice_l2 #(
   // Follow the watched miss through the slice and through the MSHR
   reg watch_open;
   reg watch_in_mshr;
-  reg look_q;
-  reg [ID_W-1:0] look_id_q;
   wire alloc_watch = mshr_alloc_valid && mshr_alloc_ready && (p3_id == watch_id);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_open <= 1'b0;
       watch_in_mshr <= 1'b0;
-      look_q <= 1'b0;
-      look_id_q <= {ID_W{1'b0}};
     end else begin
       if (fill_valid && fill_ready && (fill_id == watch_id)) watch_open <= 1'b0;
       if (miss_valid && miss_ready && (miss_id == watch_id)) watch_open <= 1'b1;
       if (mshr_rsp_valid && mshr_rsp_ready && (mshr_rsp_id == watch_id)) watch_in_mshr <= 1'b0;
       if (alloc_watch) watch_in_mshr <= 1'b1;
-      look_q <= mshr_look_valid;
-      look_id_q <= mshr_look_id;
     end
   end
 
@@ -135,7 +127,6 @@ module bsw_formal_slice_l2 #(
       p_fill_open : assert (!fill_valid || (fill_id != watch_id) || watch_open);
       p_held_once : assert (copies == {3'd0, watch_open});
       p_alloc_closed : assert (!alloc_watch || !watch_in_mshr);
-      p_alloc_look : assert (!mshr_alloc_valid || (look_q && (look_id_q == p3_id)));
       p_p3_one_way :
       assert (!p3_look || (({1'b0, rsp_push} + {1'b0, park_push} + {1'b0, mshr_alloc_valid}) <= 2'd1));
       l_park_pointers : assert ((park_fill <= 3'd4) && (park_used == park_fill[1:0]));

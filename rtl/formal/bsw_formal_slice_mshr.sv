@@ -22,6 +22,8 @@ module bsw_formal_slice_mshr #(
     input wire                                  walk_req_valid,
     input wire                                  walk_req_ready,
     input wire                                  walk_req_index,
+    input wire                                  issue_valid,
+    input wire [              MSHR_ENTRIES-1:0] issue_grant,
     input wire                                  walk_rsp_valid,
     input wire                                  walk_rsp_ready,
     input wire                                  walk_rsp_index
@@ -139,6 +141,8 @@ module bsw_formal_slice_mshr #(
       p_walk_fresh : assert (!walk_req_valid || !walk_open[walk_req_index]);
       l_free_ptr : assert (free_ptr == (live ? (is_free & ~(is_free << 1)) : {N{1'b0}}));
       l_eng_mask : assert (!eng_busy || (eng_mask != {N{1'b0}}));
+      l_issue_grant :
+      assert (!issue_valid || (issue_grant == ({{(N - 1) {1'b0}}, 1'b1} << walk_req_index)));
     end
   end
 
