@@ -8,13 +8,14 @@ here=$(cd "$(dirname "$0")" && pwd)
 jobs=${BSW_JOBS:-2}
 
 # Proofs as sby file, task and an optional limit in seconds that replaces the default. The
-# cluster tasks take longest, so they start first.
+# cluster and whole-slice tasks take longest, so they start first.
 proofs=(
   "top.sby ci 600"
   "top_match.sby match 600"
   "l2_sa.sby match 400"
   "l2_sa.sby lemmas 400"
   "l2_sa.sby row 400"
+  "slice_once.sby slice 400"
   "l1_array.sby match"
   "l2_cam.sby match"
   "pwc.sby node"
@@ -35,6 +36,10 @@ proofs=(
   "net.sby aged"
   "net.sby exact"
   "net.sby bound"
+  "slice_once.sby l2"
+  "slice_once.sby mshr"
+  "slice_once.sby walk"
+  "slice_once.sby mem"
 )
 
 mkdir -p "$work"

@@ -21,6 +21,8 @@ rtl/sva/bsw_top_sva.sv
 rtl/sva/bsw_bind_top.sv
 rtl/sva/bsw_age_sva.sv
 rtl/sva/bsw_bind_age.sv
+rtl/sva/bsw_contract_mem.sv
+rtl/sva/bsw_bind_contract_mem.sv
 rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_contract_l1.sv
 rtl/sva/bsw_bind_contract_l1.sv
@@ -38,3 +40,7 @@ rtl/sva/bsw_formal_twin_shoot.sv
 rtl/sva/bsw_formal_twin_bind_shoot.sv
 rtl/sva/bsw_formal_twin_net.sv
 rtl/sva/bsw_formal_twin_bind_net.sv
+rtl/sva/bsw_formal_twin_slice_l2.sv
+rtl/sva/bsw_formal_twin_slice_mshr.sv
+rtl/sva/bsw_formal_twin_slice_walk.sv
+rtl/sva/bsw_formal_twin_bind_slice.sv
