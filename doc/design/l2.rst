@@ -442,7 +442,12 @@ walk request is accepted and then in WALK. A miss to the same 4 KiB VPN with
 the same V, stage modes and roots, ASID, VMID, ADUE and PBMTE bits and SPACE
 joins the leader and waits in JOIN. The P2 compare runs against every leader
 and against the miss allocated in the cycle before, and P3 takes the free
-entry named by a one-hot pointer in flops. A leader stays in WALK until the
+entry named by a one-hot pointer in flops. The L2 presents each lookup to the
+MSHR in P1 (``mshr_look_valid`` and ``mshr_look_msg``), and the MSHR registers
+it at its boundary (``look_valid_p2`` and ``look_msg_p2``), so the compare
+starts from a flop in the slice and in a layout of the MSHR alone. The two
+registers hold exactly what the L2 holds in P2, because the pipeline never
+stalls, so the compare sees the same entries in the same cycle as before. A leader stays in WALK until the
 MSHR takes its walk result, so a miss can join a walk whose result is
 already presented and waits to be taken, until a fence of the walk's context
 finishes (see `Fence sequencing`_). The joined miss is answered with

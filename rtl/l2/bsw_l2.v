@@ -453,6 +453,10 @@ module bsw_l2 #(
   wire p1_fill_op = p1_op == BSW_L2_OP_FILL || p1_op == BSW_L2_OP_INSTALL ||
                     p1_op == BSW_L2_OP_CAMFILL;
 
+  // Send the lookup to the MSHR a stage early, for its boundary register and P2 compare
+  assign mshr_look_valid = p1_valid && (p1_op == BSW_L2_OP_LOOK);
+  assign mshr_look_msg   = p1_miss;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p2_valid   <= 1'b0;
@@ -504,8 +508,6 @@ module bsw_l2 #(
   );
 
   wire p2_look = p2_valid && (p2_op == BSW_L2_OP_LOOK);
-  assign mshr_look_valid = p2_look;
-  assign mshr_look_msg   = p2_miss;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -100,6 +100,25 @@ module bsw_mshr #(
     end
   endgenerate
 
+  // Register the P1 miss at the boundary
+  // The L2 sends the miss a stage early, and the compare runs from this copy in P2. Taken straight
+  // from the port, the compare met the input budget and then the hold padding of the unit's
+  // layout, and missed setup.
+  reg                  look_valid_p2;
+  reg [BSW_MISS_W-1:0] look_msg_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_p2 <= 1'b0;
+    end else begin
+      look_valid_p2 <= mshr_look_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mshr_look_valid) look_msg_p2 <= mshr_look_msg;
+  end
+
   // P2 compare against the leaders and the op now in P3
   reg  [BSW_MISS_W-1:0] p3_msg;
   reg  [         N-1:0] p3_match;
@@ -110,7 +129,7 @@ module bsw_mshr #(
 
   generate
     for (g = 0; g < N; g = g + 1) begin : g_match
-      assign look_match[g] = is_lead[g] && same_walk(ent_miss[g], mshr_look_msg);
+      assign look_match[g] = is_lead[g] && same_walk(ent_miss[g], look_msg_p2);
     end
   endgenerate
 
@@ -119,13 +138,13 @@ module bsw_mshr #(
       p3_match <= {N{1'b0}};
       p3_match_prev <= 1'b0;
     end else begin
-      p3_match <= mshr_look_valid ? look_match : {N{1'b0}};
-      p3_match_prev <= mshr_look_valid && same_walk(p3_msg, mshr_look_msg);
+      p3_match <= look_valid_p2 ? look_match : {N{1'b0}};
+      p3_match_prev <= look_valid_p2 && same_walk(p3_msg, look_msg_p2);
     end
   end
 
   always @(posedge clk) begin
-    if (mshr_look_valid) p3_msg <= mshr_look_msg;
+    if (look_valid_p2) p3_msg <= look_msg_p2;
   end
 
   // Walk result capture
