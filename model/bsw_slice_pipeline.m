@@ -51,6 +51,8 @@ var
   started: Count;
   finished: Count;
   fence_state: FenceState;
+  -- The walk unit and the MSHR judge a finish in the cycle after it, from registered copies
+  judging: boolean;
 
   ram: Row;
   entry_valid: array [Way] of boolean;
@@ -124,6 +126,7 @@ begin
   started := 0;
   finished := 0;
   fence_state := F_IDLE;
+  judging := false;
   for w: Way do
     ram.tag[w] := PAGE_Q;
     undefine ram.version[w];
@@ -284,16 +287,17 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
       end;
     end;
 
-    -- Judge the walk at the finish while it is in its engine, the cycle of its load included
-    if finish & walk != WALK_IDLE & walk != WALK_HELD then
-      if fence_kind[started] = FENCE_ALL | walk_nocache
+    -- Judge the walk in the cycle after the finish while it is in its engine, the cycle of its
+    -- load included. The finished count already holds the fence.
+    if judging & walk != WALK_IDLE & walk != WALK_HELD then
+      if fence_kind[finished] = FENCE_ALL | walk_nocache
          | walk = WALK_READ | walk = WALK_SAMPLED | walk = WALK_RESULT then
         walk := WALK_IDLE;
         undefine walk_version;
         undefine walk_stamp;
         undefine walk_nocache;
       else
-        walk_stamp := started;
+        walk_stamp := finished;
       end;
     end;
 
@@ -339,9 +343,9 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
     -- Load the output register in any cycle, fence cycles included
     load := memory & walk = WALK_RESULT;
 
-    -- Mark NOCACHE at the edge after a start, too late for a result loaded in that cycle
-    if start & walk != WALK_IDLE & walk != WALK_HELD & !load then
-      if fence_kind[head] = FENCE_ALL
+    -- Mark NOCACHE in the cycle after a start, in time for a result loaded in that cycle
+    if fence_state = F_FLASH & walk != WALK_IDLE & walk != WALK_HELD then
+      if CurrentKind() = FENCE_ALL
          | walk = WALK_READ | walk = WALK_SAMPLED | walk = WALK_RESULT then
         walk_nocache := true;
       end;
@@ -351,11 +355,13 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
       walk := WALK_HELD;
     end;
 
-    -- Advance the walk, held in fence start and finish cycles
-    if memory & !start & !finish then
+    -- Advance the walk, with dispatch held while a finish is judged
+    if memory then
       switch walk
       case WALK_QUEUED:
-        walk := WALK_READ;
+        if !judging then
+          walk := WALK_READ;
+        end;
       case WALK_READ:
         walk := WALK_SAMPLED;
         walk_version := pte;
@@ -411,6 +417,7 @@ ruleset arrival: Arrival; store: boolean; look: boolean; fill_q: boolean; memory
       q_pending := true;
     end;
 
+    judging := finish;
     ram := next_ram;
     entry_valid := next_valid;
     p1 := n1;

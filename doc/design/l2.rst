@@ -483,9 +483,9 @@ fences behind ``sf_seq``.
 
 Walk requests are chosen round-robin among HOLD entries and presented from
 a held index. ``walk_req_valid`` stays high until the request is accepted,
-except that a request abandoned by a fence finish is withdrawn in the next
-cycle. ``bsw_walk`` accepts no request in an ``sf_start`` or ``sf_finish``
-cycle.
+except that a request abandoned by a fence finish is withdrawn in the cycle
+after the judgement. ``bsw_walk`` accepts no request in the judgement cycle
+of a finish (see `Fence sequencing`_).
 
 Fence sequencing
 ----------------
@@ -505,11 +505,12 @@ The slice queues up to four fences and applies them one at a time, in order.
      - Flash clear of every flop that matches, and a request for the probe
        of a by-address fence
    * - *f*
-     - ``sf_finish_valid``: at *s* + 2, or when the probe is in P3;
-       ``bsw_walk`` and ``bsw_mshr`` judge walks and waiting entries
+     - ``sf_finish_valid``: at *s* + 2, or when the probe is in P3
    * - *f* + 1
      - ``sf_seq`` (the finished count) holds the fence's seq and
-       ``fence_ack`` pulses
+       ``fence_ack`` pulses; ``bsw_walk`` and ``bsw_mshr`` judge walks and
+       waiting entries from their registered copies of ``sf_finish_valid``
+       and ``sf_msg``
 
 .. list-table:: What each fence clears
    :header-rows: 1
@@ -531,7 +532,14 @@ A hash collision only clears more than the fence asks for. The counts reset
 to 0 and take the seq field of each fence, so the first fence after reset
 must carry seq 1.
 
-In the finish cycle ``bsw_mshr`` abandons every HOLD entry, and every JOIN
+The walk unit and the MSHR register ``sf_finish_valid`` and ``sf_msg`` at
+their boundaries (``sf_finish_q`` and ``sf_msg_q`` in each), so that no
+abandon compare starts at an input port, and judge the fence in cycle *f* + 1.
+The judgement cycle is the first in which ``sf_seq`` holds the fence, so a
+walk or an answer stamped with the new count has been judged against it. The
+cycles below count from the judgement.
+
+In the judgement cycle ``bsw_mshr`` abandons every HOLD entry, and every JOIN
 entry of a HOLD leader, that an rs1=x0 fence covers by V, VMID and ASID. Each
 is answered FILL_RETRY with the finished count as FILL_SEQ. A covered entry in
 WALK is marked so that no later miss joins it, and its waiters are answered
@@ -549,13 +557,15 @@ leads a new walk instead of getting the result's older FILL_SEQ, which its L1
 would drop by rule 1 when it has applied the fence. Fences of other contexts
 leave the result joinable.
 
-The mark is set in the cycle after the finish from ``shown_finish_q`` and
-``shown_index_q``, which hold the finish, the context compare and the index
-of the shown result. Setting it from ``walk_rsp_msg`` in the finish cycle
-would load the index bits that select ``mshr_fill_miss``, the MSHR's worst
-path, and cost about 40 ps after synthesis. A miss stamped with the fence
-reaches P2 two cycles after the finish at the earliest, when the mark is
-already in the entry state. The fence address is not compared, because that
+The mark is set in the cycle after the judgement from ``shown_finish_q`` and
+``shown_index_q``, which hold the judgement, the context compare and the
+index of the shown result. Setting it from ``walk_rsp_msg`` in the judgement
+cycle would load the index bits that select ``mshr_fill_miss``, the MSHR's
+worst path, and cost about 40 ps after synthesis. A miss stamped with the
+fence enters P1 in the judgement cycle at the earliest, because the L2 takes
+it only once ``sf_seq`` holds the fence, so it reaches P3 two cycles later,
+when the mark is in the entry state. P3 checks that the leader still walks,
+so the late mark is in time. The fence address is not compared, because that
 would need the VPN of the shown entry, selected by the same index bits. A
 by-address fence of the same context to another page therefore marks the
 entry as well, and a miss to the page that arrives while the result waits
@@ -613,11 +623,13 @@ Checkers
        answer bound of the interface specification for the cluster size
        (``ANSWER_BOUND``, see the test plan)
    * - MSHR
-     - No walk request is accepted in a finish cycle, results name an entry
-       with a walk, the free pointer names one free entry
+     - No walk request is accepted in the judgement cycle of a finish,
+       results name an entry with a walk, the free pointer names one free
+       entry. The checker is bound to the MSHR's registered copies of
+       ``sf_finish_valid`` and ``sf_msg``, so its finish is the judgement
    * - Held result and fence
-     - An entry whose shown result waited through the finish of a fence of
-       its context is out of WALK from the second cycle after the finish
+     - An entry whose shown result waited through the judgement of a fence
+       of its context is out of WALK from the second cycle after it
        (``a_held_fenced_mark``), and no miss stamped with that fence or a
        later one joins it (``a_held_fenced_join``)
 

@@ -31,8 +31,9 @@ in sequence order and keeps two counts.
      - Advances in the cycle ``sf_start_valid`` is asserted, before the
        flash clear or probe. Rule 2 and rule 3 use this count.
      - Advances in the cycle after ``sf_finish_valid``, when the probe or
-       flash clear has taken effect and the walks have been judged. The slice
-       acknowledges with it.
+       flash clear has taken effect. The walk engines and the MSHR judge the
+       fence in that cycle, from their registered copies of the fence
+       events. The slice acknowledges with it.
 
 A miss carries its L1's applied count (``BSW_MISS_SEQ``). A result carries in
 ``BSW_FILL_SEQ`` the finished count at which its data is known to be current.
@@ -72,8 +73,9 @@ A by-address fence covers a walk whose leaf read was issued, outstanding or
 returned, when the fence started at the slice. A walk whose read issues later
 reads a PTE at least as new as the fence, because the core makes its stores
 visible before it presents a fence. An rs1 = x0 fence covers every walk of its
-context. The slice judges its walks and waiting MSHR entries in the
-``sf_finish_valid`` cycle. A covered one is abandoned, its outstanding read is
+context. The slice judges its walks and waiting MSHR entries in the cycle
+after ``sf_finish_valid``, in which its finished count takes the fence's
+number. A covered one is abandoned, its outstanding read is
 orphaned, and each waiter receives RETRY. The others are restamped. A walk
 result in the output register is neither, and rules 1 and 2 judge it by its
 stamp. After a fence of its context has finished, in any form, the MSHR lets
@@ -200,8 +202,8 @@ The finish of a by-address or rs1 = x0 fence marks the result. The finish of
 a no-op fence, which does not cover the page, is taken in two ways: as a
 fence of another context, which leaves the result joinable, and as a
 by-address fence of the same context to another page, which marks it. The
-RTL sets the mark one cycle after the finish, before a miss stamped with the
-fence can reach P2. The model has no cycles, so the finish and the mark are
+RTL sets the mark one cycle after the MSHR judges the finish, before a miss
+stamped with the fence can reach P3. The model has no cycles, so the finish and the mark are
 one step. A miss that was taken before the mark keeps its place among the
 waiters.
 
@@ -257,10 +259,12 @@ competing fill, memory progress) as rule parameters.
      - Start, flash clear one cycle later, probe through P0 to P3, finish,
        finished count one cycle after the finish, as ``bsw_l2_fence`` has it
    * - Walk
-     - One walk engine with NOCACHE marks after a start, judged at the
-       finish (abandon or restamp), held in start and finish cycles, and the
-       walk unit's output register, loaded in any cycle and held for any
-       number of cycles without a judgement until its fill issues
+     - One walk engine, marked NOCACHE in the cycle after a start (a result
+       loaded in that cycle included) and judged in the cycle after a finish
+       (abandon or restamp), as the walk unit's boundary registers have it,
+       with dispatch held in that judgement cycle, and the walk unit's output
+       register, loaded in any cycle and held for any number of cycles
+       without a judgement until its fill issues
    * - Software
      - One store and two fences (by address with a probe, or rs1 = x0 with a
        flash clear)

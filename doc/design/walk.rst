@@ -17,10 +17,14 @@ Dispatch
 ~~~~~~~~
 
 ``walk_req_ready`` is high when an engine is idle, the unit is out of reset,
-and neither ``sf_start_valid`` nor ``sf_finish_valid`` is high. A request is
-given to the lowest idle engine. Holding dispatch in fence cycles means that
-no walk is between the MSHR and an engine when a fence is judged, so the MSHR
-and the engines each judge their own walks. A finished walk can also wait in
+and the engines are not judging a fence finish. A request is given to the
+lowest idle engine. The engines judge a fence start and a fence finish in the
+cycle after each (see `Fences`_), and the MSHR judges its waiting entries in
+the same cycle as the engines. Holding dispatch in the cycle in which a finish
+is judged means that no walk is between the MSHR and an engine then, so the
+MSHR and the engines each judge their own walks. A walk dispatched in the
+cycle of ``sf_start_valid`` or ``sf_finish_valid`` is in its engine when the
+event is judged. A finished walk can also wait in
 the output register (see `Results`_), which neither judges. Its result keeps
 the stamp it was loaded with, and the L2 and the L1 judge it by that stamp
 against every later fence (rules 2 and 1, see `Fences`_).
@@ -110,8 +114,8 @@ the rest of the slice.
      - Content
    * - ``bsw_walk``
      - Dispatch, the walk-cache lookup and install arbitration, the result
-       arbitration and output register, the held copy of the fence message,
-       the lost-compare count and the aged flag
+       arbitration and output register, the boundary registers of the fence
+       events, the lost-compare count and the aged flag
    * - ``bsw_walk_engine``
      - One engine. It connects the modules below, judges fences with the
        walk's stamp and taint bit, starts A/D updates and forms the result
@@ -290,8 +294,8 @@ either, at either stage.
 Fences
 ~~~~~~
 
-Every engine judges the fence with ``bsw_walk_cover`` in each
-``sf_start_valid`` and ``sf_finish_valid`` cycle. The judgement uses the
+Every engine judges the fence with ``bsw_walk_cover`` in the cycle after each
+``sf_start_valid`` and each ``sf_finish_valid`` cycle. The judgement uses the
 walk's context and how far it has come.
 
 .. list-table:: Fence coverage of a walk
@@ -321,39 +325,39 @@ check of an A/D update and the final one), whether read or taken from the
 leaf cache, with their sizes for the last rule. A G-stage leaf being updated
 counts as the current G-stage read.
 
-In an ``sf_finish_valid`` cycle a covered walk is abandoned. It pulses
-``mem_req_abandon``, makes no further memory access, and offers a RETRY
-result. Every walk in an engine, covered or not, takes the fence's sequence
-number from ``sf_msg`` as its new stamp, so a RETRY names the fence that
-caused it and the L1 can hold the resend until it has applied that fence. An
-engine judges its walk at every finish until the result is loaded into the
-output register, the load cycle included, so a result loaded in a finish
-cycle already carries that fence's judgement.
+The unit registers the fence events at its boundary: ``sf_start_q``,
+``sf_finish_q`` and ``sf_msg_q`` are ``sf_start_valid``, ``sf_finish_valid``
+and ``sf_msg`` of the cycle before. The engines judge a fence only from these
+flops, with one cover compare each (``u_cover`` on ``sf_msg_q``), so no input
+port reaches an engine's compare, taint flop or ``mem_req_abandon``. The
+judgement is exact because ``sf_msg`` holds one fence from its start through
+its finish, so the copy is that fence in the cycle after either event, and
+because a start and a finish never share a cycle, so the two judgements never
+do either. The judgement cycle of a finish is the cycle in which the slice's
+finished count takes the fence's number.
 
-The finish judgement never reads ``sf_msg`` in the finish cycle. A walk that
-has not finished is compared with ``sf_msg_q``, a copy of ``sf_msg`` taken in
-the cycle before. A finished walk waiting in ``ST_DONE`` is judged with its
-compare of the cycle before, which is never narrower than the current one.
-Both are exact because ``sf_msg`` holds one fence from the cycle after its
-start through its finish, and a finish comes at least two cycles after its
-start. The fence message therefore reaches ``mem_req_abandon`` only through
-flops. One path from it ends at the output register: the ``SEQ`` field of a
-result loaded in a finish cycle is the live sequence number of ``sf_msg``,
-selected in the engine by ``sf_finish_valid`` (``eng_judged``) in place of
-``eng_stamp`` and passed through the result arbiter to the D input of
-``rsp_msg_q``. It carries no compare, and every path from an input to a flop
-of the unit has +511 ps or more after synthesis (see `Timing
-<walk-timing_>`_). The start judgement needs the live ``sf_msg``,
-because the copy can still hold the previous queue head in a start cycle, so
-each engine has two cover compares (``u_cover`` and ``u_cover_finish``).
+In the judgement cycle of a finish (``sf_finish_q``) a covered walk is
+abandoned. It pulses ``mem_req_abandon``, makes no further memory access, and
+offers a RETRY result. Every walk in an engine, covered or not, takes the
+fence's sequence number from ``sf_msg_q`` as its new stamp, so a RETRY names
+the fence that caused it and the L1 can hold the resend until it has applied
+that fence. An engine judges its walk at every finish until the result is
+loaded into the output register, the load cycle included, so a result loaded
+in a judgement cycle already carries that fence's judgement. A finished walk
+waiting in ``ST_DONE`` is judged with its compare of the cycle before, which
+is never narrower than the current one and compares the same fence, because
+``sf_msg_q`` holds the fence from the cycle after its start. The stamp of a
+walk therefore always equals the slice's finished count, and a loaded result
+carries the count of its load cycle.
 
 The output register holds its result exactly as loaded until the MSHR takes
-it. Fences that finish while it waits, in the cycle it is first shown and in
-the cycle it is taken included, do not abandon, restamp or taint it. Its
-``SEQ`` is the slice's finished count in the cycle in which the MSHR first
-sees it, and the L2 and the L1 judge it against every fence that finished
-since, by their rules 1 and 2. For a load in cycle *t* and a covering fence
-that finishes in cycle *f*, the outcome is as follows.
+it. Fences judged while it waits, in the cycle it is first shown and in the
+cycle it is taken included, do not abandon, restamp or taint it. Its ``SEQ``
+is the slice's finished count in the cycle in which it was loaded, and the L2
+and the L1 judge it against every fence that finished since, by their rules 1
+and 2. For a load in cycle *t* and a covering fence whose finish is judged in
+cycle *f* (one cycle after its ``sf_finish_valid``), the outcome is as
+follows.
 
 .. list-table:: Covering fence and the output register
    :header-rows: 1
@@ -366,21 +370,35 @@ that finishes in cycle *f*, the outcome is as follows.
        stamped with the last fence that finished before the load
    * - *f* = *t*
      - The engine abandons the walk in the load cycle, and the register
-       loads the RETRY with the fence's number
+       loads the RETRY with the fence's number. This includes a load in the
+       cycle after ``sf_finish_valid``
    * - *f* > *t*, while the result waits or in the cycle it is taken
      - The result is shown unchanged with ``SEQ`` older than the fence. The
        L2 does not install it, because the fence started after its stamp
        (rule 2), and the L1 drops it and resends the miss if it has applied
-       the fence (rule 1)
+       the fence (rule 1). This includes a load in the cycle of
+       ``sf_finish_valid``
 
-In an ``sf_start_valid`` cycle a covered walk in an engine is marked as
-tainted. A tainted walk sets ``NOCACHE`` in its result and installs nothing
-more in the walk cache. A walk that is still running at ``sf_finish_valid`` is
-covered again and abandoned, so ``NOCACHE`` matters for walks that finish
-between the start and the finish of a fence. A result loaded into the output
-register in the start cycle or earlier does not get ``NOCACHE``, and the L2
-and L1 keep it out of their arrays by their own check of fences started since
-the result's stamp.
+In the cycle after ``sf_start_valid`` (``sf_start_q``) a covered walk in an
+engine is marked as tainted. The mark takes effect in that cycle, before it
+reaches the ``eng_taint`` flop, so the walk is tainted from the edge after the
+start, as rule 2 of the fence protocol asks. A tainted walk sets ``NOCACHE``
+in its result and installs nothing more in the walk cache. A walk that is
+still running when the finish is judged is covered again and abandoned, so
+``NOCACHE`` matters for walks that finish between the start and the finish of
+a fence. A result loaded into the output register in the start cycle or
+earlier does not get ``NOCACHE``, and the L2 and L1 keep it out of their
+arrays by their own check of fences started since the result's stamp.
+
+The start is judged on the walk as it stands one cycle after the start. In
+that cycle a walk loses coverage only when it learns that the fence does not
+cover it by the table above: it has read a pointer or a leaf smaller than its
+level, so the fence's address lies outside the leaf it will return, or its
+walk-cache lookup has missed. A walk that restarts after a lost compare in
+that cycle reads every level again after the start. A walk dispatched in the
+start cycle is in its engine and is judged. Installs that a walk requested in
+the start cycle are dropped in ``bsw_walk`` and in the walk cache, because the
+walk cache invalidates in that cycle.
 
 Walk caches
 -----------
@@ -810,7 +828,9 @@ Checkers
 ``bsw_walk_sva`` and ``bsw_mem_sva`` are bound to ``bsw_walk`` and
 ``bsw_mem`` by ``rtl/sva/bsw_bind_walk.sv``. They check that nothing is
 accepted or presented in reset, that fence start and finish never share a
-cycle and that no walk is dispatched in a fence cycle, that no more walks are
+cycle, that ``sf_msg`` holds one fence from its start through its finish
+(``a_fence_msg_held``), that no walk is dispatched in the cycle after a finish,
+that no more walks are
 held than there are engines plus the output register, that a waiting walk
 result is held unchanged until it is taken, that engine reads hold until taken or abandoned and are
 8-byte aligned, that AR and PMA/PMP requests hold until accepted, that AR
@@ -821,10 +841,9 @@ that ``cnt_walk_read`` follows the AR handshake, and that each engine gets at
 most one answer per read.
 For the output register ``bsw_walk_sva`` checks that it is loaded only when
 empty or being taken, that a loaded result is shown in the next cycle with
-``SEQ`` equal to that cycle's ``sf_seq``, and as a RETRY if its engine was
-abandoned in the load cycle, that an aged result in it raises ``walk_aged``,
-and that ``sf_msg`` in a finish cycle equals its value of the cycle before.
-``u_age_output_sva`` checks the age window of the waiting result, as for the
+``SEQ`` equal to the ``sf_seq`` of its load cycle, and as a RETRY if its
+engine was abandoned in the load cycle, and that an aged result in it raises
+``walk_aged``. ``u_age_output_sva`` checks the age window of the waiting result, as for the
 other places that report aged entries. The cover properties
 ``c_rsp_load_finish``, ``c_rsp_load_abandon``, ``c_rsp_held_finish``,
 ``c_rsp_taken_finish`` and ``c_rsp_back_to_back`` mark a finish in the load
@@ -865,10 +884,11 @@ You get the figures below with these commands (the same with ``bsw_mem``):
    make sta SYN_TOP=bsw_walk STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay. The
-``bsw_walk`` figures were taken with the output register and the held fence
-copy of `Fences`_, and the ``bsw_mem`` RTL has not changed since its figures
-were taken. The port budgets of ``syn/constraint.sdc`` leave a path from an
-input to an output 40 % of the period, less the clock uncertainty.
+``bsw_walk`` figures were taken with the output register and the boundary
+registers of the fence events of `Fences`_, and the ``bsw_mem`` RTL has not
+changed since its figures were taken. The port budgets of
+``syn/constraint.sdc`` leave a path from an input to an output 40 % of the
+period, less the clock uncertainty.
 
 .. list-table:: Walk unit and memory port timing after synthesis
    :header-rows: 1
@@ -879,9 +899,9 @@ input to an output 40 % of the period, less the clock uncertainty.
      - Worst setup slack
      - Worst path
    * - ``bsw_walk``
-     - 31,245
-     - +290 ps, 8 levels
-     - ``sf_finish_valid`` through the abandon of an engine to
+     - 28,789
+     - +450 ps, 13 levels
+     - ``sf_msg_q`` through an engine's cover compare and abandon to
        ``mem_req_abandon``
    * - ``bsw_mem``
      - 8,381
@@ -891,9 +911,13 @@ input to an output 40 % of the period, less the clock uncertainty.
 Before the output register, the worst ``bsw_walk`` path ran from ``sf_msg``
 through an engine's cover compare and the result selection to
 ``walk_rsp_msg`` with +8.5 ps after synthesis (28,910 cells), and it failed
-setup after global route. The output register and the second cover compare
-per engine add 2,335 cells. The worst slacks of ``bsw_walk`` by kind of path
-are below, at the slow corner.
+setup after global route. With the output register and a second cover
+compare per engine on the live ``sf_msg`` for the start judgement, the unit
+had 31,245 cells, and its layout missed setup on the path from ``sf_msg``
+through that compare into ``eng_taint`` (-6.8 ps) and on the path from
+``sf_finish_valid`` to ``mem_req_abandon`` (-0.9 ps). The boundary registers
+remove both paths and the second compare. The worst slacks of ``bsw_walk``
+by kind of path are below, at the slow corner.
 
 .. list-table:: Walk unit slack by kind of path
    :header-rows: 1
@@ -903,35 +927,23 @@ are below, at the slow corner.
      - Slack
      - Worst path
    * - Input to output
-     - +290 ps
-     - ``sf_finish_valid`` to ``mem_req_abandon``
+     - None
+     - ``make sta`` finds no path from an input to an output
    * - Input to flop
-     - +511 ps
-     - ``sf_msg`` through the start compare to ``eng_taint``
+     - +559 ps
+     - ``walk_req_valid`` through dispatch into an engine's G-stage records
    * - Flop to output
-     - +495 ps
-     - ``sf_msg_q`` through the finish compare to ``mem_req_abandon``
+     - +450 ps
+     - ``sf_msg_q`` through an engine's cover compare to
+       ``mem_req_abandon``
    * - Flop to flop
-     - +843 ps
-     - Within an engine's state machine
+     - +859 ps
+     - From an engine's request register into its result PPN
 
-Two outputs are still reached from an input through logic. Each is one gate
-behind a fanout tree, and each stays because the unit at the other end relies
-on it in the same cycle.
-
-.. list-table:: Paths from an input to an output
-   :header-rows: 1
-   :widths: 34 66
-
-   * - Path
-     - Reason it stays
-   * - ``sf_finish_valid`` to ``mem_req_abandon``
-     - ``bsw_mem`` drops an abandoned engine's read in the cycle of the
-       abandon, the cycle in which the engine stops presenting it
-   * - ``sf_start_valid`` and ``sf_finish_valid`` to ``walk_req_ready``
-     - No walk may be between the MSHR and an engine when a fence is
-       judged, and the fence events are not known a cycle ahead, so no walk
-       is dispatched in a start or finish cycle
+No output is reached from an input through logic. ``walk_req_ready`` and
+``mem_req_abandon`` come from the boundary registers of the fence events, so
+``bsw_mem`` still drops an abandoned engine's read in the cycle of the abandon,
+the cycle in which the engine stops presenting it.
 
 The worst hold slack at the fast corner is -19 ps, on a flop-to-flop path in
 the walk-cache lookup pipeline, smaller than the 50 ps clock uncertainty. In
@@ -951,11 +963,13 @@ Limitations
   faulted walk they need not.
 * HFENCE.GVMA by address abandons every walk of its VMID that started from
   the walk cache, whatever the address.
-* The walk unit has been timed at 600 MHz with its output register only after
-  synthesis (see `Timing <walk-timing_>`_). A layout of the walk unit before
-  the output register failed setup after global route. With the register,
-  the layout finished with every net routed and no DRC violation, and
-  missed setup by 6.8 ps at the slow corner on a path from ``sf_msg``
-  through an engine's cover compare into its taint flop (see the README). The walk cache has been timed only as part of the slice, and its
-  layout was started and did not finish. The memory port has been laid out
+* The walk unit has been timed at 600 MHz with its boundary registers only
+  after synthesis (see `Timing <walk-timing_>`_). A layout of the walk unit
+  before the output register failed setup after global route. With the
+  output register, the layout finished with every net routed and no DRC
+  violation, and missed setup by 6.8 ps at the slow corner on a path from
+  ``sf_msg`` through an engine's cover compare into its taint flop (see the
+  README). No layout has been run with the boundary registers. The walk cache
+  has been timed only as part of the slice, and its layout was started and did
+  not finish. The memory port has been laid out
   and meets setup and hold at both corners (see the README).

@@ -532,7 +532,9 @@ module bsw_tb_top #(
   endgenerate
 
   // Walk result port of each slice and the fence finish that it meets, read by the walk result
-  // tests to prove which cycle a fence met. The kind is logged only.
+  // tests to prove which cycle a fence met. The walk unit and the MSHR judge a finish in the cycle
+  // after sf_finish_valid, from their boundary registers, so that cycle is the one shown. The kind
+  // is logged only.
   wire [NUM_SLICES-1:0] obs_walk_rsp_valid;
   wire [NUM_SLICES-1:0] obs_walk_rsp_ready;
   wire [NUM_SLICES*2-1:0] obs_walk_rsp_kind;
@@ -544,7 +546,7 @@ module bsw_tb_top #(
       assign obs_walk_rsp_ready[s] = u_top.g_slice[s].u_slice.walk_rsp_ready;
       assign obs_walk_rsp_kind[s*2+:2] =
           u_top.g_slice[s].u_slice.walk_rsp_msg[BSW_WRSP_FILL_LSB+BSW_FILL_KIND_LSB+:2];
-      assign obs_walk_fence_finish[s] = u_top.g_slice[s].u_slice.sf_finish_valid;
+      assign obs_walk_fence_finish[s] = u_top.g_slice[s].u_slice.u_walk.sf_finish_q;
     end
   endgenerate
 

@@ -119,6 +119,22 @@ module bsw_mshr #(
     if (mshr_look_valid) look_msg_p2 <= mshr_look_msg;
   end
 
+  // Register the fence at the boundary
+  // The MSHR judges a finish in the cycle after it, together with the walk engines, so that no
+  // abandon compare starts at an input port.
+  reg                  sf_finish_q;
+  reg [BSW_FMSG_W-1:0] sf_msg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_finish_q <= 1'b0;
+      sf_msg_q    <= {BSW_FMSG_W{1'b0}};
+    end else begin
+      sf_finish_q <= sf_finish_valid;
+      sf_msg_q    <= sf_msg;
+    end
+  end
+
   // P2 compare against the leaders and the op now in P3
   reg  [BSW_MISS_W-1:0] p3_msg;
   reg  [         N-1:0] p3_match;
@@ -169,7 +185,7 @@ module bsw_mshr #(
 
   // Fence judgment of entries that have no walk yet
   localparam [BSW_FMSG_W-1:0] ADDR_FLAG = {{(BSW_FMSG_W - 1) {1'b0}}, 1'b1} << BSW_FMSG_USE_ADDR_BIT;
-  wire [BSW_FMSG_W-1:0] fence_context = sf_msg & ~ADDR_FLAG;
+  wire [BSW_FMSG_W-1:0] fence_context = sf_msg_q & ~ADDR_FLAG;
   wire [N-1:0] fence_reach;
   wire [N-1:0] fence_cover;
   wire [N-1:0] abandon;
@@ -187,25 +203,26 @@ module bsw_mshr #(
           .cov_asid (ent_miss[g][BSW_MISS_ASID_LSB+:BSW_ASID_W]),
           .cov_hit  (fence_reach[g])
       );
-      assign fence_cover[g] = fence_reach[g] && !sf_msg[BSW_FMSG_USE_ADDR_BIT];
-      assign abandon[g] = sf_finish_valid && fence_cover[g] &&
+      assign fence_cover[g] = fence_reach[g] && !sf_msg_q[BSW_FMSG_USE_ADDR_BIT];
+      assign abandon[g] = sf_finish_q && fence_cover[g] &&
                           (is_hold[g] || ((ent_state[g] == S_JOIN) && is_hold[ent_leader[g]]));
 
       // The walk unit abandons this walk too, so later misses must not join it
       assign doom[g] = (ent_state[g] == S_WALK) &&
-                       ((sf_finish_valid && fence_cover[g]) || (shown_finish_q[g] && (shown_index_q == g)));
+                       ((sf_finish_q && fence_cover[g]) || (shown_finish_q[g] && (shown_index_q == g)));
     end
   endgenerate
 
   // No fence judges a result that waits in the walk unit's output register, so a finish of any
   // fence form of its context marks its entry, whatever the fence's address. The mark is set a
   // cycle late from flops, which keeps it off the walk_rsp_msg to mshr_fill_miss path. A miss
-  // stamped with the fence reaches P2 two cycles after the finish at the earliest.
+  // stamped with the fence reaches P3 two cycles after the judgement at the earliest, when the
+  // mark is in the entry state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_finish_q <= {N{1'b0}};
     end else begin
-      shown_finish_q <= (sf_finish_valid && walk_rsp_valid) ? fence_reach : {N{1'b0}};
+      shown_finish_q <= (sf_finish_q && walk_rsp_valid) ? fence_reach : {N{1'b0}};
     end
   end
 
@@ -393,7 +410,7 @@ module bsw_mshr #(
   assign mshr_fill_msg   = rsp_fill;
   assign mshr_fill_miss  = ent_miss[rsp_index];
 
-  // Walk requests, withheld while a fence finishes
+  // Walk requests, withheld while a finish is judged
   reg issue_valid;
   reg [IDX_W-1:0] issue_index;
   wire issue_live = issue_valid && is_hold[issue_index];
@@ -401,7 +418,7 @@ module bsw_mshr #(
   wire [N-1:0] issue_onehot = {{(N - 1) {1'b0}}, 1'b1} << issue_index;
   wire [N-1:0] hold_req = is_hold & ~(issue_live ? issue_onehot : {N{1'b0}});
   wire [N-1:0] hold_grant;
-  wire issue_load = (!issue_live || issue_fire) && !sf_finish_valid;
+  wire issue_load = (!issue_live || issue_fire) && !sf_finish_q;
 
   bsw_rr_arb #(
       .N(N)

@@ -66,8 +66,9 @@ bind bsw_mshr bsw_mshr_sva #(
     .walk_rsp_msg    (walk_rsp_msg),
     .mshr_alloc_valid(mshr_alloc_valid),
     .mshr_alloc_ready(mshr_alloc_ready),
-    .sf_finish_valid (sf_finish_valid),
-    .sf_msg          (sf_msg),
+    // The MSHR judges a finish from its boundary registers, in the cycle after sf_finish_valid
+    .sf_finish_valid (sf_finish_q),
+    .sf_msg          (sf_msg_q),
     .free_ptr        (free_ptr),
     .is_free         (is_free),
     .free_count      (free_count),

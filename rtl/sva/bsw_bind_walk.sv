@@ -122,7 +122,7 @@ bind bsw_walk_engine bsw_walk_engine_sva u_engine_sva (
     .eng_g_write     (eng_g_write),
     .eng_read_abandon(eng_read_abandon),
     .eng_walking     (!eng_done),
-    .sf_msg          (sf_msg)
+    .sf_msg          (sf_msg_q)
 );
 
 bind bsw_walk_ad bsw_walk_ad_sva u_ad_sva (

@@ -74,11 +74,16 @@ module bsw_walk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(sf_start_valid && sf_finish_valid))
   else $error("bsw_walk: fence start and finish in one cycle");
 
-  // Dispatch waits out fence cycles
+  // Dispatch waits while the engines judge a finish, in the cycle after it
+  logic finish_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) finish_q <= 1'b0;
+    else finish_q <= sf_finish_valid;
+  end
+
   a_no_dispatch_in_fence :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (sf_start_valid || sf_finish_valid) |-> !walk_req_ready)
-  else $error("bsw_walk: request accepted in a fence cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) finish_q |-> !walk_req_ready)
+  else $error("bsw_walk: request accepted while the engines judge a finish");
 
   // Never more walks than engines and the output register
   a_walks_bounded :
@@ -97,10 +102,12 @@ module bsw_walk_sva #(
   ))
   else $error("bsw_walk: waiting result dropped or changed");
 
-  // Keep the cycle before each result load and each finish
+  // Keep the cycle before each result load and each fence event
   logic                  load_q;
   logic                  load_abandon_q;
   logic                  rsp_aged_q;
+  logic                  fence_open;
+  logic [ BSW_SEQ_W-1:0] seq_q;
   logic [BSW_FMSG_W-1:0] sf_msg_q;
   wire  [ BSW_SEQ_W-1:0] rsp_seq = walk_rsp_msg[BSW_WRSP_FILL_LSB+BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
   wire  [ BSW_SEQ_W-1:0] rsp_behind = sf_seq - rsp_seq;
@@ -109,20 +116,25 @@ module bsw_walk_sva #(
       load_q         <= 1'b0;
       load_abandon_q <= 1'b0;
       rsp_aged_q     <= 1'b0;
+      fence_open     <= 1'b0;
+      seq_q          <= '0;
       sf_msg_q       <= '0;
     end else begin
       load_q <= rsp_load;
       load_abandon_q <= rsp_load && |(rsp_grant & mem_req_abandon);
       rsp_aged_q     <= walk_rsp_valid && !rsp_behind[BSW_SEQ_W-1] &&
           (rsp_behind >= BSW_SEQ_W'(BSW_AGE_LIMIT));
+      if (sf_start_valid) fence_open <= 1'b1;
+      else if (sf_finish_valid) fence_open <= 1'b0;
+      seq_q <= sf_seq;
       sf_msg_q <= sf_msg;
     end
   end
 
-  // The finish judgement compares a copy of the fence taken in the cycle before
-  a_finish_msg_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_finish_valid |-> sf_msg == sf_msg_q)
-  else $error("bsw_walk: fence message changed in the cycle before its finish");
+  // Engines judge both fence events from a copy of the fence taken in the cycle before
+  a_fence_msg_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_open |-> sf_msg == sf_msg_q)
+  else $error("bsw_walk: fence message changed between its start and its finish");
 
   // A loaded result is shown in the next cycle
   a_rsp_loaded :
@@ -135,11 +147,12 @@ module bsw_walk_sva #(
   else $error("bsw_walk: output register loaded over a waiting result");
 
   // A result is judged up to its load and then held as shown
-  // Its stamp is the finished count of the cycle in which it is first shown, so it was judged
-  // against every fence that finished before, including one finishing in the load cycle.
+  // Its stamp is the finished count of its load cycle, so it was judged against every fence that
+  // finished before, including one judged in the load cycle, which is when the count moves.
   a_rsp_load_stamp :
-  assert property (@(posedge clk) disable iff (!rst_n) load_q |-> rsp_seq == sf_seq)
-  else $error("bsw_walk: loaded result stamped %0d, finished count %0d", rsp_seq, sf_seq);
+  assert property (@(posedge clk) disable iff (!rst_n) load_q |-> rsp_seq == seq_q)
+  else
+    $error("bsw_walk: loaded result stamped %0d, finished count %0d at its load", rsp_seq, seq_q);
 
   a_rsp_load_retry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -104,8 +104,27 @@ module bsw_walk #(
     end
   end
 
-  // Hold dispatch in fence cycles, so every walk is judged inside an engine
-  assign walk_req_ready = walk_running && (|eng_idle) && !sf_start_valid && !sf_finish_valid;
+  // Register the fence at the boundary
+  // Engines judge a start and a finish in the cycle after each, from these flops, and no engine
+  // compare or abandon reads the input ports, which hold repair pads after layout. sf_msg holds
+  // one fence from its start through its finish, so the copy is that fence in both judgements.
+  reg                  sf_start_q;
+  reg                  sf_finish_q;
+  reg [BSW_FMSG_W-1:0] sf_msg_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_start_q  <= 1'b0;
+      sf_finish_q <= 1'b0;
+      sf_msg_q    <= {BSW_FMSG_W{1'b0}};
+    end else begin
+      sf_start_q  <= sf_start_valid;
+      sf_finish_q <= sf_finish_valid;
+      sf_msg_q    <= sf_msg;
+    end
+  end
+
+  // Hold dispatch while the engines judge a finish, so every walk is judged inside an engine
+  assign walk_req_ready = walk_running && (|eng_idle) && !sf_finish_q;
   wire disp_fire = walk_req_valid && walk_req_ready;
 
   // Track the walk cache lookup of the last dispatch
@@ -174,18 +193,6 @@ module bsw_walk #(
   reg                   rsp_valid_q;
   reg  [BSW_WRSP_W-1:0] rsp_msg_q;
 
-  // Keep the fence for the finish judgement
-  // sf_msg holds one fence from the cycle after its start through its finish, so in a finish cycle
-  // this copy equals sf_msg and keeps the abandon compare off the input ports.
-  reg  [BSW_FMSG_W-1:0] sf_msg_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sf_msg_q <= {BSW_FMSG_W{1'b0}};
-    end else begin
-      sf_msg_q <= sf_msg;
-    end
-  end
-
   // Engines
   genvar e;
   generate
@@ -204,8 +211,8 @@ module bsw_walk #(
           .eng_lookup_ppn    (pwc_lookup_ppn),
           .eng_lookup_global (pwc_lookup_global),
           .sf_start_valid    (sf_start_valid),
-          .sf_finish_valid   (sf_finish_valid),
-          .sf_msg            (sf_msg),
+          .sf_start_q        (sf_start_q),
+          .sf_finish_q       (sf_finish_q),
           .sf_msg_q          (sf_msg_q),
           .eng_read_valid    (mem_req_valid[e]),
           .eng_read_ready    (mem_req_ready[e]),
@@ -361,8 +368,8 @@ module bsw_walk #(
   end
 
   // Load the output register whenever it is empty or being taken
-  // The engine's judgement of a fence finishing in the load cycle is in the loaded message. A
-  // loaded result is held as shown, and its stamp lets the L2 and the L1 judge later fences.
+  // An engine's judgement of a finish in the load cycle is in the loaded message. A loaded result
+  // is held as shown, and its stamp lets the L2 and the L1 judge later fences.
   assign rsp_load      = (|eng_rsp_valid) && (!rsp_valid_q || walk_rsp_ready);
   assign eng_rsp_ready = rsp_grant & {NUM_WALK{rsp_load}};
 

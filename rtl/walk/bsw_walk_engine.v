@@ -15,8 +15,8 @@ module bsw_walk_engine (
     input  wire [     BSW_PPN_W-1:0] eng_lookup_ppn,
     input  wire                      eng_lookup_global,
     input  wire                      sf_start_valid,
-    input  wire                      sf_finish_valid,
-    input  wire [    BSW_FMSG_W-1:0] sf_msg,
+    input  wire                      sf_start_q,
+    input  wire                      sf_finish_q,
     input  wire [    BSW_FMSG_W-1:0] sf_msg_q,
     output wire                      eng_read_valid,
     input  wire                      eng_read_ready,
@@ -226,12 +226,11 @@ module bsw_walk_engine (
   wire cover_g_pend_valid = eng_phase_g && (eng_reading || eng_g_stopped);
   wire [BSW_SIZE_W-1:0] cover_g_pend_size = level_size(eng_g_level);
   wire cover_hit;
-  wire cover_finish_hit;
 
   bsw_walk_cover #(
       .G_RECORDS(G_RECORDS)
   ) u_cover (
-      .cover_msg         (sf_msg),
+      .cover_msg         (sf_msg_q),
       .cover_active      (eng_busy),
       .cover_virt        (eng_virt),
       .cover_vmid        (eng_vmid),
@@ -252,36 +251,9 @@ module bsw_walk_engine (
       .cover_hit         (cover_hit)
   );
 
-  // Judge the finish against the held copy of the fence
-  // This second compare keeps sf_msg off mem_req_abandon. The copy equals sf_msg in every finish
-  // cycle, so the judgement is the same as with sf_msg.
-  bsw_walk_cover #(
-      .G_RECORDS(G_RECORDS)
-  ) u_cover_finish (
-      .cover_msg         (sf_msg_q),
-      .cover_active      (eng_busy),
-      .cover_virt        (eng_virt),
-      .cover_vmid        (eng_vmid),
-      .cover_asid        (eng_asid),
-      .cover_global      (eng_global),
-      .cover_s1_on       (eng_s1_on),
-      .cover_s2_on       (eng_s2_on),
-      .cover_used_pwc    (eng_used_pwc || eng_in_lookup),
-      .cover_vpn         (eng_vpn),
-      .cover_vs_valid    (!eng_in_lookup),
-      .cover_vs_size     (cover_vs_size),
-      .cover_g_pend_valid(cover_g_pend_valid),
-      .cover_g_pend_page (eng_target_vpn),
-      .cover_g_pend_size (cover_g_pend_size),
-      .cover_g_rec_valid (eng_g_rec_valid),
-      .cover_g_rec_page  (eng_g_rec_page),
-      .cover_g_rec_size  (eng_g_rec_size),
-      .cover_hit         (cover_finish_hit)
-  );
-
-  // Keep the last judgement for a finished walk. The fence on sf_msg is the same from the cycle
-  // after its start, two cycles or more before its finish, and a walk only loses coverage as it
-  // ends, so the registered judgement is never narrower.
+  // Keep the last judgement for a finished walk. The copy of the fence is the same from the cycle
+  // after its start through the cycle after its finish, and a walk only loses coverage as it ends,
+  // so the registered judgement is never narrower.
   reg eng_cover_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,10 +264,10 @@ module bsw_walk_engine (
   end
 
   // Judge every walk in the engine at a finish, a finished one included
-  // The result leaves the engine only into the output register of bsw_walk, so a fence that
-  // finishes in the cycle it is loaded is in the loaded message.
-  wire judge_hit = eng_done ? eng_cover_q : cover_finish_hit;
-  wire eng_judged = sf_finish_valid;
+  // The result leaves the engine only into the output register of bsw_walk, so a finish judged in
+  // the cycle it is loaded is in the loaded message.
+  wire judge_hit = eng_done ? eng_cover_q : cover_hit;
+  wire eng_judged = sf_finish_q;
   wire eng_abandon = eng_judged && judge_hit;
 
   // Start an A/D update from the leaf check, or from the write check of a held VS-stage leaf
@@ -330,6 +302,12 @@ module bsw_walk_engine (
       .ad_new_pte    (ad_new_pte)
   );
 
+  // Taint a covered walk in the cycle after a start
+  // The judgement takes effect in that cycle, so NOCACHE and the walk-cache installs see it from
+  // the edge after the start.
+  wire start_hit = sf_start_q && cover_hit;
+  wire eng_tainted = eng_taint || start_hit;
+
   // Judge the walk on fence events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,12 +318,12 @@ module bsw_walk_engine (
         eng_stamp <= eng_start_seq;
         eng_taint <= 1'b0;
       end
-      if (eng_busy && sf_start_valid && cover_hit) begin
+      if (eng_busy && start_hit) begin
         eng_taint <= 1'b1;
       end
       // Stamp with every finished fence, so a RETRY names the fence that caused it
       if (eng_busy && eng_judged) begin
-        eng_stamp <= sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+        eng_stamp <= sf_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
       end
     end
   end
@@ -406,7 +384,7 @@ module bsw_walk_engine (
       .ad_match          (ad_match),
       .ad_new_pte        (ad_new_pte),
       .sf_start_valid    (sf_start_valid),
-      .eng_taint         (eng_taint),
+      .eng_taint         (eng_tainted),
       .eng_abandon       (eng_abandon),
       .eng_rsp_ready     (eng_rsp_ready),
       .eng_busy          (eng_busy),
@@ -485,9 +463,9 @@ module bsw_walk_engine (
     rsp_fill[BSW_FILL_GPA_LSB+:BSW_GPA_W] = eng_gpa;
     rsp_fill[BSW_FILL_IMPL_BIT] = eng_implicit;
     rsp_fill[BSW_FILL_IMPL_WRITE_BIT] = eng_impl_write;
-    rsp_fill[BSW_FILL_NOCACHE_BIT] = eng_taint;
+    rsp_fill[BSW_FILL_NOCACHE_BIT] = eng_tainted;
     rsp_fill[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] = eng_judged ?
-        sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] : eng_stamp;
+        sf_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] : eng_stamp;
   end
 
   assign eng_rsp_valid = eng_done;

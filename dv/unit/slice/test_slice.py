@@ -59,8 +59,8 @@ class Walker:
         self.walked = []
         self.taken = []
 
-    def ready(self, sf_start, sf_finish):
-        return len(self.engines) < self.count and not sf_start and not sf_finish
+    def ready(self, judging):
+        return len(self.engines) < self.count and not judging
 
     def accept(self, word, now, stamp):
         index = word & ((1 << sm.MSHR_FIELD_W) - 1)
@@ -163,6 +163,7 @@ class SliceBench:
         self.in_reset = True
         self.errors = self.board.errors
         self.start_pending = None
+        self.judge_msg = None
         self.stopped = False
         self.resend = True
         self.resends = []
@@ -250,6 +251,7 @@ class SliceBench:
                 break
             self.cycle += 1
             if self.in_reset:
+                self.judge_msg = None
                 self.drive_idle()
                 continue
             self.step()
@@ -272,7 +274,6 @@ class SliceBench:
                 self.board._error(f"cycle {now}: fence {sf_msg['seq']} finished {now - self.start_pending[1]} "
                                   "cycles after its start")
             self.start_pending = None
-            self.walker.judge(sf_msg)
             for root, seq in self.retire_seq.items():
                 if seq == sf_msg["seq"]:
                     self.retired_at[root] = now
@@ -291,9 +292,12 @@ class SliceBench:
         if value(dut.cnt_l2_hit) and value(dut.cnt_l2_miss):
             self.board._error(f"cycle {now}: hit and miss counted in one cycle")
 
-        # Walker
+        # Walker, which judges a finish in the cycle after it like bsw_walk
+        judge_msg, self.judge_msg = self.judge_msg, (sf_msg if sf_finish else None)
+        if judge_msg is not None:
+            self.walker.judge(judge_msg)
         self.walker.step(now)
-        walk_req_ready = self.walker.ready(sf_start, sf_finish)
+        walk_req_ready = self.walker.ready(judge_msg is not None)
         dut.walk_req_ready.value = int(walk_req_ready)
         if walk_req_ready and value(dut.walk_req_valid):
             self.walker.accept(value(dut.walk_req_msg), now, sf_seq)
