@@ -1454,10 +1454,10 @@ The table gives what one attempt can spend outside page-table walks.
      - 39
      - 39
      - 39
-   * - Walk dispatch held in the start and finish cycles of fences
-     - 2
-     - 2
-     - 2
+   * - Walk dispatch held in the cycle in which a fence finish is judged
+     - 1
+     - 1
+     - 1
    * - Answer: the other waiters of the walk leave the MSHR one per cycle,
        and each answer in the slice's six-entry response queue can wait
        for the other slices at the L1's fill register
@@ -1465,9 +1465,9 @@ The table gives what one attempt can spend outside page-table walks.
      - 39
      - 19
    * - Total
-     - ``61 + L + 2 * E + Q + 6 * NUM_SLICES``
-     - 125
-     - 89
+     - ``60 + L + 2 * E + Q + 6 * NUM_SLICES``
+     - 124
+     - 88
 
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and

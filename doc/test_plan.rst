@@ -335,15 +335,16 @@ Test files
        to it, so that the MSHR is still waking those waiters when the second
        result arrives. A calibration round with a fence of another ASID
        measures the fence's finish and the result's arrival, and the fence
-       is then placed at offsets around the result. The finish must be seen
-       in the cycle before a result reaches the port, which is the load
-       cycle of the walk unit's output register
-       (``FenceFinishBeforeResultLoad``), while the register holds a result
-       that the MSHR is not ready for (``FenceFinishOnHeldResult``) and in
-       the cycle in which the MSHR takes a result
-       (``FenceFinishInResultTake``). The cycles are counted from
+       is then placed at offsets around the result. The finish, in the
+       cycle in which the walk unit and the MSHR judge it, must be seen in
+       the cycle before a result reaches the port, which is the load cycle
+       of the walk unit's output register (``FenceFinishBeforeResultLoad``),
+       while the register holds a result that the MSHR is not ready for
+       (``FenceFinishOnHeldResult``) and in the cycle in which the MSHR takes
+       a result (``FenceFinishInResultTake``). The cycles are counted from
        ``obs_walk_rsp_valid``, ``obs_walk_rsp_ready`` and
-       ``obs_walk_fence_finish`` of the testbench wrapper. Every answer after
+       ``obs_walk_fence_finish`` of the testbench wrapper, which shows the
+       walk unit's registered finish (``sf_finish_q``). Every answer after
        done and a read on every port after done must give the new pages (see
        `Walk result port tests`_).
    * - ``dv/top/test_top_twin.py``

@@ -447,7 +447,11 @@ MSHR in P1 (``mshr_look_valid`` and ``mshr_look_msg``), and the MSHR registers
 it at its boundary (``look_valid_p2`` and ``look_msg_p2``), so the compare
 starts from a flop in the slice and in a layout of the MSHR alone. The two
 registers hold exactly what the L2 holds in P2, because the pipeline never
-stalls, so the compare sees the same entries in the same cycle as before. A leader stays in WALK until the
+stalls, and the compare sees the entries of the P2 cycle. The miss in P3 is
+written in every cycle into the entry that the free pointer names, whether or
+not it is allocated, because the miss of a free entry is never read. This
+keeps ``mshr_alloc_valid``, which the L2 decides late in P3, off the write
+enables of the miss flops. A leader stays in WALK until the
 MSHR takes its walk result, so a miss can join a walk whose result is
 already presented and waits to be taken, until a fence of the walk's context
 finishes (see `Fence sequencing`_). The joined miss is answered with
@@ -482,7 +486,11 @@ fences behind ``sf_seq``.
      - The result
 
 Walk requests are chosen round-robin among HOLD entries and presented from
-a held index. ``walk_req_valid`` stays high until the request is accepted,
+a held index, with the entry's miss copied into a register when the request
+is chosen (``issue_miss``), so ``walk_req_msg`` comes from flops. A held
+entry's miss never changes, and the request is chosen again or dropped in
+the first cycle in which its entry is out of HOLD, so the copy always equals
+the entry. ``walk_req_valid`` stays high until the request is accepted,
 except that a request abandoned by a fence finish is withdrawn in the cycle
 after the judgement. ``bsw_walk`` accepts no request in the judgement cycle
 of a finish (see `Fence sequencing`_).
@@ -703,7 +711,52 @@ path ends at a flop in the walk unit.
 Of the slice's units, the MSHR has been laid out alone, on the RTL before the
 held-result mark. Every net was routed without a DRC violation, and setup
 missed by 55.0 ps at the slow corner on the path from ``mshr_look_msg``
-through the page compare into ``p3_match`` (see the README).
+through the page compare into ``p3_match`` (see the README). The flow reports
+only the worst path, so the routed netlist of that run was timed again with
+OpenSTA, with its extracted parasitics and propagated clocks at the slow
+corner. It has 83 failing endpoints (-1,290.8 ps in all) in the groups below. Each
+of them had more than +120 ps after synthesis, and the hold buffers on the
+inputs and the buffer trees of the wide selects took the rest.
+
+.. list-table:: Failing endpoints of the MSHR layout and the RTL now
+   :header-rows: 1
+   :widths: 34 10 12 44
+
+   * - Path
+     - Endpoints
+     - Worst (ps)
+     - RTL now
+   * - ``mshr_look_msg`` through the page compare to ``p3_match``
+     - 7
+     - -55.0
+     - Starts at ``look_msg_p2`` (see `MSHR`_)
+   * - ``walk_rsp_msg`` index through the miss select to
+       ``mshr_fill_miss``
+     - 40
+     - -34.5
+     - Unchanged, an input-to-output path
+   * - ``mshr_alloc_valid`` to the write enables of ``ent_miss``
+     - 29
+     - -20.0
+     - Gone, the write is enabled by the free pointer alone
+   * - ``sf_msg`` through the abandon compare to ``ent_state``
+     - 3
+     - -14.1
+     - Starts at ``sf_msg_q`` (see `Fence sequencing`_)
+   * - ``issue_index`` through the miss select to ``walk_req_msg``
+     - 3
+     - -36.4
+     - Gone, ``walk_req_msg`` comes from ``issue_miss``
+   * - ``mshr_alloc_valid`` to ``ent_state``
+     - 1
+     - -7.2
+     - Unchanged. The input now drives far fewer flops
+
+The path from ``walk_rsp_msg`` to ``mshr_fill_miss`` will therefore fail
+again unless the layout finds the 35 ps. Registering the fill at the MSHR
+output would end it at a flop, but it delays every install by a cycle, and
+the fill-age bound of the interface specification (Sequence-number limit)
+would grow from 77 to 78 fences, so it was not done here.
 
 The hold figure is for information only. The worst hold failure is smaller
 than the 50 ps clock uncertainty, which is charged to hold checks too, and hold

@@ -413,6 +413,7 @@ module bsw_mshr #(
   // Walk requests, withheld while a finish is judged
   reg issue_valid;
   reg [IDX_W-1:0] issue_index;
+  reg [BSW_MISS_W-1:0] issue_miss;
   wire issue_live = issue_valid && is_hold[issue_index];
   wire issue_fire = issue_live && walk_req_ready;
   wire [N-1:0] issue_onehot = {{(N - 1) {1'b0}}, 1'b1} << issue_index;
@@ -434,7 +435,7 @@ module bsw_mshr #(
   /* verilator lint_off UNUSEDSIGNAL */  // the index field is wider than a reduced MSHR needs
   wire [BSW_WREQ_MSHR_W+IDX_W-1:0] issue_wide = {{BSW_WREQ_MSHR_W{1'b0}}, issue_index};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign walk_req_msg = {ent_miss[issue_index], issue_wide[BSW_WREQ_MSHR_W-1:0]};
+  assign walk_req_msg = {issue_miss, issue_wide[BSW_WREQ_MSHR_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,6 +447,14 @@ module bsw_mshr #(
     end else if (!issue_live) begin
       issue_valid <= 1'b0;
     end
+  end
+
+  // Keep the miss of the presented request
+  // The request is loaded again or dropped in the first cycle in which its entry is out of HOLD,
+  // and a held entry's miss does not change, so this copy equals ent_miss[issue_index] while the
+  // request is presented. It keeps the entry select off walk_req_msg.
+  always @(posedge clk) begin
+    if (issue_load) issue_miss <= ent_miss[encode(hold_grant)];
   end
 
   // Count free entries, of which at most one is taken and one freed per cycle
@@ -501,10 +510,13 @@ module bsw_mshr #(
     end
   end
 
+  // Write the P3 miss into the entry the free pointer names, whether or not it is allocated
+  // No free entry's miss is read, and leaving mshr_alloc_valid off the write enables keeps that
+  // late P3 input off the enable tree of every miss flop.
   always @(posedge clk) begin : write_miss
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      if (alloc && free_ptr[i]) ent_miss[i] <= p3_msg;
+      if (free_ptr[i]) ent_miss[i] <= p3_msg;
     end
   end
 
