@@ -82,11 +82,12 @@ prints the worst register-to-register path (``sta: register``), in which the
 L2 macros count as registers. The figures below are after synthesis at the
 slow corner, with an ideal clock and no wire delay. Every unit was taken at
 its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
-that of commit 85bb98c, except ``bsw_walk``, which was timed on commit
-2282277 (walk result outputs from flops). The MSHR's held-result mark came
-later (commit 60a2540). On that RTL ``bsw_mshr`` has 32,555 cells, its worst
-path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
-``mshr_fill_valid`` has +379.2 ps in 6 levels.
+that of commit 85bb98c, except ``bsw_mshr`` and ``bsw_walk``, which were
+timed on commit e80d315 with the boundary registers of the MSHR lookup and of
+the slice fence events (``make synth SYN_TOP=bsw_mshr``, ``make synth
+SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK 4"`` and ``make sta`` of each). The
+L2 changed after commit 85bb98c only in presenting its lookup to the MSHR
+from P1, a flop, and was not timed again.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
@@ -102,20 +103,14 @@ path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
      - ``walk_rsp_msg``
      - ``mshr_fill_miss``
      - 11
-     - +125.8
-     - 85bb98c
+     - +94.9
+     - e80d315
    * - ``bsw_l2``
      - ``mshr_free_count``
      - ``miss_ready``
      - 9
      - +268.8
      - 85bb98c
-   * - ``bsw_walk``
-     - ``sf_finish_valid``
-     - ``mem_req_abandon``
-     - 8
-     - +290.0
-     - 2282277
    * - ``bsw_mem``
      - ``mem_req_valid``
      - ``mem_req_ready``
@@ -128,6 +123,12 @@ path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
      - 6
      - +379.3
      - 85bb98c
+   * - ``bsw_mshr``
+     - ``walk_rsp_valid``
+     - ``mshr_fill_valid``
+     - 6
+     - +384.4
+     - e80d315
    * - ``bsw_l2``
      - ``mshr_rsp_valid``
      - ``mshr_rsp_ready``
@@ -138,32 +139,14 @@ path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
      - ``mshr_fill_ready``
      - ``mshr_fill_valid``
      - 6
-     - +390.5
-     - 85bb98c
-   * - ``bsw_mshr``
-     - ``walk_rsp_valid``
-     - ``mshr_fill_valid``
-     - 5
-     - +418.8
-     - 85bb98c
-   * - ``bsw_walk``
-     - ``sf_start_valid``
-     - ``walk_req_ready``
-     - 2
-     - +544.1
-     - 2282277
-   * - ``bsw_walk``
-     - ``sf_finish_valid``
-     - ``walk_req_ready``
-     - 2
-     - +545.9
-     - 2282277
+     - +400.5
+     - e80d315
    * - ``bsw_mshr``
      - ``walk_rsp_msg``
      - ``mshr_fill_valid``
      - 2
      - +552.7
-     - 85bb98c
+     - e80d315
    * - ``bsw_l2``
      - ``mshr_alloc_ready``
      - ``mshr_alloc_valid``
@@ -174,8 +157,8 @@ path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
      - ``mshr_fill_ready``
      - ``walk_rsp_ready``
      - 1
-     - +591.7
-     - 85bb98c
+     - +590.1
+     - e80d315
    * - ``bsw_mem``
      - ``m_axi_arready``
      - ``cnt_walk_read``
@@ -193,22 +176,23 @@ path is the same pair at +127.4 ps, and ``walk_rsp_valid`` to
      - ``mshr_fill_msg``
      - 1
      - +595.4
-     - 85bb98c
+     - e80d315
 
-``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net`` and ``bsw_l1`` at both
-sizes have no path from an input to an output. The paths that remain are
-ready and valid handshakes between the slice's own units, the MSHR's
-selection of the waiting miss by the index in the walk result, the L2's
-check of the free MSHR count before it takes a miss, the walk engines'
-abandon of a read when a fence finishes, and the memory port's counter
-pulses on the AR and AW handshakes. No path misses setup or comes within
-50 ps of it. Note that on the RTL of commit 85bb98c, before the walk result
-was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12 levels from
-``sf_msg`` through an engine's cover compare to ``walk_rsp_msg`` and
-+58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk path
+``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net``, ``bsw_walk`` and
+``bsw_l1`` at both sizes have no path from an input to an output. The paths
+that remain are ready and valid handshakes between the slice's own units, the
+MSHR's selection of the waiting miss by the index in the walk result, the
+L2's check of the free MSHR count before it takes a miss, and the memory
+port's counter pulses on the AR and AW handshakes. No path misses setup or
+comes within 50 ps of it. Note that on the RTL of commit 85bb98c, before the
+walk result was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12
+levels from ``sf_msg`` through an engine's cover compare to ``walk_rsp_msg``
+and +58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk path
 reached -113.7 ps after global route, so wires can take about 120 ps from a
-long path. The MSHR path of +125.8 ps is therefore the one to check after
-placement.
+long path. The MSHR path from ``walk_rsp_msg`` to ``mshr_fill_miss`` missed
+setup by 34.5 ps after detailed route on the RTL before the boundary
+registers, and it is the one path of these tables that is expected to fail
+again (see "L2 TLB, MSHR and slice fence sequencing", Timing).
 
 .. list-table:: Cells and worst register-to-register path, slow corner
    :header-rows: 1
@@ -235,15 +219,15 @@ placement.
      - 11
      - 85bb98c
    * - ``bsw_walk``
-     - 31,245
-     - +842.7
+     - 28,789
+     - +858.5
      - 14
-     - 2282277
+     - e80d315
    * - ``bsw_mshr``
-     - 32,019
-     - +397.0
+     - 32,640
+     - +467.4
      - 21
-     - 85bb98c
+     - e80d315
    * - ``bsw_l1`` (``ENTRIES 32``)
      - 46,839
      - +495.4

@@ -776,18 +776,18 @@ at the top level.
        reached its result, and the engine abandons the walk
    * - ``c_rsp_load_finish``
      - ``bsw_walk_sva``
-     - A walk result is loaded into the output register in a fence finish
-       cycle
+     - A walk result is loaded into the output register in the cycle in
+       which the engines judge a fence finish
    * - ``c_rsp_load_abandon``
      - ``bsw_walk_sva``
      - The engine whose result is loaded is abandoned in the load cycle
    * - ``c_rsp_held_finish``
      - ``bsw_walk_sva``
-     - A fence finishes while a result waits in the output register with
-       ``walk_rsp_ready`` low
+     - A fence finish is judged while a result waits in the output register
+       with ``walk_rsp_ready`` low
    * - ``c_rsp_taken_finish``
      - ``bsw_walk_sva``
-     - A fence finishes in the cycle the MSHR takes a result from the
+     - A fence finish is judged in the cycle the MSHR takes a result from the
        output register
    * - ``c_rsp_back_to_back``
      - ``bsw_walk_sva``

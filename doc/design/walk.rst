@@ -846,9 +846,10 @@ engine was abandoned in the load cycle, and that an aged result in it raises
 ``walk_aged``. ``u_age_output_sva`` checks the age window of the waiting result, as for the
 other places that report aged entries. The cover properties
 ``c_rsp_load_finish``, ``c_rsp_load_abandon``, ``c_rsp_held_finish``,
-``c_rsp_taken_finish`` and ``c_rsp_back_to_back`` mark a finish in the load
-cycle, an abandon in the load cycle, a finish while a result waits, a finish
-in the cycle a result is taken, and a load in the cycle a result is taken.
+``c_rsp_taken_finish`` and ``c_rsp_back_to_back`` mark a finish judged in
+the load cycle, an abandon in the load cycle, a finish judged while a result
+waits, a finish judged in the cycle a result is taken, and a load in the
+cycle a result is taken.
 ``bsw_pwc_sva``, bound to every walk-cache array, checks that a lookup never
 uses two entries and that an install writes one entry.
 

@@ -164,19 +164,18 @@ module bsw_walk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rsp_aged_q |-> walk_aged)
   else $error("bsw_walk: aged result in the output register not reported");
 
+  // The engines judge a finish in the cycle after sf_finish_valid, so the covers use that cycle
   c_rsp_load_finish :
-  cover property (@(posedge clk) disable iff (!rst_n) rsp_load && sf_finish_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_load && finish_q);
 
   c_rsp_load_abandon :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_load && |(rsp_grant & mem_req_abandon));
 
   c_rsp_held_finish :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      walk_rsp_valid && !walk_rsp_ready && sf_finish_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && !walk_rsp_ready && finish_q);
 
   c_rsp_taken_finish :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      walk_rsp_valid && walk_rsp_ready && sf_finish_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && walk_rsp_ready && finish_q);
 
   c_rsp_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_load && walk_rsp_valid && walk_rsp_ready);
