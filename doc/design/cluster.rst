@@ -102,8 +102,10 @@ reset, and the readies rise at the first clock edge after it.
 The slice contains ``bsw_l2``, ``bsw_mshr``, ``bsw_walk``, ``bsw_pwc`` and
 ``bsw_mem``. The L2 drives the slice fence events (``sf_start_valid``,
 ``sf_finish_valid``, ``sf_msg``, ``sf_seq``) to the MSHR, the walk engines and
-the walk cache. Every other net inside the slice runs point to point between
-two of these units under the same name.
+the walk cache. The MSHR and the walk unit register the events at their
+boundaries and judge each event in the cycle after it (see "L2 TLB, MSHR and
+slice fence sequencing", Fence sequencing). Every other net inside the
+slice runs point to point between two of these units under the same name.
 
 Miss and fill network
 ---------------------

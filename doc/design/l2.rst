@@ -516,7 +516,7 @@ The slice queues up to four fences and applies them one at a time, in order.
      - ``sf_finish_valid``: at *s* + 2, or when the probe is in P3
    * - *f* + 1
      - ``sf_seq`` (the finished count) holds the fence's seq and
-       ``fence_ack`` pulses; ``bsw_walk`` and ``bsw_mshr`` judge walks and
+       ``fence_ack`` pulses. ``bsw_walk`` and ``bsw_mshr`` judge walks and
        waiting entries from their registered copies of ``sf_finish_valid``
        and ``sf_msg``
 
@@ -714,9 +714,10 @@ missed by 55.0 ps at the slow corner on the path from ``mshr_look_msg``
 through the page compare into ``p3_match`` (see the README). The flow reports
 only the worst path, so the routed netlist of that run was timed again with
 OpenSTA, with its extracted parasitics and propagated clocks at the slow
-corner. It has 83 failing endpoints (-1,290.8 ps in all) in the groups below. Each
-of them had more than +120 ps after synthesis, and the hold buffers on the
-inputs and the buffer trees of the wide selects took the rest.
+corner. It has 83 failing endpoints (-1,290.8 ps in all) in the groups
+below. Each of them had more than +120 ps after synthesis, and the hold
+buffers on the inputs and the buffer trees of the wide selects took the
+rest.
 
 .. list-table:: Failing endpoints of the MSHR layout and the RTL now
    :header-rows: 1

@@ -203,8 +203,8 @@ a no-op fence, which does not cover the page, is taken in two ways: as a
 fence of another context, which leaves the result joinable, and as a
 by-address fence of the same context to another page, which marks it. The
 RTL sets the mark one cycle after the MSHR judges the finish, before a miss
-stamped with the fence can reach P3. The model has no cycles, so the finish and the mark are
-one step. A miss that was taken before the mark keeps its place among the
+stamped with the fence can reach P3. The model has no cycles, so the finish
+and the mark are one step. A miss that was taken before the mark keeps its place among the
 waiters.
 
 A miss that would join a marked result instead stays in the network until
@@ -397,15 +397,19 @@ with ``cc -O2 -mcx16`` and runs each with two threads and a limit of 300 s.
 It fails on any error, time-out or missing summary and prints the state count
 of each model. It is not part of CI.
 
-The figures below were measured in one run of ``make model
-MODEL_THREADS=1`` on a shared eight-core machine with a load average of about
-5, with the output register in both models and the MSHR's mark in the
-message model. Both models passed. About two thirds of a passing run goes to
-the liveness proof, which follows the search. The message model takes most of
-its time limit, so a more heavily loaded machine can push it past the limit.
-A copy of the message model in which by-address finishes do not mark the held
-result was run once by hand with the same settings. It finds M9 again after
-8,356,370 states and 121 s.
+The figures below were measured in one run of ``make model`` with its two
+threads on a shared eight-core machine with a load average of about 9, with
+the output register in both models, the MSHR's mark in the message model and
+the judgement one cycle after each fence event in the pipeline model. Both
+models passed. Before that judgement the pipeline model had 571,452 states
+and 6,957,248 rules fired, in 84 s on one thread at a load average of about
+5. About two thirds of a passing run goes to the liveness proof, which
+follows the search. The message model takes most of its time limit, so a
+more heavily loaded machine can push it past the limit, as a run at a load
+average of about 11 did. A copy of the message model in which by-address
+finishes do not mark the held result was run once by hand on one thread at a
+load average of about 5. It finds M9 again after 8,356,370 states and
+121 s.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -418,11 +422,11 @@ result was run once by hand with the same settings. It finds M9 again after
    * - Message model
      - 7,242,938
      - 36,208,716
-     - 262 s, no error
+     - 220 s, no error
    * - Slice pipeline model
-     - 571,452
-     - 6,957,248
-     - 84 s, no error
+     - 664,300
+     - 8,000,032
+     - 73 s, no error
 
 Before the mark was added, two variants of the message model with the output
 register were run once by hand on one thread, outside ``make model``. Both
