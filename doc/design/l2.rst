@@ -490,7 +490,8 @@ a held index, with the entry's miss copied into a register when the request
 is chosen (``issue_miss``), so ``walk_req_msg`` comes from flops. A held
 entry's miss never changes, and the request is chosen again or dropped in
 the first cycle in which its entry is out of HOLD, so the copy always equals
-the entry. ``walk_req_valid`` stays high until the request is accepted,
+the entry. The grant is also held one-hot (``issue_onehot``), so
+``walk_req_valid`` needs no decode of the index. ``walk_req_valid`` stays high until the request is accepted,
 except that a request abandoned by a fence finish is withdrawn in the cycle
 after the judgement. ``bsw_walk`` accepts no request in the judgement cycle
 of a finish (see `Fence sequencing`_).

@@ -411,12 +411,13 @@ module bsw_mshr #(
   assign mshr_fill_miss  = ent_miss[rsp_index];
 
   // Walk requests, withheld while a finish is judged
+  // The held grant is kept one-hot beside its index, so walk_req_valid needs no index decode.
   reg issue_valid;
   reg [IDX_W-1:0] issue_index;
+  reg [N-1:0] issue_onehot;
   reg [BSW_MISS_W-1:0] issue_miss;
-  wire issue_live = issue_valid && is_hold[issue_index];
+  wire issue_live = issue_valid && |(issue_onehot & is_hold);
   wire issue_fire = issue_live && walk_req_ready;
-  wire [N-1:0] issue_onehot = {{(N - 1) {1'b0}}, 1'b1} << issue_index;
   wire [N-1:0] hold_req = is_hold & ~(issue_live ? issue_onehot : {N{1'b0}});
   wire [N-1:0] hold_grant;
   wire issue_load = (!issue_live || issue_fire) && !sf_finish_q;
@@ -439,11 +440,13 @@ module bsw_mshr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_valid <= 1'b0;
-      issue_index <= {IDX_W{1'b0}};
+      issue_valid  <= 1'b0;
+      issue_index  <= {IDX_W{1'b0}};
+      issue_onehot <= {N{1'b0}};
     end else if (issue_load) begin
-      issue_valid <= |hold_req;
-      issue_index <= encode(hold_grant);
+      issue_valid  <= |hold_req;
+      issue_index  <= encode(hold_grant);
+      issue_onehot <= hold_grant;
     end else if (!issue_live) begin
       issue_valid <= 1'b0;
     end
@@ -479,7 +482,7 @@ module bsw_mshr #(
       state_next[i] = ent_state[i];
       if (abandon[i]) state_next[i] = S_RETRY;
       if (doom[i]) state_next[i] = S_DOOM;
-      if (issue_fire && issue_index == i[IDX_W-1:0]) state_next[i] = S_WALK;
+      if (issue_fire && issue_onehot[i]) state_next[i] = S_WALK;
       if (rsp_take && rsp_waiters[i]) state_next[i] = S_ANSWER;
       if (eng_steps && eng_pick[i]) state_next[i] = eng_rewalk ? S_HOLD : S_FREE;
       if (retry_answers && retry_pick[i]) state_next[i] = S_FREE;
