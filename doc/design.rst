@@ -83,11 +83,12 @@ L2 macros count as registers. The figures below are after synthesis at the
 slow corner, with an ideal clock and no wire delay. Every unit was taken at
 its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
 that of commit 85bb98c, except ``bsw_mshr`` and ``bsw_walk``, which were
-timed on commit e80d315 with the boundary registers of the MSHR lookup and of
-the slice fence events (``make synth SYN_TOP=bsw_mshr``, ``make synth
-SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK 4"`` and ``make sta`` of each). The
-L2 changed after commit 85bb98c only in presenting its lookup to the MSHR
-from P1, a flop, and was not timed again.
+timed on commits ae95a63 and e80d315 with the boundary registers of the MSHR
+lookup and of the slice fence events (``make synth SYN_TOP=bsw_mshr``, ``make
+synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK 4"`` and ``make sta`` of each).
+The walk unit has not changed since commit e80d315. The L2 changed after
+commit 85bb98c only in presenting its lookup to the MSHR from P1, a flop,
+and was not timed again.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
@@ -103,14 +104,26 @@ from P1, a flop, and was not timed again.
      - ``walk_rsp_msg``
      - ``mshr_fill_miss``
      - 11
-     - +94.9
-     - e80d315
+     - +133.5
+     - ae95a63
    * - ``bsw_l2``
      - ``mshr_free_count``
      - ``miss_ready``
      - 9
      - +268.8
      - 85bb98c
+   * - ``bsw_mshr``
+     - ``walk_rsp_valid``
+     - ``mshr_fill_valid``
+     - 7
+     - +316.5
+     - ae95a63
+   * - ``bsw_mshr``
+     - ``mshr_fill_ready``
+     - ``mshr_fill_valid``
+     - 7
+     - +334.2
+     - ae95a63
    * - ``bsw_mem``
      - ``mem_req_valid``
      - ``mem_req_ready``
@@ -123,12 +136,6 @@ from P1, a flop, and was not timed again.
      - 6
      - +379.3
      - 85bb98c
-   * - ``bsw_mshr``
-     - ``walk_rsp_valid``
-     - ``mshr_fill_valid``
-     - 6
-     - +384.4
-     - e80d315
    * - ``bsw_l2``
      - ``mshr_rsp_valid``
      - ``mshr_rsp_ready``
@@ -136,17 +143,11 @@ from P1, a flop, and was not timed again.
      - +385.8
      - 85bb98c
    * - ``bsw_mshr``
-     - ``mshr_fill_ready``
-     - ``mshr_fill_valid``
-     - 6
-     - +400.5
-     - e80d315
-   * - ``bsw_mshr``
      - ``walk_rsp_msg``
      - ``mshr_fill_valid``
      - 2
      - +552.7
-     - e80d315
+     - ae95a63
    * - ``bsw_l2``
      - ``mshr_alloc_ready``
      - ``mshr_alloc_valid``
@@ -157,8 +158,8 @@ from P1, a flop, and was not timed again.
      - ``mshr_fill_ready``
      - ``walk_rsp_ready``
      - 1
-     - +590.1
-     - e80d315
+     - +590.3
+     - ae95a63
    * - ``bsw_mem``
      - ``m_axi_arready``
      - ``cnt_walk_read``
@@ -176,7 +177,7 @@ from P1, a flop, and was not timed again.
      - ``mshr_fill_msg``
      - 1
      - +595.4
-     - e80d315
+     - ae95a63
 
 ``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net``, ``bsw_walk`` and
 ``bsw_l1`` at both sizes have no path from an input to an output. The paths
@@ -187,12 +188,16 @@ port's counter pulses on the AR and AW handshakes. No path misses setup or
 comes within 50 ps of it. Note that on the RTL of commit 85bb98c, before the
 walk result was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12
 levels from ``sf_msg`` through an engine's cover compare to ``walk_rsp_msg``
-and +58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk path
-reached -113.7 ps after global route, so wires can take about 120 ps from a
-long path. The MSHR path from ``walk_rsp_msg`` to ``mshr_fill_miss`` missed
-setup by 34.5 ps after detailed route on the RTL before the boundary
+and +58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk
+path reached -113.7 ps after global route, so wires can take about 120 ps
+from a long path. The MSHR path from ``walk_rsp_msg`` to ``mshr_fill_miss``
+missed setup by 34.5 ps after detailed route on the RTL before the boundary
 registers, and it is the one path of these tables that is expected to fail
-again (see "L2 TLB, MSHR and slice fence sequencing", Timing).
+again (see "L2 TLB, MSHR and slice fence sequencing", Timing). The MSHR path
+from ``walk_rsp_valid`` to ``mshr_fill_valid`` had +379.2 ps after synthesis
+and +22.8 ps after that route. Synthesis now puts the output behind three
+buffers of the fanout tree of the result take, so it must be checked after
+the next route as well.
 
 .. list-table:: Cells and worst register-to-register path, slow corner
    :header-rows: 1
@@ -224,10 +229,10 @@ again (see "L2 TLB, MSHR and slice fence sequencing", Timing).
      - 14
      - e80d315
    * - ``bsw_mshr``
-     - 32,640
-     - +467.4
+     - 32,580
+     - +483.5
      - 21
-     - e80d315
+     - ae95a63
    * - ``bsw_l1`` (``ENTRIES 32``)
      - 46,839
      - +495.4
