@@ -651,6 +651,21 @@ None of these changes is in the design.
      - The miss stamped with the fence joins the waiting result in the
        first round, and the case fails on its join check
 
+Start judgement of the walk engines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engines judge a fence start in the cycle after ``sf_start_valid`` and
+apply the taint in that cycle. One deliberate test bug was applied to a copy
+of the tree at commit ae95a63, never to the design: ``eng_tainted`` in
+``bsw_walk_engine`` was reduced to the ``eng_taint`` flop, so a covering
+start reaches ``NOCACHE`` and the walk-cache installs one cycle late.
+``dv/top/test_top_protocol.py``, ``dv/top/test_top_fences.py`` and
+``dv/top/test_top_review.py`` all pass on that copy. No test places a start
+in the cycle before a walk's result load or walk-cache install request, and
+the slice pipeline model does not depend on it either, because rule 2 at the
+L2 already drops such a fill. The cycle matters for the walk caches only, and
+it has no test of its own.
+
 Cover points
 ------------
 
