@@ -101,9 +101,9 @@ module bsw_mshr #(
   endgenerate
 
   // Register the P1 miss at the boundary
-  // The L2 sends the miss a stage early, and the compare runs from this copy in P2. Taken straight
-  // from the port, the compare met the input budget and then the hold padding of the unit's
-  // layout, and missed setup.
+  // The L2 sends the miss a stage early, and the compare runs from this copy in P2. A compare
+  // straight from the port carries the input budget and the hold buffers that a unit layout puts
+  // on the port, which is more than a cycle.
   reg                  look_valid_p2;
   reg [BSW_MISS_W-1:0] look_msg_p2;
 
