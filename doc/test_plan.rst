@@ -347,6 +347,17 @@ Test files
        walk unit's registered finish (``sf_finish_q``). Every answer after
        done and a read on every port after done must give the new pages (see
        `Walk result port tests`_).
+   * - ``dv/top/test_top_taint.py``
+     - An SFENCE.VMA by ASID whose start meets a walk's level-1 pointer
+       read as it returns, after software gave the pointer's 2 MiB region a
+       new leaf table. The pointer read is held, a calibration round with a
+       fence of another ASID measures the start and the return, and the
+       return is then placed from two cycles before the start to two after
+       it (``FenceStartAtPointerCheck``). The engine checks the pointer, and
+       asks to cache it, in the cycle in which it judges the start. The case
+       fails unless one return met its start in the same cycle, and every
+       answer after done and a read of both pages on every port after done
+       must give the new pages (see `Start judgement of the walk engines`_)
    * - ``dv/top/test_top_twin.py``
      - Marked leaves for the cluster fence twin. For every local fence form a
        page is mapped into the marked region, read on both L1s of hart 0,
@@ -655,16 +666,20 @@ Start judgement of the walk engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The engines judge a fence start in the cycle after ``sf_start_valid`` and
-apply the taint in that cycle. One deliberate test bug was applied to a copy
-of the tree at commit ae95a63, never to the design: ``eng_tainted`` in
-``bsw_walk_engine`` was reduced to the ``eng_taint`` flop, so a covering
-start reaches ``NOCACHE`` and the walk-cache installs one cycle late.
+apply the taint in that cycle. One deliberate test bug was applied to copies
+of the tree, never to the design: ``eng_tainted`` in ``bsw_walk_engine`` was
+reduced to the ``eng_taint`` flop, so a covering start reaches ``NOCACHE``
+and the walk-cache installs one cycle late. On the copy of commit ae95a63,
 ``dv/top/test_top_protocol.py``, ``dv/top/test_top_fences.py`` and
-``dv/top/test_top_review.py`` all pass on that copy. No test places a start
-in the cycle before a walk's result load or walk-cache install request, and
-the slice pipeline model does not depend on it either, because rule 2 at the
-L2 already drops such a fill. The cycle matters for the walk caches only, and
-it has no test of its own.
+``dv/top/test_top_review.py`` all pass, because none places a start in the
+cycle before a walk asks to cache a pointer, and the slice pipeline model
+does not depend on it either, because rule 2 at the L2 already drops such a
+fill. ``dv/top/test_top_taint.py`` was written for that cycle. With the test
+bug it fails on the return that meets its start: the old pointer is cached
+after the walk cache has been cleared, and the page next to the walked one
+answers its old translation on every port after done. The case passes on
+the design and on commit 8207dcc, from before the boundary registers, and
+its simulation takes about 2 s on the reduced build.
 
 Cover points
 ------------

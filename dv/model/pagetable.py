@@ -262,6 +262,15 @@ class PageTable:
         self.space.write(self.pte_address_in(parent, address, level + 1), pointer, self.cycle)
         return ppn
 
+    def new_table(self, address, level, cycle=None):
+        """Point the walk for address at a new empty table at level, and return the table's page."""
+        cycle = self.cycle if cycle is None else cycle
+        parent = self.table_ppn(address, level + 1)
+        ppn = self.space.alloc_table()
+        self._tables[(level, self._prefix(address, level))] = ppn
+        self.space.write(self.pte_address_in(parent, address, level + 1), make_pte(ppn, a=0, d=0), cycle)
+        return ppn
+
     def _page(self, address, level):
         return (address & ((1 << self.input_bits) - 1)) >> (12 + 9 * level)
 
