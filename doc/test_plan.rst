@@ -335,17 +335,29 @@ Test files
        to it, so that the MSHR is still waking those waiters when the second
        result arrives. A calibration round with a fence of another ASID
        measures the fence's finish and the result's arrival, and the fence
-       is then placed at offsets around the result. The finish must be seen
-       in the cycle before a result reaches the port, which is the load
-       cycle of the walk unit's output register
-       (``FenceFinishBeforeResultLoad``), while the register holds a result
-       that the MSHR is not ready for (``FenceFinishOnHeldResult``) and in
-       the cycle in which the MSHR takes a result
-       (``FenceFinishInResultTake``). The cycles are counted from
+       is then placed at offsets around the result. The finish, in the
+       cycle in which the walk unit and the MSHR judge it, must be seen in
+       the cycle before a result reaches the port, which is the load cycle
+       of the walk unit's output register (``FenceFinishBeforeResultLoad``),
+       while the register holds a result that the MSHR is not ready for
+       (``FenceFinishOnHeldResult``) and in the cycle in which the MSHR takes
+       a result (``FenceFinishInResultTake``). The cycles are counted from
        ``obs_walk_rsp_valid``, ``obs_walk_rsp_ready`` and
-       ``obs_walk_fence_finish`` of the testbench wrapper. Every answer after
+       ``obs_walk_fence_finish`` of the testbench wrapper, which shows the
+       walk unit's registered finish (``sf_finish_q``). Every answer after
        done and a read on every port after done must give the new pages (see
        `Walk result port tests`_).
+   * - ``dv/top/test_top_taint.py``
+     - An SFENCE.VMA by ASID whose start meets a walk's level-1 pointer
+       read as it returns, after software gave the pointer's 2 MiB region a
+       new leaf table. The pointer read is held, a calibration round with a
+       fence of another ASID measures the start and the return, and the
+       return is then placed from two cycles before the start to two after
+       it (``FenceStartAtPointerCheck``). The engine checks the pointer, and
+       asks to cache it, in the cycle in which it judges the start. The case
+       fails unless one return met its start in the same cycle, and every
+       answer after done and a read of both pages on every port after done
+       must give the new pages (see `Start judgement of the walk engines`_)
    * - ``dv/top/test_top_twin.py``
      - Marked leaves for the cluster fence twin. For every local fence form a
        page is mapped into the marked region, read on both L1s of hart 0,
@@ -650,6 +662,25 @@ None of these changes is in the design.
      - The miss stamped with the fence joins the waiting result in the
        first round, and the case fails on its join check
 
+Start judgement of the walk engines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engines judge a fence start in the cycle after ``sf_start_valid`` and
+apply the taint in that cycle. One deliberate test bug was applied to copies
+of the tree, never to the design: ``eng_tainted`` in ``bsw_walk_engine`` was
+reduced to the ``eng_taint`` flop, so a covering start reaches ``NOCACHE``
+and the walk-cache installs one cycle late. On the copy of commit ae95a63,
+``dv/top/test_top_protocol.py``, ``dv/top/test_top_fences.py`` and
+``dv/top/test_top_review.py`` all pass, because none places a start in the
+cycle before a walk asks to cache a pointer, and the slice pipeline model
+does not depend on it either, because rule 2 at the L2 already drops such a
+fill. ``dv/top/test_top_taint.py`` was written for that cycle. With the test
+bug it fails on the return that meets its start: the old pointer is cached
+after the walk cache has been cleared, and the page next to the walked one
+answers its old translation on every port after done. The case passes on
+the design and on commit 8207dcc, from before the boundary registers, and
+its simulation takes about 2 s on the reduced build.
+
 Cover points
 ------------
 
@@ -775,18 +806,18 @@ at the top level.
        reached its result, and the engine abandons the walk
    * - ``c_rsp_load_finish``
      - ``bsw_walk_sva``
-     - A walk result is loaded into the output register in a fence finish
-       cycle
+     - A walk result is loaded into the output register in the cycle in
+       which the engines judge a fence finish
    * - ``c_rsp_load_abandon``
      - ``bsw_walk_sva``
      - The engine whose result is loaded is abandoned in the load cycle
    * - ``c_rsp_held_finish``
      - ``bsw_walk_sva``
-     - A fence finishes while a result waits in the output register with
-       ``walk_rsp_ready`` low
+     - A fence finish is judged while a result waits in the output register
+       with ``walk_rsp_ready`` low
    * - ``c_rsp_taken_finish``
      - ``bsw_walk_sva``
-     - A fence finishes in the cycle the MSHR takes a result from the
+     - A fence finish is judged in the cycle the MSHR takes a result from the
        output register
    * - ``c_rsp_back_to_back``
      - ``bsw_walk_sva``

@@ -442,7 +442,16 @@ walk request is accepted and then in WALK. A miss to the same 4 KiB VPN with
 the same V, stage modes and roots, ASID, VMID, ADUE and PBMTE bits and SPACE
 joins the leader and waits in JOIN. The P2 compare runs against every leader
 and against the miss allocated in the cycle before, and P3 takes the free
-entry named by a one-hot pointer in flops. A leader stays in WALK until the
+entry named by a one-hot pointer in flops. The L2 presents each lookup to the
+MSHR in P1 (``mshr_look_valid`` and ``mshr_look_msg``), and the MSHR registers
+it at its boundary (``look_valid_p2`` and ``look_msg_p2``), so the compare
+starts from a flop in the slice and in a layout of the MSHR alone. The two
+registers hold exactly what the L2 holds in P2, because the pipeline never
+stalls, and the compare sees the entries of the P2 cycle. The miss in P3 is
+written in every cycle into the entry that the free pointer names, whether or
+not it is allocated, because the miss of a free entry is never read. This
+keeps ``mshr_alloc_valid``, which the L2 decides late in P3, off the write
+enables of the miss flops. A leader stays in WALK until the
 MSHR takes its walk result, so a miss can join a walk whose result is
 already presented and waits to be taken, until a fence of the walk's context
 finishes (see `Fence sequencing`_). The joined miss is answered with
@@ -477,10 +486,15 @@ fences behind ``sf_seq``.
      - The result
 
 Walk requests are chosen round-robin among HOLD entries and presented from
-a held index. ``walk_req_valid`` stays high until the request is accepted,
-except that a request abandoned by a fence finish is withdrawn in the next
-cycle. ``bsw_walk`` accepts no request in an ``sf_start`` or ``sf_finish``
-cycle.
+a held index, with the entry's miss copied into a register when the request
+is chosen (``issue_miss``), so ``walk_req_msg`` comes from flops. A held
+entry's miss never changes, and the request is chosen again or dropped in
+the first cycle in which its entry is out of HOLD, so the copy always equals
+the entry. The grant is also held one-hot (``issue_onehot``), so
+``walk_req_valid`` needs no decode of the index. ``walk_req_valid`` stays high until the request is accepted,
+except that a request abandoned by a fence finish is withdrawn in the cycle
+after the judgement. ``bsw_walk`` accepts no request in the judgement cycle
+of a finish (see `Fence sequencing`_).
 
 Fence sequencing
 ----------------
@@ -500,11 +514,12 @@ The slice queues up to four fences and applies them one at a time, in order.
      - Flash clear of every flop that matches, and a request for the probe
        of a by-address fence
    * - *f*
-     - ``sf_finish_valid``: at *s* + 2, or when the probe is in P3;
-       ``bsw_walk`` and ``bsw_mshr`` judge walks and waiting entries
+     - ``sf_finish_valid``: at *s* + 2, or when the probe is in P3
    * - *f* + 1
      - ``sf_seq`` (the finished count) holds the fence's seq and
-       ``fence_ack`` pulses
+       ``fence_ack`` pulses. ``bsw_walk`` and ``bsw_mshr`` judge walks and
+       waiting entries from their registered copies of ``sf_finish_valid``
+       and ``sf_msg``
 
 .. list-table:: What each fence clears
    :header-rows: 1
@@ -526,7 +541,14 @@ A hash collision only clears more than the fence asks for. The counts reset
 to 0 and take the seq field of each fence, so the first fence after reset
 must carry seq 1.
 
-In the finish cycle ``bsw_mshr`` abandons every HOLD entry, and every JOIN
+The walk unit and the MSHR register ``sf_finish_valid`` and ``sf_msg`` at
+their boundaries (``sf_finish_q`` and ``sf_msg_q`` in each), so that no
+abandon compare starts at an input port, and judge the fence in cycle *f* + 1.
+The judgement cycle is the first in which ``sf_seq`` holds the fence, so a
+walk or an answer stamped with the new count has been judged against it. The
+cycles below count from the judgement.
+
+In the judgement cycle ``bsw_mshr`` abandons every HOLD entry, and every JOIN
 entry of a HOLD leader, that an rs1=x0 fence covers by V, VMID and ASID. Each
 is answered FILL_RETRY with the finished count as FILL_SEQ. A covered entry in
 WALK is marked so that no later miss joins it, and its waiters are answered
@@ -544,13 +566,15 @@ leads a new walk instead of getting the result's older FILL_SEQ, which its L1
 would drop by rule 1 when it has applied the fence. Fences of other contexts
 leave the result joinable.
 
-The mark is set in the cycle after the finish from ``shown_finish_q`` and
-``shown_index_q``, which hold the finish, the context compare and the index
-of the shown result. Setting it from ``walk_rsp_msg`` in the finish cycle
-would load the index bits that select ``mshr_fill_miss``, the MSHR's worst
-path, and cost about 40 ps after synthesis. A miss stamped with the fence
-reaches P2 two cycles after the finish at the earliest, when the mark is
-already in the entry state. The fence address is not compared, because that
+The mark is set in the cycle after the judgement from ``shown_finish_q`` and
+``shown_index_q``, which hold the judgement, the context compare and the
+index of the shown result. Setting it from ``walk_rsp_msg`` in the judgement
+cycle would load the index bits that select ``mshr_fill_miss``, the MSHR's
+worst path, and cost about 40 ps after synthesis. A miss stamped with the
+fence enters P1 in the judgement cycle at the earliest, because the L2 takes
+it only once ``sf_seq`` holds the fence, so it reaches P3 two cycles later,
+when the mark is in the entry state. P3 checks that the leader still walks,
+so the late mark is in time. The fence address is not compared, because that
 would need the VPN of the shown entry, selected by the same index bits. A
 by-address fence of the same context to another page therefore marks the
 entry as well, and a miss to the page that arrives while the result waits
@@ -608,11 +632,13 @@ Checkers
        answer bound of the interface specification for the cluster size
        (``ANSWER_BOUND``, see the test plan)
    * - MSHR
-     - No walk request is accepted in a finish cycle, results name an entry
-       with a walk, the free pointer names one free entry
+     - No walk request is accepted in the judgement cycle of a finish,
+       results name an entry with a walk, the free pointer names one free
+       entry. The checker is bound to the MSHR's registered copies of
+       ``sf_finish_valid`` and ``sf_msg``, so its finish is the judgement
    * - Held result and fence
-     - An entry whose shown result waited through the finish of a fence of
-       its context is out of WALK from the second cycle after the finish
+     - An entry whose shown result waited through the judgement of a fence
+       of its context is out of WALK from the second cycle after it
        (``a_held_fenced_mark``), and no miss stamped with that fence or a
        later one joins it (``a_held_fenced_join``)
 
@@ -686,7 +712,53 @@ path ends at a flop in the walk unit.
 Of the slice's units, the MSHR has been laid out alone, on the RTL before the
 held-result mark. Every net was routed without a DRC violation, and setup
 missed by 55.0 ps at the slow corner on the path from ``mshr_look_msg``
-through the page compare into ``p3_match`` (see the README).
+through the page compare into ``p3_match`` (see the README). The flow reports
+only the worst path, so the routed netlist of that run was timed again with
+OpenSTA, with its extracted parasitics and propagated clocks at the slow
+corner. It has 83 failing endpoints (-1,290.8 ps in all) in the groups
+below. Each of them had more than +120 ps after synthesis, and the hold
+buffers on the inputs and the buffer trees of the wide selects took the
+rest.
+
+.. list-table:: Failing endpoints of the MSHR layout and the RTL now
+   :header-rows: 1
+   :widths: 34 10 12 44
+
+   * - Path
+     - Endpoints
+     - Worst (ps)
+     - RTL now
+   * - ``mshr_look_msg`` through the page compare to ``p3_match``
+     - 7
+     - -55.0
+     - Starts at ``look_msg_p2`` (see `MSHR`_)
+   * - ``walk_rsp_msg`` index through the miss select to
+       ``mshr_fill_miss``
+     - 40
+     - -34.5
+     - Unchanged, an input-to-output path
+   * - ``mshr_alloc_valid`` to the write enables of ``ent_miss``
+     - 29
+     - -20.0
+     - Gone, the write is enabled by the free pointer alone
+   * - ``sf_msg`` through the abandon compare to ``ent_state``
+     - 3
+     - -14.1
+     - Starts at ``sf_msg_q`` (see `Fence sequencing`_)
+   * - ``issue_index`` through the miss select to ``walk_req_msg``
+     - 3
+     - -36.4
+     - Gone, ``walk_req_msg`` comes from ``issue_miss``
+   * - ``mshr_alloc_valid`` to ``ent_state``
+     - 1
+     - -7.2
+     - Unchanged. The input now drives far fewer flops
+
+The path from ``walk_rsp_msg`` to ``mshr_fill_miss`` will therefore fail
+again unless the layout finds the 35 ps. Registering the fill at the MSHR
+output would end it at a flop, but it delays every install by a cycle, and
+the fill-age bound of the interface specification (Sequence-number limit)
+would grow from 77 to 78 fences, so it was not done here.
 
 The hold figure is for information only. The worst hold failure is smaller
 than the 50 ps clock uncertainty, which is charged to hold checks too, and hold

@@ -100,6 +100,41 @@ module bsw_mshr #(
     end
   endgenerate
 
+  // Register the P1 miss at the boundary
+  // The L2 sends the miss a stage early, and the compare runs from this copy in P2. A compare
+  // straight from the port carries the input budget and the hold buffers that a unit layout puts
+  // on the port, which is more than a cycle.
+  reg                  look_valid_p2;
+  reg [BSW_MISS_W-1:0] look_msg_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_p2 <= 1'b0;
+    end else begin
+      look_valid_p2 <= mshr_look_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mshr_look_valid) look_msg_p2 <= mshr_look_msg;
+  end
+
+  // Register the fence at the boundary
+  // The MSHR judges a finish in the cycle after it, together with the walk engines, so that no
+  // abandon compare starts at an input port.
+  reg                  sf_finish_q;
+  reg [BSW_FMSG_W-1:0] sf_msg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_finish_q <= 1'b0;
+      sf_msg_q    <= {BSW_FMSG_W{1'b0}};
+    end else begin
+      sf_finish_q <= sf_finish_valid;
+      sf_msg_q    <= sf_msg;
+    end
+  end
+
   // P2 compare against the leaders and the op now in P3
   reg  [BSW_MISS_W-1:0] p3_msg;
   reg  [         N-1:0] p3_match;
@@ -110,7 +145,7 @@ module bsw_mshr #(
 
   generate
     for (g = 0; g < N; g = g + 1) begin : g_match
-      assign look_match[g] = is_lead[g] && same_walk(ent_miss[g], mshr_look_msg);
+      assign look_match[g] = is_lead[g] && same_walk(ent_miss[g], look_msg_p2);
     end
   endgenerate
 
@@ -119,13 +154,13 @@ module bsw_mshr #(
       p3_match <= {N{1'b0}};
       p3_match_prev <= 1'b0;
     end else begin
-      p3_match <= mshr_look_valid ? look_match : {N{1'b0}};
-      p3_match_prev <= mshr_look_valid && same_walk(p3_msg, mshr_look_msg);
+      p3_match <= look_valid_p2 ? look_match : {N{1'b0}};
+      p3_match_prev <= look_valid_p2 && same_walk(p3_msg, look_msg_p2);
     end
   end
 
   always @(posedge clk) begin
-    if (mshr_look_valid) p3_msg <= mshr_look_msg;
+    if (look_valid_p2) p3_msg <= look_msg_p2;
   end
 
   // Walk result capture
@@ -150,7 +185,7 @@ module bsw_mshr #(
 
   // Fence judgment of entries that have no walk yet
   localparam [BSW_FMSG_W-1:0] ADDR_FLAG = {{(BSW_FMSG_W - 1) {1'b0}}, 1'b1} << BSW_FMSG_USE_ADDR_BIT;
-  wire [BSW_FMSG_W-1:0] fence_context = sf_msg & ~ADDR_FLAG;
+  wire [BSW_FMSG_W-1:0] fence_context = sf_msg_q & ~ADDR_FLAG;
   wire [N-1:0] fence_reach;
   wire [N-1:0] fence_cover;
   wire [N-1:0] abandon;
@@ -168,25 +203,26 @@ module bsw_mshr #(
           .cov_asid (ent_miss[g][BSW_MISS_ASID_LSB+:BSW_ASID_W]),
           .cov_hit  (fence_reach[g])
       );
-      assign fence_cover[g] = fence_reach[g] && !sf_msg[BSW_FMSG_USE_ADDR_BIT];
-      assign abandon[g] = sf_finish_valid && fence_cover[g] &&
+      assign fence_cover[g] = fence_reach[g] && !sf_msg_q[BSW_FMSG_USE_ADDR_BIT];
+      assign abandon[g] = sf_finish_q && fence_cover[g] &&
                           (is_hold[g] || ((ent_state[g] == S_JOIN) && is_hold[ent_leader[g]]));
 
       // The walk unit abandons this walk too, so later misses must not join it
       assign doom[g] = (ent_state[g] == S_WALK) &&
-                       ((sf_finish_valid && fence_cover[g]) || (shown_finish_q[g] && (shown_index_q == g)));
+                       ((sf_finish_q && fence_cover[g]) || (shown_finish_q[g] && (shown_index_q == g)));
     end
   endgenerate
 
   // No fence judges a result that waits in the walk unit's output register, so a finish of any
   // fence form of its context marks its entry, whatever the fence's address. The mark is set a
   // cycle late from flops, which keeps it off the walk_rsp_msg to mshr_fill_miss path. A miss
-  // stamped with the fence reaches P2 two cycles after the finish at the earliest.
+  // stamped with the fence reaches P3 two cycles after the judgement at the earliest, when the
+  // mark is in the entry state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_finish_q <= {N{1'b0}};
     end else begin
-      shown_finish_q <= (sf_finish_valid && walk_rsp_valid) ? fence_reach : {N{1'b0}};
+      shown_finish_q <= (sf_finish_q && walk_rsp_valid) ? fence_reach : {N{1'b0}};
     end
   end
 
@@ -374,15 +410,17 @@ module bsw_mshr #(
   assign mshr_fill_msg   = rsp_fill;
   assign mshr_fill_miss  = ent_miss[rsp_index];
 
-  // Walk requests, withheld while a fence finishes
+  // Walk requests, withheld while a finish is judged
+  // The held grant is kept one-hot beside its index, so walk_req_valid needs no index decode.
   reg issue_valid;
   reg [IDX_W-1:0] issue_index;
-  wire issue_live = issue_valid && is_hold[issue_index];
+  reg [N-1:0] issue_onehot;
+  reg [BSW_MISS_W-1:0] issue_miss;
+  wire issue_live = issue_valid && |(issue_onehot & is_hold);
   wire issue_fire = issue_live && walk_req_ready;
-  wire [N-1:0] issue_onehot = {{(N - 1) {1'b0}}, 1'b1} << issue_index;
   wire [N-1:0] hold_req = is_hold & ~(issue_live ? issue_onehot : {N{1'b0}});
   wire [N-1:0] hold_grant;
-  wire issue_load = (!issue_live || issue_fire) && !sf_finish_valid;
+  wire issue_load = (!issue_live || issue_fire) && !sf_finish_q;
 
   bsw_rr_arb #(
       .N(N)
@@ -398,18 +436,28 @@ module bsw_mshr #(
   /* verilator lint_off UNUSEDSIGNAL */  // the index field is wider than a reduced MSHR needs
   wire [BSW_WREQ_MSHR_W+IDX_W-1:0] issue_wide = {{BSW_WREQ_MSHR_W{1'b0}}, issue_index};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign walk_req_msg = {ent_miss[issue_index], issue_wide[BSW_WREQ_MSHR_W-1:0]};
+  assign walk_req_msg = {issue_miss, issue_wide[BSW_WREQ_MSHR_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_valid <= 1'b0;
-      issue_index <= {IDX_W{1'b0}};
+      issue_valid  <= 1'b0;
+      issue_index  <= {IDX_W{1'b0}};
+      issue_onehot <= {N{1'b0}};
     end else if (issue_load) begin
-      issue_valid <= |hold_req;
-      issue_index <= encode(hold_grant);
+      issue_valid  <= |hold_req;
+      issue_index  <= encode(hold_grant);
+      issue_onehot <= hold_grant;
     end else if (!issue_live) begin
       issue_valid <= 1'b0;
     end
+  end
+
+  // Keep the miss of the presented request
+  // The request is loaded again or dropped in the first cycle in which its entry is out of HOLD,
+  // and a held entry's miss does not change, so this copy equals ent_miss[issue_index] while the
+  // request is presented. It keeps the entry select off walk_req_msg.
+  always @(posedge clk) begin
+    if (issue_load) issue_miss <= ent_miss[encode(hold_grant)];
   end
 
   // Count free entries, of which at most one is taken and one freed per cycle
@@ -434,7 +482,7 @@ module bsw_mshr #(
       state_next[i] = ent_state[i];
       if (abandon[i]) state_next[i] = S_RETRY;
       if (doom[i]) state_next[i] = S_DOOM;
-      if (issue_fire && issue_index == i[IDX_W-1:0]) state_next[i] = S_WALK;
+      if (issue_fire && issue_onehot[i]) state_next[i] = S_WALK;
       if (rsp_take && rsp_waiters[i]) state_next[i] = S_ANSWER;
       if (eng_steps && eng_pick[i]) state_next[i] = eng_rewalk ? S_HOLD : S_FREE;
       if (retry_answers && retry_pick[i]) state_next[i] = S_FREE;
@@ -465,10 +513,13 @@ module bsw_mshr #(
     end
   end
 
+  // Write the P3 miss into the entry the free pointer names, whether or not it is allocated
+  // No free entry's miss is read, and leaving mshr_alloc_valid off the write enables keeps that
+  // late P3 input off the enable tree of every miss flop.
   always @(posedge clk) begin : write_miss
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      if (alloc && free_ptr[i]) ent_miss[i] <= p3_msg;
+      if (free_ptr[i]) ent_miss[i] <= p3_msg;
     end
   end
 
