@@ -25,6 +25,8 @@ proofs=(
   "l1.sby fill"
   "l1.sby install"
   "l1.sby bound"
+  "slice_fence.sby seq"
+  "slice_fence.sby walk"
 )
 
 mkdir -p "$work"

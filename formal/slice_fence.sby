@@ -1,0 +1,28 @@
+[tasks]
+seq
+walk
+
+[options]
+mode prove
+seq: depth 3
+walk: depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_verilog -formal rtl/formal/bsw_formal_anyconst.v
+seq: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include --top bsw_l2_fence \
+seq:   rtl/common/bsw_fifo.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_fence.v \
+seq:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv
+walk: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_WALK=1 --top bsw_walk \
+walk:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
+walk:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
+walk:   rtl/formal/bsw_formal_walk_fence.sv rtl/formal/bsw_formal_bind_walk_fence.sv
+seq: prep -top bsw_l2_fence
+walk: prep -top bsw_walk
+memory_map
+opt -fast
+
+[files]
+rtl ../rtl

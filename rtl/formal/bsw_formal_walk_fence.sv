@@ -1,0 +1,226 @@
+// Walk unit fence formal checks
+`default_nettype none
+
+module bsw_formal_walk_fence #(
+    parameter NUM_WALK = 1
+) (
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           walk_req_valid,
+    input wire                           walk_req_ready,
+    input wire [         BSW_WREQ_W-1:0] walk_req_msg,
+    input wire                           walk_rsp_valid,
+    input wire                           walk_rsp_ready,
+    input wire [         BSW_WRSP_W-1:0] walk_rsp_msg,
+    input wire                           sf_start_valid,
+    input wire                           sf_finish_valid,
+    input wire [         BSW_FMSG_W-1:0] sf_msg,
+    input wire [          BSW_SEQ_W-1:0] sf_seq,
+    input wire                           pwc_install_valid,
+    input wire                           pwc_gnode_install_valid,
+    input wire                           pwc_gleaf_install_valid,
+    input wire [           NUM_WALK-1:0] eng_idle,
+    input wire [           NUM_WALK-1:0] eng_rsp_valid,
+    input wire [NUM_WALK*BSW_WRSP_W-1:0] eng_rsp_msg,
+    input wire                           rsp_load,
+    input wire                           ins_found,
+    input wire [         BSW_FMSG_W-1:0] sf_msg_q,
+    input wire [                    3:0] eng_state,
+    input wire                           eng_virt,
+    input wire [         BSW_VMID_W-1:0] eng_vmid,
+    input wire [         BSW_MODE_W-1:0] eng_s1_mode
+);
+
+  `include "bsw_defs.vh"
+  `include "bsw_walk.vh"
+
+  localparam SEQ_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_SEQ_LSB;
+  localparam KIND_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_KIND_LSB;
+  localparam NOCACHE_BIT = BSW_WRSP_FILL_LSB + BSW_FILL_NOCACHE_BIT;
+
+  // The ghost marks below follow one engine
+  generate
+    if (NUM_WALK != 1) begin : g_one_engine
+      bsw_formal_walk_fence_needs_one_engine u_engines ();
+    end
+  endgenerate
+
+  // Hold reset in the first cycle
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  // Pick the watched fence
+  wire [31:0] watch_value;
+  bsw_formal_anyconst u_watch (.value(watch_value));
+  wire [ BSW_SEQ_W-1:0] watch_seq = watch_value[BSW_SEQ_W-1:0];
+
+  // Follow the fence events of the sequencer
+  reg                   fence_busy_q;
+  reg                   fence_start_q;
+  reg  [BSW_FMSG_W-1:0] fence_msg_q;
+  reg  [ BSW_SEQ_W-1:0] finished_q;
+
+  wire [ BSW_SEQ_W-1:0] sf_msg_seq = sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_busy_q  <= 1'b0;
+      fence_start_q <= 1'b0;
+      fence_msg_q   <= {BSW_FMSG_W{1'b0}};
+      finished_q    <= {BSW_SEQ_W{1'b0}};
+    end else begin
+      fence_start_q <= sf_start_valid;
+      if (sf_start_valid) begin
+        fence_busy_q <= 1'b1;
+        fence_msg_q  <= sf_msg;
+      end else if (sf_finish_valid) begin
+        fence_busy_q <= 1'b0;
+        finished_q   <= sf_msg_seq;
+      end
+    end
+  end
+
+  // Constrain the fence sequencer
+  // These are the guarantees of the sequencer proof, which runs on bsw_l2_fence alone.
+  always @(*) begin
+    if (rst_n) begin
+      assume (sf_seq == finished_q);
+      assume (!(sf_start_valid && sf_finish_valid));
+      if (sf_start_valid) begin
+        assume (!fence_busy_q);
+        assume (sf_msg_seq == sf_seq + 1'b1);
+      end
+      if (sf_finish_valid) assume (fence_busy_q && !fence_start_q);
+      if (fence_busy_q) assume (sf_msg == fence_msg_q);
+    end
+  end
+
+  // Judge a walk by a fence without an address or ASID, from the request alone
+  function automatic whole_cover(input [BSW_FMSG_W-1:0] fence, input [BSW_MISS_W-1:0] miss);
+    reg virt;
+    reg s1_on;
+    reg same_vmid;
+    begin
+      virt = miss[BSW_MISS_VIRT_BIT];
+      s1_on = miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE;
+      same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == miss[BSW_MISS_VMID_LSB+:BSW_VMID_W];
+      whole_cover = !fence[BSW_FMSG_NOP_BIT] && !fence[BSW_FMSG_USE_ADDR_BIT] &&
+          !fence[BSW_FMSG_USE_ASID_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+          (!virt || (fence[BSW_FMSG_GSTAGE_BIT] ? (fence[BSW_FMSG_ALL_VMID_BIT] || same_vmid) :
+                     (same_vmid && s1_on)));
+    end
+  endfunction
+
+  // Mark a walk that the watched fence covers when it starts
+  reg  [BSW_MISS_W-1:0] walk_miss_q;
+  reg                   walk_mark_q;
+  reg                   out_mark_q;
+  reg                   out_found_q;
+  reg                   install_mark_q;
+  reg                   out_loaded_q;
+
+  wire                  watch_start = sf_start_valid && (sf_msg_seq == watch_seq);
+  wire                  mark_now = watch_start && !eng_idle[0] && whole_cover(sf_msg, walk_miss_q);
+  wire                  walk_marked = walk_mark_q || mark_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_miss_q    <= {BSW_MISS_W{1'b0}};
+      walk_mark_q    <= 1'b0;
+      out_mark_q     <= 1'b0;
+      out_found_q    <= 1'b0;
+      install_mark_q <= 1'b0;
+      out_loaded_q   <= 1'b0;
+    end else begin
+      if (walk_req_valid && walk_req_ready) begin
+        walk_miss_q <= walk_req_msg[BSW_WREQ_MISS_LSB+:BSW_MISS_W];
+        walk_mark_q <= 1'b0;
+      end else if (rsp_load) begin
+        walk_mark_q <= 1'b0;
+      end else if (mark_now) begin
+        walk_mark_q <= 1'b1;
+      end
+      if (rsp_load) begin
+        out_mark_q  <= walk_marked;
+        out_found_q <= walk_mark_q;
+      end else if (walk_rsp_ready) begin
+        out_mark_q  <= 1'b0;
+        out_found_q <= 1'b0;
+      end
+      if (ins_found) install_mark_q <= walk_marked;
+      out_loaded_q <= rsp_load;
+    end
+  end
+
+  wire [BSW_SEQ_W-1:0] eng_seq = eng_rsp_msg[SEQ_LSB+:BSW_SEQ_W];
+  wire [          1:0] eng_kind = eng_rsp_msg[KIND_LSB+:2];
+  wire [BSW_SEQ_W-1:0] out_seq = walk_rsp_msg[SEQ_LSB+:BSW_SEQ_W];
+  wire [          1:0] out_kind = walk_rsp_msg[KIND_LSB+:2];
+
+  // Check the stamps and the marked walk
+  always @(*) begin
+    if (rst_n) begin
+      assert (eng_idle[0] || sf_finish_valid || (eng_seq == sf_seq));
+      assert (!(walk_rsp_valid && out_loaded_q) || (out_seq == sf_seq));
+      if (walk_rsp_valid && (out_kind != BSW_FILL_RETRY)) begin
+        assert (!out_mark_q || (out_seq == watch_seq - 1'b1));
+        assert (!out_found_q || walk_rsp_msg[NOCACHE_BIT]);
+      end
+      assert (!(pwc_install_valid || pwc_gnode_install_valid || pwc_gleaf_install_valid) ||
+              !install_mark_q);
+    end
+  end
+
+  // Check that a held result does not change
+  reg                  held_q;
+  reg [BSW_WRSP_W-1:0] held_msg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q     <= 1'b0;
+      held_msg_q <= {BSW_WRSP_W{1'b0}};
+    end else begin
+      held_q     <= walk_rsp_valid && !walk_rsp_ready;
+      held_msg_q <= walk_rsp_msg;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && held_q) assert (walk_rsp_valid && (walk_rsp_msg == held_msg_q));
+  end
+
+`ifdef BSW_CHECK_LEMMA
+  // Relate the marks to the engine
+  always @(*) begin
+    if (rst_n) begin
+      assert (!walk_mark_q || !eng_idle[0]);
+      assert (eng_state <= 4'd10);
+      assert (!fence_busy_q || (fence_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == finished_q + 1'b1));
+      if (walk_mark_q && !(eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY))) begin
+        assert (eng_rsp_msg[NOCACHE_BIT]);
+      end
+      assert (!fence_busy_q || fence_start_q || (sf_msg_q == fence_msg_q));
+      if (!eng_idle[0]) begin
+        assert (eng_virt == walk_miss_q[BSW_MISS_VIRT_BIT]);
+        assert (eng_vmid == walk_miss_q[BSW_MISS_VMID_LSB+:BSW_VMID_W]);
+        assert (eng_s1_mode == walk_miss_q[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W]);
+      end
+      assert (!out_mark_q || walk_rsp_valid);
+      assert (!out_found_q || out_mark_q);
+      if (walk_mark_q) begin
+        assert ((eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) ||
+                (fence_busy_q && (fence_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq) &&
+                 whole_cover(fence_msg_q, walk_miss_q)));
+      end
+    end
+  end
+`endif
+
+endmodule
+
+`default_nettype wire
