@@ -1,11 +1,13 @@
 [tasks]
 seq
 walk
+pwc
 
 [options]
 mode prove
 seq: depth 3
 walk: depth 2
+pwc: depth 2
 
 [engines]
 smtbmc yices
@@ -19,8 +21,12 @@ walk: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G
 walk:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
 walk:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
 walk:   rtl/formal/bsw_formal_walk_fence.sv rtl/formal/bsw_formal_bind_walk_fence.sv
+pwc: read_slang --allow-use-before-declare -I rtl/include -G PWC_ENTRIES=2 --top bsw_pwc \
+pwc:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v \
+pwc:   rtl/formal/bsw_formal_pwc_fence.sv rtl/formal/bsw_formal_bind_pwc_fence.sv
 seq: prep -top bsw_l2_fence
 walk: prep -top bsw_walk
+pwc: prep -top bsw_pwc
 memory_map
 opt -fast
 
