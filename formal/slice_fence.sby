@@ -2,12 +2,14 @@
 seq
 walk
 pwc
+l2
 
 [options]
 mode prove
 seq: depth 3
 walk: depth 2
 pwc: depth 2
+l2: depth 3
 
 [engines]
 smtbmc yices
@@ -24,9 +26,17 @@ walk:   rtl/formal/bsw_formal_walk_fence.sv rtl/formal/bsw_formal_bind_walk_fenc
 pwc: read_slang --allow-use-before-declare -I rtl/include -G PWC_ENTRIES=2 --top bsw_pwc \
 pwc:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v \
 pwc:   rtl/formal/bsw_formal_pwc_fence.sv rtl/formal/bsw_formal_bind_pwc_fence.sv
+l2: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 \
+l2:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
+l2:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
+l2:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
+l2:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
+l2:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2:   rtl/formal/bsw_formal_l2_stamp.sv rtl/formal/bsw_formal_bind_l2_stamp.sv
 seq: prep -top bsw_l2_fence
 walk: prep -top bsw_walk
 pwc: prep -top bsw_pwc
+l2: prep -top bsw_l2
 memory_map
 opt -fast
 
