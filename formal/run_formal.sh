@@ -27,6 +27,9 @@ proofs=(
   "l1.sby bound"
   "slice_fence.sby seq"
   "slice_fence.sby walk"
+  "slice_fence.sby pwc"
+  "slice_fence.sby l2"
+  "slice_fence.sby mshr"
 )
 
 mkdir -p "$work"

@@ -3,6 +3,7 @@ seq
 walk
 pwc
 l2
+mshr
 
 [options]
 mode prove
@@ -10,6 +11,7 @@ seq: depth 3
 walk: depth 2
 pwc: depth 2
 l2: depth 3
+mshr: depth 2
 
 [engines]
 smtbmc yices
@@ -33,10 +35,14 @@ l2:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v 
 l2:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
 l2:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 l2:   rtl/formal/bsw_formal_l2_stamp.sv rtl/formal/bsw_formal_bind_l2_stamp.sv
+mshr: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G MSHR_ENTRIES=2 --top bsw_mshr \
+mshr:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_miss.v rtl/mshr/bsw_mshr.v \
+mshr:   rtl/formal/bsw_formal_mshr_stamp.sv rtl/formal/bsw_formal_bind_mshr_stamp.sv
 seq: prep -top bsw_l2_fence
 walk: prep -top bsw_walk
 pwc: prep -top bsw_pwc
 l2: prep -top bsw_l2
+mshr: prep -top bsw_mshr
 memory_map
 opt -fast
 
