@@ -29,6 +29,7 @@ proofs=(
   "slice_fence.sby walk"
   "slice_fence.sby pwc"
   "slice_fence.sby l2"
+  "slice_fence.sby l2fence"
   "slice_fence.sby mshr"
 )
 

@@ -3,6 +3,7 @@ seq
 walk
 pwc
 l2
+l2fence
 mshr
 
 [options]
@@ -11,6 +12,7 @@ seq: depth 3
 walk: depth 2
 pwc: depth 2
 l2: depth 3
+l2fence: depth 3
 mshr: depth 2
 
 [engines]
@@ -38,10 +40,18 @@ l2:   rtl/formal/bsw_formal_l2_stamp.sv rtl/formal/bsw_formal_bind_l2_stamp.sv
 mshr: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G MSHR_ENTRIES=2 --top bsw_mshr \
 mshr:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_miss.v rtl/mshr/bsw_mshr.v \
 mshr:   rtl/formal/bsw_formal_mshr_stamp.sv rtl/formal/bsw_formal_bind_mshr_stamp.sv
+l2fence: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 \
+l2fence:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
+l2fence:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
+l2fence:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
+l2fence:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
+l2fence:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2fence:   rtl/formal/bsw_formal_l2_fenced.sv rtl/formal/bsw_formal_bind_l2_fenced.sv
 seq: prep -top bsw_l2_fence
 walk: prep -top bsw_walk
 pwc: prep -top bsw_pwc
 l2: prep -top bsw_l2
+l2fence: prep -top bsw_l2
 mshr: prep -top bsw_mshr
 memory_map
 opt -fast

@@ -72,15 +72,15 @@ module bsw_formal_l2_fence (
   // Check the fence counts
   always @(*) begin
     if (rst_n) begin
-      assert (!fence_valid || !queue_full);
-      assert (!fence_ack || (open_count != 0));
-      assert (sf_seq == acked_seq_q + fence_ack);
-      assert (fence_started == sf_seq + fence_busy);
-      assert (!sf_start_valid || (sf_msg_seq == sf_seq + 1'b1));
-      assert (!(sf_start_valid && sf_finish_valid));
-      assert (!sf_finish_valid || (fence_busy && !start_q));
-      assert (!fence_busy || (sf_msg == start_msg_q));
-      assert (!fence_busy || (sf_msg_seq == fence_started));
+      p_no_overflow : assert (!fence_valid || !queue_full);
+      p_ack_open : assert (!fence_ack || (open_count != 0));
+      p_finished_count : assert (sf_seq == acked_seq_q + fence_ack);
+      p_started_count : assert (fence_started == sf_seq + fence_busy);
+      p_start_next : assert (!sf_start_valid || (sf_msg_seq == sf_seq + 1'b1));
+      p_start_finish_apart : assert (!(sf_start_valid && sf_finish_valid));
+      p_finish_busy : assert (!sf_finish_valid || (fence_busy && !start_q));
+      p_msg_stable : assert (!fence_busy || (sf_msg == start_msg_q));
+      p_msg_started : assert (!fence_busy || (sf_msg_seq == fence_started));
     end
   end
 

@@ -59,11 +59,11 @@ module bsw_formal_l2_stamp (
   always @(*) begin
     if (rst_n && rsp_push) begin
       if (push_kind == BSW_FILL_RETRY) begin
-        assert (start_lag <= 8'd1);
-        assert ((miss_lead != 8'd0) && !miss_lead[BSW_SEQ_W-1]);
+        p_retry_started : assert (start_lag <= 8'd1);
+        p_retry_newer : assert ((miss_lead != 8'd0) && !miss_lead[BSW_SEQ_W-1]);
       end else begin
-        assert (finish_lag <= 8'd1);
-        assert (miss_lead <= 8'd128);
+        p_answer_finished : assert (finish_lag <= 8'd1);
+        p_answer_not_older : assert (miss_lead <= 8'd128);
       end
     end
   end

@@ -57,12 +57,13 @@ module bsw_formal_mshr_stamp (
   always @(*) begin
     if (rst_n) begin
       if (mshr_rsp_valid && !held_q) begin
+        p_answer_stamp :
         assert ((answer_seq == taken_seq_q) ||
                 ((answer_kind == BSW_FILL_RETRY) && (answer_seq == last_seq_q)));
       end
       if (mshr_fill_valid) begin
-        assert (walk_rsp_valid && walk_rsp_ready);
-        assert (mshr_fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] == walk_seq);
+        p_install_taken : assert (walk_rsp_valid && walk_rsp_ready);
+        p_install_stamp : assert (mshr_fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] == walk_seq);
       end
     end
   end

@@ -125,9 +125,10 @@ module bsw_formal_pwc_fence #(
   // Check the removal and the dropped installs
   always @(*) begin
     if (rst_n) begin
-      assert ((vs_valid & vs_stale_q) == {PWC_ENTRIES{1'b0}});
-      assert ((gnode_valid & gnode_stale_q) == {PWC_ENTRIES{1'b0}});
-      assert ((gleaf_valid & gleaf_stale_q) == {PWC_ENTRIES{1'b0}});
+      p_vs_removed : assert ((vs_valid & vs_stale_q) == {PWC_ENTRIES{1'b0}});
+      p_gnode_removed : assert ((gnode_valid & gnode_stale_q) == {PWC_ENTRIES{1'b0}});
+      p_gleaf_removed : assert ((gleaf_valid & gleaf_stale_q) == {PWC_ENTRIES{1'b0}});
+      p_install_dropped :
       assert (!(sf_start_valid || start_q) || !(vs_fire || gnode_fire || gleaf_fire));
     end
   end

@@ -165,12 +165,13 @@ module bsw_formal_walk_fence #(
   // Check the stamps and the marked walk
   always @(*) begin
     if (rst_n) begin
-      assert (eng_idle[0] || sf_finish_valid || (eng_seq == sf_seq));
-      assert (!(walk_rsp_valid && out_loaded_q) || (out_seq == sf_seq));
+      p_engine_stamp : assert (eng_idle[0] || sf_finish_valid || (eng_seq == sf_seq));
+      p_load_stamp : assert (!(walk_rsp_valid && out_loaded_q) || (out_seq == sf_seq));
       if (walk_rsp_valid && (out_kind != BSW_FILL_RETRY)) begin
-        assert (!out_mark_q || (out_seq == watch_seq - 1'b1));
-        assert (!out_found_q || walk_rsp_msg[NOCACHE_BIT]);
+        p_marked_stamp : assert (!out_mark_q || (out_seq == watch_seq - 1'b1));
+        p_marked_nocache : assert (!out_found_q || walk_rsp_msg[NOCACHE_BIT]);
       end
+      p_marked_install :
       assert (!(pwc_install_valid || pwc_gnode_install_valid || pwc_gleaf_install_valid) ||
               !install_mark_q);
     end
@@ -191,7 +192,9 @@ module bsw_formal_walk_fence #(
   end
 
   always @(*) begin
-    if (rst_n && held_q) assert (walk_rsp_valid && (walk_rsp_msg == held_msg_q));
+    if (rst_n && held_q) begin
+      p_held_stable : assert (walk_rsp_valid && (walk_rsp_msg == held_msg_q));
+    end
   end
 
 `ifdef BSW_CHECK_LEMMA

@@ -1,0 +1,43 @@
+// L2 fence removal formal check binding
+`default_nettype none
+
+bind bsw_l2 bsw_formal_l2_fenced #(
+    .L2_ROWS(L2_ROWS),
+    .L2_WAYS(L2_WAYS),
+    .L2_CAM (L2_CAM)
+) u_formal_l2_fenced (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sf_start_valid (sf_start_valid),
+    .sf_finish_valid(sf_finish_valid),
+    .sf_msg         (sf_msg),
+    .p1_valid       (p1_valid),
+    .p1_op          (p1_op),
+    .p1_seq         (p1_seq),
+    .p3_valid       (p3_valid),
+    .p3_op          (p3_op),
+    .p3_miss        (p3_miss),
+    .sa_commit_p3   (sa_commit_p3),
+    .cam_commit_p3  (cam_commit_p3),
+    .sa_valid       (u_sa.ent_valid),
+    .sa_virt        (u_sa.ent_virt),
+    .cam_valid      (u_cam.cam_valid),
+    .cam_data       (u_cam.cam_data),
+    .sa_write       (u_sa.ram_write),
+    .sa_write_bank  (u_sa.p3_bank),
+    .sa_write_row   (u_sa.p3_row),
+    .sa_write_way   (u_sa.p3_victim),
+    .cam_write      (u_cam.commit_set),
+    .fence_started  (u_fence.fence_started),
+    .fence_state    (u_fence.fence_state),
+    .fence_cur      (u_fence.fence_cur),
+    .fence_hist     (u_fence.fence_hist),
+    .old_live       (u_fence.old_live),
+    .old_whole      (u_fence.old_whole),
+    .old_virt       (u_fence.old_virt),
+    .old_by_asid    (u_fence.old_by_asid),
+    .old_all_vmid   (u_fence.old_all_vmid),
+    .old_vhash      (u_fence.old_vhash)
+);
+
+`default_nettype wire
