@@ -1444,7 +1444,8 @@ acknowledgment, a fill whose walk may have read the page tables before the
 fence is dropped, and a covered fill of a request from before the fence
 answers its request without being installed. This rests on the slice, which
 must stamp every fill with the count of the last fence it had applied when
-the walk began. That is checked only in simulation, by the scoreboard.
+the walk began. The slice's part is proved unit by unit (see `Slice fence
+proofs`_) and checked as a whole only in simulation, by the scoreboard.
 
 Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
@@ -1473,6 +1474,196 @@ cycles after reset, that is up to three requests and their misses. A fence
 stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
+
+Slice fence proofs
+~~~~~~~~~~~~~~~~~~
+
+The slice's side of the fence protocol is proved on the units of one slice,
+each at the size it has inside ``bsw_top_formal``: one hart, one walk engine,
+two MSHR entries, L2 banks of 16 rows by two ways, two CAM entries and two
+entries in each walk cache. The tasks are in ``formal/slice_fence.sby``. Each
+task reads one unit and binds its checker from ``rtl/formal``. The outputs of
+the other units are free inputs, except where the assumption table below
+constrains them. The watched fence is a free constant sequence number, so a
+proof covers every fence. Where a property speaks of a fence that covers an
+entry, a walk or a fill, the checker decides coverage from the fence message
+and the stored context, by the coverage table of the interface specification
+(Fences, Forms and coverage), and not from the design's own compare logic.
+
+.. list-table:: Slice fence properties
+   :header-rows: 1
+   :widths: 40 16 14 12 18
+
+   * - Property
+     - Unit and size
+     - Task
+     - Engine
+     - Proof
+   * - The sequencer applies fences one at a time in sequence order. The
+       finished count equals the number of acknowledgments, and the started
+       count is one ahead of it exactly while a fence is in progress. A fence
+       starts with the number after the finished count, a start and a finish
+       never share a cycle, a finish comes two cycles or more after its
+       start, and ``sf_msg`` is stable from start to finish. The queue never
+       overflows and no acknowledgment precedes its fence.
+     - ``bsw_l2_fence``
+     - ``slice_fence seq``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - A busy walk engine carries the finished count as its stamp. A result
+       loaded into the output register carries the finished count of the
+       cycle after the load and does not change while it is held. A walk that
+       is in its engine when a covering fence without an address or ASID
+       starts is answered as RETRY, or carries the number just before that
+       fence. In the second case NOCACHE is set unless the result left the
+       engine in the start cycle. Such a walk writes nothing into the walk
+       caches after the start.
+     - ``bsw_walk``, one engine
+     - ``slice_fence walk``
+     - smtbmc, yices
+     - k-induction, depth 2
+   * - Every walk-cache entry that a fence covers when it starts is invalid
+       from the next cycle until it is written again. No install is written
+       in the start cycle or the cycle after it. A VS-stage or single-stage
+       non-leaf entry is covered by a fence without an address that matches
+       its V bit, VMID and ASID, and by every HFENCE.GVMA of its VMID. A
+       G-stage non-leaf entry is covered by HFENCE.GVMA without an address
+       of its VMID, and a G-stage leaf by HFENCE.GVMA of its VMID whose
+       address, if it has one, falls in the leaf's page.
+     - ``bsw_pwc``, two entries in each cache
+     - ``slice_fence pwc``
+     - smtbmc, yices
+     - k-induction, depth 2
+   * - Every hit or fault that the L2 pipeline queues carries a finished
+       count at most one fence behind the current one and not older than its
+       miss. Every RETRY carries a started count at most one behind the
+       current one and newer than its miss.
+     - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
+     - ``slice_fence l2``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - When a fence without an address or ASID finishes, no CAM entry that it
+       covered at its start is still valid unless written again. The same
+       holds for bank entries when the fence covers a whole V=0 or V=1 space
+       (SFENCE.VMA with both operands ``x0``, HFENCE.GVMA with both operands
+       ``x0``). A fill stamped before a fence without an address or ASID that
+       covers its context is not installed if the fence started by the fill's
+       P2 cycle, while the fill's stamp is at most 120 fences behind the last
+       fence started.
+     - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
+     - ``slice_fence l2fence``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - Every answer carries the stamp of the last walk result taken, or is a
+       RETRY with the finished count of the cycle before it is shown. Every
+       result sent to the L2 for install is the walk result taken in that
+       cycle, with its stamp.
+     - ``bsw_mshr``, 2 entries
+     - ``slice_fence mshr``
+     - smtbmc, yices
+     - k-induction, depth 2
+
+The walk, L2 and sequencer proofs need strengthening invariants, which are
+asserted and proved in the same task. They relate the sequencer queue to the
+numbers in flight, the watched fence to the started count, the filter
+history and the short forms of old fences, and a marked walk to its engine's
+state and stored context.
+
+.. list-table:: Assumptions of the slice fence proofs
+   :header-rows: 1
+   :widths: 52 20 28
+
+   * - Assumption
+     - Tasks
+     - Source
+   * - Fences arrive in sequence order from 1, and a fence is broadcast only
+       while fewer than four are unacknowledged.
+     - ``seq``, ``l2``, ``l2fence``, ``slice``, ``join``
+     - Shootdown side of the fence contract
+   * - No fence is broadcast in the cycle after the slice raises ``aged``.
+     - ``slice``, ``join``
+     - Shootdown side of the fence contract
+   * - A miss carries a count no newer than the last fence broadcast and at
+       most 70 older, and no other miss with its ID is open at the slice.
+     - ``slice``, ``join``
+     - Network side of the slice contract
+   * - The fence events inside the slice follow the sequencer rules of the
+       first row.
+     - ``walk``
+     - Proved by ``seq``
+
+The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
+task is free, which includes page-table data, walk-cache hits and memory
+responses.
+
+The stamp rule rests on these rows as follows. A fill leaves the slice from the L2
+response queue, which holds the L2's own answers and the MSHR's answers. An
+L2 answer carries a count of its P1 or P2 cycle, and an MSHR answer carries
+the stamp of a walk result or the count of the cycle it is sent. A walk
+result carries the finished count of the cycle it leaves its engine, which
+is the count of the last fence applied when its walk began or the number of
+a later fence that was judged not to cover it. A miss that joined a held walk
+result takes the result's stamp, which is older than the miss's own count
+when fences of other contexts have finished while the result was held. The
+L1 proofs constrain every fill to be no older than its miss (the slice
+constraints of ``rtl/formal/bsw_formal_l1.sv``), so they do not cover this
+case.
+
+For a fence without an address or ASID, the acknowledgment rows combine as
+follows. The L2 and walk-cache entries that the fence covered are gone by its
+finish. A walk in flight at its start is abandoned with RETRY at the finish or
+leaves with a stamp before the fence. A fill with a stamp before the fence is
+not installed in the L2, and the L1 drops it by rule 1.
+
+The proofs leave out by-address fences and fences with an ASID for walks and
+bank entries, bank entries of one VMID (the bank flops keep only hashes of
+the VMID and ASID), the transit of stamps through the response queue, the
+fill queue and the park buffer, the MSHR's mark on a held result, and the
+bound of 77 fences on the age of a stamp. These are checked in simulation
+only.
+
+Two tasks of ``formal/slice_fence.sby`` run on the whole slice outside
+``make formal``. You run them with ``cd formal && sby -f slice_fence.sby
+slice`` (or ``join``). The ``slice`` task checks, bounded, that no fill is
+ahead of the started count or 96 fences or more behind it. The ``join`` task
+is a cover of a non-RETRY fill that is older than the miss it answers. It
+needs a walk result held behind a busy MSHR, and it has not been reached.
+
+.. list-table:: Slice fence results
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Task
+     - Time
+     - Result
+   * - ``slice_fence seq``
+     - 12 s to 20 s
+     - Proved
+   * - ``slice_fence walk``
+     - 5 s to 14 s
+     - Proved
+   * - ``slice_fence pwc``
+     - 2 s
+     - Proved
+   * - ``slice_fence l2``
+     - 24 s to 38 s
+     - Proved
+   * - ``slice_fence l2fence``
+     - 80 s to 94 s
+     - Proved
+   * - ``slice_fence mshr``
+     - 1 s
+     - Proved
+   * - ``slice_fence slice``
+     - 521 s
+     - No failure in the first 20 cycles after reset (bounded, not a proof)
+   * - ``slice_fence join``
+     - Stopped after 7 minutes
+     - Not reached in 13 cycles, undecided
+
+The times were measured one task at a time on the shared machine, with a load
+average between 8 and 14. The six proved tasks are in ``make formal`` and add
+about 2 minutes 20 seconds when they run one after another.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
