@@ -31,6 +31,10 @@ proofs=(
   "slice_fence.sby l2"
   "slice_fence.sby l2fence"
   "slice_fence.sby mshr"
+  "shoot.sby fence"
+  "shoot.sby reach"
+  "shoot.sby harts"
+  "shoot.sby harts_reach"
 )
 
 mkdir -p "$work"

@@ -13,6 +13,8 @@ rtl/sva/bsw_pwc_sva.sv
 rtl/sva/bsw_bind_walk.sv
 rtl/sva/bsw_shoot_sva.sv
 rtl/sva/bsw_bind_shoot.sv
+rtl/sva/bsw_contract_fence.sv
+rtl/sva/bsw_bind_contract_fence.sv
 rtl/sva/bsw_top_sva.sv
 rtl/sva/bsw_bind_top.sv
 rtl/sva/bsw_age_sva.sv
@@ -28,3 +30,5 @@ rtl/sva/bsw_formal_twin_pwc_leaf.sv
 rtl/sva/bsw_formal_twins.sv
 rtl/sva/bsw_formal_twin_top.sv
 rtl/sva/bsw_formal_twin_bind_top.sv
+rtl/sva/bsw_formal_twin_shoot.sv
+rtl/sva/bsw_formal_twin_bind_shoot.sv
