@@ -1672,6 +1672,7 @@ needs a walk result held behind a busy MSHR, and it has not been reached.
 The times were measured one task at a time on the shared machine, with a load
 average between 8 and 14. The six proved tasks are in ``make formal`` and add
 about 2 minutes 20 seconds when they run one after another.
+
 Shootdown proof
 ~~~~~~~~~~~~~~~
 
