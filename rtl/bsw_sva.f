@@ -2,6 +2,8 @@ rtl/sva/bsw_l1_sva.sv
 rtl/sva/bsw_bind_l1.sv
 rtl/sva/bsw_net_sva.sv
 rtl/sva/bsw_bind_net.sv
+rtl/sva/bsw_contract_slice.sv
+rtl/sva/bsw_bind_contract_slice.sv
 rtl/sva/bsw_l2_sva.sv
 rtl/sva/bsw_mshr_sva.sv
 rtl/sva/bsw_bind_l2.sv
@@ -19,6 +21,8 @@ rtl/sva/bsw_top_sva.sv
 rtl/sva/bsw_bind_top.sv
 rtl/sva/bsw_age_sva.sv
 rtl/sva/bsw_bind_age.sv
+rtl/sva/bsw_contract_mem.sv
+rtl/sva/bsw_bind_contract_mem.sv
 rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_formal_twin_l1_env.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
@@ -32,3 +36,7 @@ rtl/sva/bsw_formal_twin_top.sv
 rtl/sva/bsw_formal_twin_bind_top.sv
 rtl/sva/bsw_formal_twin_shoot.sv
 rtl/sva/bsw_formal_twin_bind_shoot.sv
+rtl/sva/bsw_formal_twin_slice_l2.sv
+rtl/sva/bsw_formal_twin_slice_mshr.sv
+rtl/sva/bsw_formal_twin_slice_walk.sv
+rtl/sva/bsw_formal_twin_bind_slice.sv
