@@ -1477,6 +1477,41 @@ its log is next to that folder.
      - ``slice_once mem``
      - smtbmc, yices
      - k-induction, depth 2
+   * - Every miss that the network presents to a slice was taken from an L1
+       and has not been presented to a slice since, goes to its home slice
+       and keeps its stamp. The watched miss arrives with its whole message
+       unchanged. Every fill presented to an L1 was taken from a slice and
+       has not been presented since, names an open miss of that L1 and lies
+       in the L1's count window. The watched fill arrives unchanged. The
+       network sides of the L1 and slice contracts hold at every port, in
+       this task and in the other network tasks.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net once``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
+   * - ``miss_aged`` is high in the cycle after a miss presented by an L1 or
+       held in the network is 64 to 127 fences behind the last number
+       broadcast, and high only in the cycle after some such miss is at
+       least 64 fences behind it, modulo 256.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net aged``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
+   * - ``miss_aged`` is high exactly in the cycle after a miss presented by
+       an L1 or held in the network is 64 to 127 fences behind the last
+       number broadcast, and every miss held in the network is less than 100
+       fences behind the last fence broadcast.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net exact``
+     - smtbmc, bitwuzla
+     - k-induction, depth 4
+   * - A miss is taken by its home slice at most 3 cycles after an L1 hands
+       it over, if that slice's ``miss_ready`` is high meanwhile, and a fill
+       reaches its L1 at most 2 cycles after a slice hands it over.
+     - ``bsw_net``, 2 L1s, 2 slices
+     - ``net bound``
+     - smtbmc, bitwuzla
+     - k-induction, depth 6
 
 In an L1, the fence invariant of the requirements follows from the four
 fence rows together. Entries that the fence covered are gone at its
@@ -1515,6 +1550,72 @@ cycles after reset, that is up to three requests and their misses. A fence
 stream or repeated retries can delay an answer far beyond any depth a bounded
 check reaches, so the bound as a whole is checked only in simulation, by
 ``a_answer_bound``.
+
+The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
+the formal size. The checker places the contract checker ``bsw_contract_l1``
+on each L1 port and ``bsw_contract_slice`` on each slice port, with the
+network side of both asserted and the other side assumed, and drives one
+fence broadcast to all of them. The table lists every assumption.
+
+.. list-table:: Assumptions of the network proofs
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Source
+     - Name
+     - Rule
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_stable``
+     - A presented fill stays presented and unchanged until it is taken.
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_open``
+     - A fill names a miss that is open at that slice.
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_count``
+     - The fill's count is at most four fences ahead of the last fence
+       broadcast, counted from the miss's stamp, and that fence is less than
+       ``124 - NUM_SLICES`` fences past the stamp.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_stable``
+     - A presented miss stays presented and unchanged until it is taken.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_index``
+     - A miss names its own L1.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_fresh``
+     - A miss uses no slot whose fill the L1 has not received.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_stamp``
+     - A presented miss is less than 96 fences behind the last fence
+       broadcast.
+   * - Checker, shootdown side
+     - Fence order
+     - Each fence broadcast carries the number after the previous one.
+   * - Checker, shootdown side, ``net exact`` only
+     - Next number
+     - ``fence_next_seq`` is one past the last fence broadcast, counting a
+       fence broadcast in the same cycle.
+   * - Checker, shootdown side, ``net exact`` only
+     - Aged hold
+     - No fence is broadcast two cycles after ``miss_aged`` is high.
+   * - Checker, ``net bound`` only
+     - Ready
+     - The home slice's ``miss_ready`` is high from the cycle in which the
+       watched miss is taken until the slice takes it.
+
+In ``net aged`` the input ``fence_next_seq`` is free in every cycle, so that
+proof does not depend on the shootdown unit. ``net exact`` adds the two rules
+of the shootdown unit above and shows that no stamp held in the network
+comes near a wrap, so a number ahead of the count is never flagged. One miss ID is watched. It is a
+free constant, so the proofs cover every ID. The checker follows every ID
+through the network with one bit for the miss path and one for the fill
+path, and the lemmas state where each open ID is. An ID open at its L1 is in
+exactly one of the miss path, a slice and the fill path, and within a path
+in exactly one skid register, buffer entry or fill register, with the stamp
+recorded at its L1. A skid register holds a miss of its own L1 for its home
+slice. A fill skid register is first in its L1's round robin, so it waits one
+cycle at the most. The bound task needs depth 6 because a miss that meets a
+full buffer and a lost round robin stays in the network for three cycles.
 
 Slice fence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2388,14 +2489,26 @@ core obeys them.
    * - Walk-cache ports
      - None. Every input is free.
      - None needed
+   * - Network miss and fill ports
+     - The L1 side of ``bsw_contract_l1`` and the slice side of
+       ``bsw_contract_slice``
+     - The contract checkers, bound with both sides asserted
+   * - Network fence inputs
+     - Each fence carries the number after the previous one.
+       ``fence_next_seq`` is one past the last fence broadcast, and no
+       fence is broadcast two cycles after ``miss_aged`` is high (``net
+       exact`` only).
+     - ``a_env_fence_seq``, and ``a_aged_hold`` with ``a_aged`` in
+       ``bsw_shoot_sva``. ``fence_next_seq`` is compared with the broadcast
+       only through ``a_twin_net_aged``.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
 
 Every proved property has a concurrent SVA twin that runs in Verilator. The
 new twins are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
-``rtl/sva/bsw_formal_twins.sv`` and ``rtl/sva/bsw_formal_twin_bind_top.sv``,
-which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
+``rtl/sva/bsw_formal_twins.sv``, ``rtl/sva/bsw_formal_twin_bind_top.sv`` and
+``rtl/sva/bsw_formal_twin_bind_net.sv``, which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
 their checkers one by one and do not bind them.
 
 .. list-table::
@@ -2467,6 +2580,17 @@ their checkers one by one and do not bind them.
      - The contract checkers themselves, bound on every slice with both sides
        asserted by ``rtl/sva/bsw_bind_contract_mem.sv`` and
        ``rtl/sva/bsw_bind_contract_fence.sv``
+   * - Network delivery and the network sides of the L1 and slice
+       contracts
+     - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
+       ``bsw_formal_twin_net``, which follow every ID, and the contract
+       checkers themselves, bound at every L1 and slice with both sides
+       asserted
+   * - Network age flag
+     - ``a_twin_net_aged`` (the exact form of ``net exact``)
+   * - Network bounds
+     - ``a_twin_net_miss_bound`` and ``a_twin_net_fill_bound``, with the
+       bounds ``NUM_L1 + 1`` and ``NUM_SLICES`` of the simulated build
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,
@@ -2520,6 +2644,14 @@ The shootdown tasks were timed with ``sby`` alone, two at a time, not in a
 full ``make formal``, under a load of about 12 to 14. ``shoot fence`` took 9
 to 26 s over several runs, ``shoot harts`` 31 to 58 s, and the two cover
 tasks 10 to 19 s, model build included.
+
+The network tasks were added later and timed on their own with ``sby -f
+net.sby <task>``, one or two at a time under a load of about 12. ``net
+once`` took 42 s, ``net aged`` 52 s, ``net exact`` 59 s and ``net bound``
+53 s. With yices in place of
+bitwuzla, the induction step of ``net once`` alone took 4 minutes 55 seconds.
+The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
+of 1, a bounded run of the same task finds a counterexample at step 7.
 
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
@@ -2683,6 +2815,17 @@ not in the design.
    * - The done of a retiring fence pulses on every hart except its own
      - ``shoot harts``
      - Induction fails
+   * - A miss skid register is loaded again while it is full
+     - ``net once``
+     - Induction fails, counterexample at step 5 in a bounded run
+   * - A fill of slice 1 counts as taken when the fill of slice 0 wins an
+       L1's round robin, not when its own does
+     - ``net once``
+     - Induction fails, counterexample at step 5 in a bounded run
+   * - The tail entry of a slice buffer is left out of the age check
+     - ``net aged``, ``net exact``
+     - Induction fails in ``net aged``, counterexample at step 5 in a
+       bounded run of either task
 
 "Induction fails" means that the base case within the proof depth passed
 but the induction step did not. Like a counterexample or a time-out, it

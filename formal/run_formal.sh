@@ -40,6 +40,10 @@ proofs=(
   "slice_once.sby mshr"
   "slice_once.sby walk"
   "slice_once.sby mem"
+  "net.sby once"
+  "net.sby aged"
+  "net.sby exact"
+  "net.sby bound"
 )
 
 mkdir -p "$work"

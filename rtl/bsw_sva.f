@@ -25,6 +25,8 @@ rtl/sva/bsw_contract_mem.sv
 rtl/sva/bsw_bind_contract_mem.sv
 rtl/sva/bsw_formal_twin_l1_array.sv
 rtl/sva/bsw_formal_twin_l1_env.sv
+rtl/sva/bsw_contract_l1.sv
+rtl/sva/bsw_bind_contract_l1.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
 rtl/sva/bsw_formal_twin_l2_cam.sv
 rtl/sva/bsw_formal_twin_l2_sa.sv
@@ -40,3 +42,5 @@ rtl/sva/bsw_formal_twin_slice_l2.sv
 rtl/sva/bsw_formal_twin_slice_mshr.sv
 rtl/sva/bsw_formal_twin_slice_walk.sv
 rtl/sva/bsw_formal_twin_bind_slice.sv
+rtl/sva/bsw_formal_twin_net.sv
+rtl/sva/bsw_formal_twin_bind_net.sv
