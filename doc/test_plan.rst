@@ -1718,21 +1718,35 @@ state and stored context.
    * - Assumption
      - Tasks
      - Source
-   * - Fences arrive in sequence order from 1, and a fence is broadcast only
-       while fewer than four are unacknowledged.
-     - ``seq``, ``l2``, ``l2fence``, ``slice``, ``join``
-     - Shootdown side of the fence contract
-   * - No fence is broadcast in the cycle after the slice raises ``aged``.
-     - ``slice``, ``join``
-     - Shootdown side of the fence contract
-   * - A miss carries a count no newer than the last fence broadcast and at
-       most 70 older, and no other miss with its ID is open at the slice.
-     - ``slice``, ``join``
-     - Network side of the slice contract
+   * - Fences arrive in sequence order from 1 (``p_seq_next``), and a fence
+       is broadcast only while fewer than four are unacknowledged
+       (``p_open_limit``).
+     - ``seq``, ``l2``, ``l2fence``, ``slice``
+     - ``bsw_contract_fence``, shootdown side
+   * - No fence is broadcast two cycles after the slice raises ``aged``
+       (``p_aged_stop``), and the A/D hold rules (``p_hold_bcast``,
+       ``p_hold_idle``).
+     - ``slice``
+     - ``bsw_contract_fence``, shootdown side
+   * - The network side of the slice contract (``p_miss_stable``,
+       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``).
+     - ``slice``
+     - ``bsw_contract_slice``, network side
+   * - The memory side of the memory contract.
+     - ``slice``
+     - ``bsw_contract_mem``, memory side
+   * - A miss carries a count at most 70 fences behind the last fence
+       broadcast.
+     - ``slice``
+     - The slice checker, since no contract states it
    * - The fence events inside the slice follow the sequencer rules of the
        first row.
      - ``walk``
      - Proved by ``seq``
+
+The tasks that read the fence contract assert its target side
+(``p_ack_open``). Task ``slice`` also asserts the slice sides of the slice and
+memory contracts, bounded only.
 
 The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
 task is free, which includes page-table data, walk-cache hits and memory
@@ -1747,9 +1761,11 @@ is the count of the last fence applied when its walk began or the number of
 a later fence that was judged not to cover it. A miss that joined a held walk
 result takes the result's stamp, which is older than the miss's own count
 when fences of other contexts have finished while the result was held. The
-L1 proofs constrain every fill to be no older than its miss (the slice
-constraints of ``rtl/formal/bsw_formal_l1.sv``), so they do not cover this
-case.
+slice unit test ``test_join_waiting_result`` (``dv/unit/slice/test_slice.py``)
+shows such fills one, eight and nine fences older than their misses. Such a
+fill breaks ``p_fill_count`` of ``bsw_contract_slice``, whose window starts at
+the miss's stamp, and the slice constraints of ``rtl/formal/bsw_formal_l1.sv``
+take the same window, so the L1 proofs do not cover it.
 
 For a fence without an address or ASID, the acknowledgment rows combine as
 follows. The L2 and walk-cache entries that the fence covered are gone by its
@@ -1764,12 +1780,10 @@ fill queue and the park buffer, the MSHR's mark on a held result, and the
 bound of 77 fences on the age of a stamp. These are checked in simulation
 only.
 
-Two tasks of ``formal/slice_fence.sby`` run on the whole slice outside
-``make formal``. You run them with ``cd formal && sby -f slice_fence.sby
-slice`` (or ``join``). The ``slice`` task checks, bounded, that no fill is
-ahead of the started count or 96 fences or more behind it. The ``join`` task
-is a cover of a non-RETRY fill that is older than the miss it answers. It
-needs a walk result held behind a busy MSHR, and it has not been reached.
+Task ``slice`` runs on the whole slice outside ``make formal``. You run it
+with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
+no fill is ahead of the started count or 96 fences or more behind it, with
+the sequencer checker bound in.
 
 .. list-table:: Slice fence results
    :header-rows: 1
@@ -1791,7 +1805,7 @@ needs a walk result held behind a busy MSHR, and it has not been reached.
      - 24 s to 38 s
      - Proved
    * - ``slice_fence l2fence``
-     - 80 s to 94 s
+     - 80 s to 163 s
      - Proved
    * - ``slice_fence mshr``
      - 1 s
@@ -1799,13 +1813,12 @@ needs a walk result held behind a busy MSHR, and it has not been reached.
    * - ``slice_fence slice``
      - 521 s
      - No failure in the first 20 cycles after reset (bounded, not a proof)
-   * - ``slice_fence join``
-     - Stopped after 7 minutes
-     - Not reached in 13 cycles, undecided
 
 The times were measured one task at a time on the shared machine, with a load
 average between 8 and 14. The six proved tasks are in ``make formal`` and add
-about 2 minutes 20 seconds when they run one after another.
+about 2 minutes 20 seconds when they run one after another. Task ``l2fence``
+has its own limit of 400 s in the script, because it took up to 163 s while
+another proof ran beside it.
 
 Shootdown proof
 ~~~~~~~~~~~~~~~

@@ -30,7 +30,7 @@ proofs=(
   "slice_fence.sby walk"
   "slice_fence.sby pwc"
   "slice_fence.sby l2"
-  "slice_fence.sby l2fence"
+  "slice_fence.sby l2fence 400"
   "slice_fence.sby mshr"
   "shoot.sby fence"
   "shoot.sby reach"

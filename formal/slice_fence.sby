@@ -6,7 +6,6 @@ l2
 l2fence
 mshr
 slice
-join
 
 [options]
 seq: mode prove
@@ -23,8 +22,6 @@ l2fence: depth 3
 mshr: depth 2
 slice: mode bmc
 slice: depth 20
-join: mode cover
-join: depth 40
 
 [engines]
 seq: smtbmc yices
@@ -34,13 +31,12 @@ l2: smtbmc yices
 l2fence: smtbmc yices
 mshr: smtbmc yices
 slice: smtbmc bitwuzla
-join: smtbmc yices
 
 [script]
 read_verilog -formal rtl/formal/bsw_formal_anyconst.v
 seq: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include --top bsw_l2_fence \
 seq:   rtl/common/bsw_fifo.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_fence.v \
-seq:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv
+seq:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv
 walk: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_WALK=1 --top bsw_walk \
 walk:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
 walk:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
@@ -53,7 +49,7 @@ l2:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
 l2:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
 l2:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
 l2:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
-l2:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 l2:   rtl/formal/bsw_formal_l2_stamp.sv rtl/formal/bsw_formal_bind_l2_stamp.sv
 mshr: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G MSHR_ENTRIES=2 --top bsw_mshr \
 mshr:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_miss.v rtl/mshr/bsw_mshr.v \
@@ -63,7 +59,7 @@ l2fence:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
 l2fence:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
 l2fence:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
 l2fence:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
-l2fence:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2fence:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 l2fence:   rtl/formal/bsw_formal_l2_fenced.sv rtl/formal/bsw_formal_bind_l2_fenced.sv
 slice: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
 slice:   -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
@@ -74,19 +70,9 @@ slice:   rtl/mshr/bsw_mshr.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v r
 slice:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
 slice:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v \
 slice:   rtl/mem/bsw_mem.v rtl/slice/bsw_slice.v \
-slice:   rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+slice:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+slice:   rtl/sva/bsw_contract_slice.sv rtl/sva/bsw_contract_mem.sv \
 slice:   rtl/formal/bsw_formal_slice_fence.sv rtl/formal/bsw_formal_bind_slice_fence.sv
-join:  read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
-join:    -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
-join:    rtl/common/bsw_fifo.v rtl/common/bsw_rr_arb.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v \
-join:    rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v \
-join:    rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
-join:    rtl/mshr/bsw_mshr.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
-join:    rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
-join:    rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v \
-join:    rtl/mem/bsw_mem.v rtl/slice/bsw_slice.v \
-join:    rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
-join:    rtl/formal/bsw_formal_slice_fence.sv rtl/formal/bsw_formal_bind_slice_fence.sv
 seq: prep -top bsw_l2_fence
 walk: prep -top bsw_walk
 pwc: prep -top bsw_pwc
@@ -94,7 +80,6 @@ l2: prep -top bsw_l2
 l2fence: prep -top bsw_l2
 mshr: prep -top bsw_mshr
 slice: prep -top bsw_slice
-join: prep -top bsw_slice
 memory_map
 opt -fast
 

@@ -36,36 +36,42 @@ module bsw_formal_l2_fence (
     if (!started) assume (!rst_n);
   end
 
-  // Count broadcast and acknowledged fences
-  reg  [ BSW_SEQ_W-1:0] sent_seq_q;
-  reg  [ BSW_SEQ_W-1:0] acked_seq_q;
+  // Fence contract, target side asserted
+  wire [BSW_SEQ_W-1:0] sent_seq;
+  wire [          2:0] open_count;
+  wire [BSW_SEQ_W-1:0] acked_seq;
+
+  bsw_contract_fence #(
+      .SHOOT_ASSERT (0),
+      .TARGET_ASSERT(1),
+      .SLICE        (0)
+  ) u_contract_fence (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fence_valid(fence_valid),
+      .fence_msg  (fence_msg),
+      .fence_ack  (fence_ack),
+      .aged       (1'b0),
+      .ac_hold    (1'b1),
+      .ac_issued  (1'b0),
+      .ac_waiting (1'b0),
+      .last_seq   (sent_seq),
+      .open_count (open_count),
+      .acked_seq  (acked_seq)
+  );
+
+  // Remember the message of the fence in progress
   reg                   start_q;
   reg  [BSW_FMSG_W-1:0] start_msg_q;
-
-  wire [ BSW_SEQ_W-1:0] fence_seq = fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
-  wire [ BSW_SEQ_W-1:0] open_count = sent_seq_q - acked_seq_q;
   wire [ BSW_SEQ_W-1:0] sf_msg_seq = sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_seq_q  <= {BSW_SEQ_W{1'b0}};
-      acked_seq_q <= {BSW_SEQ_W{1'b0}};
       start_q     <= 1'b0;
       start_msg_q <= {BSW_FMSG_W{1'b0}};
     end else begin
-      if (fence_valid) sent_seq_q <= fence_seq;
-      if (fence_ack) acked_seq_q <= acked_seq_q + 1'b1;
       start_q <= sf_start_valid;
       if (sf_start_valid) start_msg_q <= sf_msg;
-    end
-  end
-
-  // Constrain the shootdown unit
-  // Fences arrive in sequence order from 1, and at most four are broadcast and not acknowledged.
-  always @(*) begin
-    if (rst_n && fence_valid) begin
-      assume (fence_seq == sent_seq_q + 1'b1);
-      assume (open_count < BSW_L2_FENCE_DEPTH);
     end
   end
 
@@ -73,8 +79,7 @@ module bsw_formal_l2_fence (
   always @(*) begin
     if (rst_n) begin
       p_no_overflow : assert (!fence_valid || !queue_full);
-      p_ack_open : assert (!fence_ack || (open_count != 0));
-      p_finished_count : assert (sf_seq == acked_seq_q + fence_ack);
+      p_finished_count : assert (sf_seq == acked_seq + fence_ack);
       p_started_count : assert (fence_started == sf_seq + fence_busy);
       p_start_next : assert (!sf_start_valid || (sf_msg_seq == sf_seq + 1'b1));
       p_start_finish_apart : assert (!(sf_start_valid && sf_finish_valid));
@@ -100,9 +105,9 @@ module bsw_formal_l2_fence (
   always @(*) begin
     if (rst_n) begin
       assert (open_count == queue_count + fence_busy + fence_ack);
-      assert (!fence_busy || (fence_cur == start_msg_q));
-      assert (sent_seq_q == fence_started + queue_count);
       assert (open_count <= BSW_L2_FENCE_DEPTH);
+      assert (!fence_busy || (fence_cur == start_msg_q));
+      assert (sent_seq == fence_started + queue_count);
       assert (queue_write == queue_read + queue_count[1:0]);
       for (k = 0; k < BSW_L2_FENCE_DEPTH; k = k + 1) begin
         if (k < queue_count) begin

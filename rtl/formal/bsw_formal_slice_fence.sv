@@ -14,6 +14,9 @@ module bsw_formal_slice_fence (
     input wire [BSW_FMSG_W-1:0] fence_msg,
     input wire                  fence_ack,
     input wire                  aged,
+    input wire                  ac_hold,
+    input wire                  ac_issued,
+    input wire                  ac_waiting,
     input wire [ BSW_SEQ_W-1:0] fence_started
 );
 
@@ -28,55 +31,69 @@ module bsw_formal_slice_fence (
     if (!started) assume (!rst_n);
   end
 
-  // Follow the broadcast
-  reg  [BSW_SEQ_W-1:0] sent_seq_q;
-  reg                  aged_q;
+  // Fence contract, target side asserted
+  wire [BSW_SEQ_W-1:0] sent_seq;
+  wire [          2:0] open_count;
+  wire [BSW_SEQ_W-1:0] acked_seq;
 
-  wire [BSW_SEQ_W-1:0] fence_seq = fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+  bsw_contract_fence #(
+      .SHOOT_ASSERT (0),
+      .TARGET_ASSERT(1),
+      .SLICE        (1)
+  ) u_contract_fence (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fence_valid(fence_valid),
+      .fence_msg  (fence_msg),
+      .fence_ack  (fence_ack),
+      .aged       (aged),
+      .ac_hold    (ac_hold),
+      .ac_issued  (ac_issued),
+      .ac_waiting (ac_waiting),
+      .last_seq   (sent_seq),
+      .open_count (open_count),
+      .acked_seq  (acked_seq)
+  );
+
+  // Network contract, slice side asserted
+  localparam NUM_IDS = 2 << BSW_SLOT_W;
+
+  wire [          NUM_IDS-1:0] miss_open;
+  wire [NUM_IDS*BSW_SEQ_W-1:0] miss_stamp;
+  wire [        BSW_SEQ_W-1:0] net_fence_seq;
+
+  bsw_contract_slice #(
+      .NUM_L1      (2),
+      .NUM_SLICES  (2),
+      .SLICE_INDEX (0),
+      .NET_ASSERT  (0),
+      .SLICE_ASSERT(1)
+  ) u_contract_slice (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .miss_valid (miss_valid),
+      .miss_ready (miss_ready),
+      .miss_msg   (miss_msg),
+      .fill_valid (fill_valid),
+      .fill_ready (fill_ready),
+      .fill_msg   (fill_msg),
+      .fence_valid(fence_valid),
+      .fence_msg  (fence_msg),
+      .miss_open  (miss_open),
+      .miss_stamp (miss_stamp),
+      .fence_seq  (net_fence_seq)
+  );
+
+  // Limit the age of a miss
+  // No contract bounds the count a miss carries yet. In the cluster the L1 slot reports it as aged
+  // at 64 fences behind, so it is at most 70 behind the last fence broadcast.
   wire [BSW_SEQ_W-1:0] miss_seq = miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
   wire [BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
-  wire [BSW_SEQ_W-1:0] miss_lag = sent_seq_q - miss_seq;
+  wire [BSW_SEQ_W-1:0] miss_lag = sent_seq - miss_seq;
   wire [BSW_SEQ_W-1:0] fill_lag = fence_started - fill_seq;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_seq_q <= {BSW_SEQ_W{1'b0}};
-      aged_q     <= 1'b0;
-    end else begin
-      if (fence_valid) sent_seq_q <= fence_seq;
-      aged_q <= aged;
-    end
-  end
-
-  // Track the open miss IDs
-  localparam IDS = 1 << BSW_MISS_ID_W;
-
-  reg  [          IDS-1:0] id_open_q;
-  wire [BSW_MISS_ID_W-1:0] miss_id = miss_msg[BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
-  wire [BSW_MISS_ID_W-1:0] fill_id = fill_msg[BSW_FILL_ID_LSB+:BSW_MISS_ID_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_open_q <= {IDS{1'b0}};
-    end else begin
-      if (fill_valid && fill_ready) id_open_q[fill_id] <= 1'b0;
-      if (miss_valid && miss_ready) id_open_q[miss_id] <= 1'b1;
-    end
-  end
-
-  // Constrain the shootdown unit and the network
-  // The sequencer checker, bound in the same task, adds the order of the fences and the limit of
-  // four unacknowledged ones. The aged hold stops the broadcast from the cycle after the slice
-  // reports. A miss carries an applied count no newer than the broadcast and at most 70 older, and
-  // its ID has no other miss open at this slice.
   always @(*) begin
-    if (rst_n) begin
-      if (aged_q) assume (!fence_valid);
-      if (miss_valid) begin
-        assume (miss_lag <= 8'd70);
-        assume (!id_open_q[miss_id]);
-      end
-    end
+    if (rst_n && miss_valid) assume (miss_lag <= 8'd70);
   end
 
   // Check the window of every fill
@@ -84,36 +101,6 @@ module bsw_formal_slice_fence (
   always @(*) begin
     if (rst_n && fill_valid) begin
       p_fill_window : assert (fill_lag < 8'd96);
-    end
-  end
-
-  // Show a fill older than its own miss, as a joined miss gets from a held walk result
-  wire [31:0] watch_value;
-  bsw_formal_anyconst u_watch (.value(watch_value));
-  wire [BSW_MISS_ID_W-1:0] watch_id = watch_value[BSW_MISS_ID_W-1:0];
-  reg [BSW_SEQ_W-1:0] watch_miss_seq_q;
-  reg watch_open_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_miss_seq_q <= {BSW_SEQ_W{1'b0}};
-      watch_open_q <= 1'b0;
-    end else if (miss_valid && miss_ready && (miss_id == watch_id)) begin
-      watch_miss_seq_q <= miss_seq;
-      watch_open_q <= 1'b1;
-    end else if (fill_valid && fill_ready && (fill_id == watch_id)) begin
-      watch_open_q <= 1'b0;
-    end
-  end
-
-  wire [BSW_SEQ_W-1:0] watch_behind = watch_miss_seq_q - fill_seq;
-
-  always @(*) begin
-    if (rst_n) begin
-      c_fill_older_than_miss :
-      cover (watch_open_q && fill_valid && (fill_id == watch_id) &&
-             (fill_msg[BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY) && (watch_behind != 8'd0) &&
-             !watch_behind[BSW_SEQ_W-1]);
     end
   end
 
