@@ -1655,11 +1655,13 @@ and the stored context, by the coverage table of the interface specification
    * - A busy walk engine carries the finished count as its stamp. A result
        loaded into the output register carries the finished count of the
        cycle after the load and does not change while it is held. A walk that
-       is in its engine when a covering fence without an address or ASID
-       starts is answered as RETRY, or carries the number just before that
-       fence. In the second case NOCACHE is set unless the result left the
-       engine in the start cycle. Such a walk writes nothing into the walk
-       caches after the start.
+       is in its engine when a covering fence without an address starts is
+       answered as RETRY, or carries the number just before that fence. In
+       the second case NOCACHE is set unless the result left the engine in
+       the start cycle. Such a walk writes nothing into the walk caches after
+       the start. A fence with an ASID is taken to cover a walk that is not
+       global at its start, and a walk that becomes global later is left out
+       of the stamp check.
      - ``bsw_walk``, one engine
      - ``slice_fence walk``
      - smtbmc, yices
@@ -1767,14 +1769,14 @@ fill breaks ``p_fill_count`` of ``bsw_contract_slice``, whose window starts at
 the miss's stamp, and the slice constraints of ``rtl/formal/bsw_formal_l1.sv``
 take the same window, so the L1 proofs do not cover it.
 
-For a fence without an address or ASID, the acknowledgment rows combine as
+For a fence without an address or ASID, the removal rows combine as
 follows. The L2 and walk-cache entries that the fence covered are gone by its
 finish. A walk in flight at its start is abandoned with RETRY at the finish or
 leaves with a stamp before the fence. A fill with a stamp before the fence is
 not installed in the L2, and the L1 drops it by rule 1.
 
-The proofs leave out by-address fences and fences with an ASID for walks and
-bank entries, bank entries of one VMID (the bank flops keep only hashes of
+The proofs leave out by-address fences for walks and bank entries, fences with
+an ASID for bank entries and L2 fills, bank entries of one VMID (the bank flops keep only hashes of
 the VMID and ASID), the transit of stamps through the response queue, the
 fill queue and the park buffer, the MSHR's mark on a held result, and the
 bound of 77 fences on the age of a stamp. These are checked in simulation

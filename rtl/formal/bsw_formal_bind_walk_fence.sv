@@ -28,7 +28,9 @@ bind bsw_walk bsw_formal_walk_fence #(
     .eng_state              (g_engine[0].u_engine.u_step.eng_state),
     .eng_virt               (g_engine[0].u_engine.u_req.req_virt),
     .eng_vmid               (g_engine[0].u_engine.u_req.req_vmid),
-    .eng_s1_mode            (g_engine[0].u_engine.u_req.req_s1_mode)
+    .eng_s1_mode            (g_engine[0].u_engine.u_req.req_s1_mode),
+    .eng_asid               (g_engine[0].u_engine.u_req.req_asid),
+    .eng_global             (g_engine[0].u_engine.eng_global)
 );
 
 `default_nettype wire

@@ -28,7 +28,9 @@ module bsw_formal_walk_fence #(
     input wire [                    3:0] eng_state,
     input wire                           eng_virt,
     input wire [         BSW_VMID_W-1:0] eng_vmid,
-    input wire [         BSW_MODE_W-1:0] eng_s1_mode
+    input wire [         BSW_MODE_W-1:0] eng_s1_mode,
+    input wire [         BSW_ASID_W-1:0] eng_asid,
+    input wire                           eng_global
 );
 
   `include "bsw_defs.vh"
@@ -100,33 +102,43 @@ module bsw_formal_walk_fence #(
     end
   end
 
-  // Judge a walk by a fence without an address or ASID, from the request alone
+  // Judge a walk by a fence without an address, from the request alone
+  // A fence with an ASID leaves global translations, so it is judged here without the G bit, and
+  // the checks below leave out a walk that is global when the fence starts or when it ends.
   function automatic whole_cover(input [BSW_FMSG_W-1:0] fence, input [BSW_MISS_W-1:0] miss);
     reg virt;
     reg s1_on;
     reg same_vmid;
+    reg same_asid;
     begin
       virt = miss[BSW_MISS_VIRT_BIT];
       s1_on = miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE;
       same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == miss[BSW_MISS_VMID_LSB+:BSW_VMID_W];
+      same_asid = fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == miss[BSW_MISS_ASID_LSB+:BSW_ASID_W];
       whole_cover = !fence[BSW_FMSG_NOP_BIT] && !fence[BSW_FMSG_USE_ADDR_BIT] &&
-          !fence[BSW_FMSG_USE_ASID_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+          (!fence[BSW_FMSG_USE_ASID_BIT] || same_asid) && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
           (!virt || (fence[BSW_FMSG_GSTAGE_BIT] ? (fence[BSW_FMSG_ALL_VMID_BIT] || same_vmid) :
                      (same_vmid && s1_on)));
     end
   endfunction
 
   // Mark a walk that the watched fence covers when it starts
-  reg  [BSW_MISS_W-1:0] walk_miss_q;
-  reg                   walk_mark_q;
-  reg                   out_mark_q;
-  reg                   out_found_q;
-  reg                   install_mark_q;
-  reg                   out_loaded_q;
+  reg [BSW_MISS_W-1:0] walk_miss_q;
+  reg walk_mark_q;
+  reg out_mark_q;
+  reg out_found_q;
+  reg install_mark_q;
+  reg out_loaded_q;
+  reg [BSW_FMSG_W-1:0] walk_fence_q;
+  reg out_global_q;
+  reg walk_global_q;
 
-  wire                  watch_start = sf_start_valid && (sf_msg_seq == watch_seq);
-  wire                  mark_now = watch_start && !eng_idle[0] && whole_cover(sf_msg, walk_miss_q);
-  wire                  walk_marked = walk_mark_q || mark_now;
+  wire watch_start = sf_start_valid && (sf_msg_seq == watch_seq);
+  wire mark_now = watch_start && !eng_idle[0] && whole_cover(
+      sf_msg, walk_miss_q
+  ) && !(sf_msg[BSW_FMSG_USE_ASID_BIT] && eng_global);
+  wire walk_marked = walk_mark_q || mark_now;
+  wire walk_asid = mark_now ? sf_msg[BSW_FMSG_USE_ASID_BIT] : walk_fence_q[BSW_FMSG_USE_ASID_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +148,11 @@ module bsw_formal_walk_fence #(
       out_found_q    <= 1'b0;
       install_mark_q <= 1'b0;
       out_loaded_q   <= 1'b0;
+      walk_fence_q   <= {BSW_FMSG_W{1'b0}};
+      out_global_q   <= 1'b0;
+      walk_global_q  <= 1'b0;
     end else begin
+      if (mark_now) walk_fence_q <= sf_msg;
       if (walk_req_valid && walk_req_ready) begin
         walk_miss_q <= walk_req_msg[BSW_WREQ_MISS_LSB+:BSW_MISS_W];
         walk_mark_q <= 1'b0;
@@ -145,6 +161,9 @@ module bsw_formal_walk_fence #(
       end else if (mark_now) begin
         walk_mark_q <= 1'b1;
       end
+      if (rsp_load) out_global_q <= walk_asid && (walk_global_q || eng_global);
+      if ((walk_req_valid && walk_req_ready) || rsp_load) walk_global_q <= 1'b0;
+      else if (walk_mark_q && eng_global) walk_global_q <= 1'b1;
       if (rsp_load) begin
         out_mark_q  <= walk_marked;
         out_found_q <= walk_mark_q;
@@ -168,7 +187,7 @@ module bsw_formal_walk_fence #(
       p_engine_stamp : assert (eng_idle[0] || sf_finish_valid || (eng_seq == sf_seq));
       p_load_stamp : assert (!(walk_rsp_valid && out_loaded_q) || (out_seq == sf_seq));
       if (walk_rsp_valid && (out_kind != BSW_FILL_RETRY)) begin
-        p_marked_stamp : assert (!out_mark_q || (out_seq == watch_seq - 1'b1));
+        p_marked_stamp : assert (!out_mark_q || (out_seq == watch_seq - 1'b1) || out_global_q);
         p_marked_nocache : assert (!out_found_q || walk_rsp_msg[NOCACHE_BIT]);
       end
       p_marked_install :
@@ -212,13 +231,15 @@ module bsw_formal_walk_fence #(
         assert (eng_virt == walk_miss_q[BSW_MISS_VIRT_BIT]);
         assert (eng_vmid == walk_miss_q[BSW_MISS_VMID_LSB+:BSW_VMID_W]);
         assert (eng_s1_mode == walk_miss_q[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W]);
+        assert (eng_asid == walk_miss_q[BSW_MISS_ASID_LSB+:BSW_ASID_W]);
       end
       assert (!out_mark_q || walk_rsp_valid);
       assert (!out_found_q || out_mark_q);
       if (walk_mark_q) begin
-        assert ((eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) ||
-                (fence_busy_q && (fence_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq) &&
-                 whole_cover(fence_msg_q, walk_miss_q)));
+        assert ((eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) || (walk_fence_q[BSW_FMSG_USE_ASID_BIT] && (walk_global_q || eng_global)) ||
+                (fence_busy_q && (fence_msg_q == walk_fence_q) &&
+                 (walk_fence_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq) &&
+                 whole_cover(walk_fence_q, walk_miss_q)));
       end
     end
   end
