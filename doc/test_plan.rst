@@ -1748,7 +1748,8 @@ state and stored context.
 
 The tasks that read the fence contract assert its target side
 (``p_ack_open``). Task ``slice`` also asserts the slice sides of the slice and
-memory contracts, bounded only.
+memory contracts, bounded only, so ``p_fill_count`` can pass there although
+the slice does not keep it (see below).
 
 The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
 task is free, which includes page-table data, walk-cache hits and memory
