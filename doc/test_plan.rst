@@ -1690,10 +1690,11 @@ and the stored context, by the coverage table of the interface specification
        covered at its start is still valid unless written again. The same
        holds for bank entries when the fence covers a whole V=0 or V=1 space
        (SFENCE.VMA with both operands ``x0``, HFENCE.GVMA with both operands
-       ``x0``). A fill stamped before a fence without an address or ASID that
-       covers its context is not installed if the fence started by the fill's
-       P2 cycle, while the fill's stamp is at most 120 fences behind the last
-       fence started.
+       ``x0``). A fill stamped before a fence of any form that covers it is
+       not installed if the fence started by the fill's P2 cycle, while the
+       fill's stamp is at most 120 fences behind the last fence started. An
+       address is compared at the larger of the fill's size and its VS-stage
+       leaf size, and HFENCE.GVMA covers every V 1 fill of its VMID.
      - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
      - ``slice_fence l2fence``
      - smtbmc, yices
@@ -1774,10 +1775,10 @@ For a fence without an address or ASID, the removal rows combine as
 follows. The L2 and walk-cache entries that the fence covered are gone by its
 finish. A walk in flight at its start is abandoned with RETRY at the finish or
 leaves with a stamp before the fence. A fill with a stamp before the fence is
-not installed in the L2, and the L1 drops it by rule 1.
+not installed in the L2, for every fence form, and the L1 drops it by rule 1.
 
 The proofs leave out by-address fences for walks and bank entries, fences with
-an ASID for bank entries and L2 fills, bank entries of one VMID (the bank flops keep only hashes of
+an ASID for bank entries, bank entries of one VMID (the bank flops keep only hashes of
 the VMID and ASID), the transit of stamps through the response queue, the
 fill queue and the park buffer, the MSHR's mark on a held result, and the
 bound of 77 fences on the age of a stamp. These are checked in simulation
@@ -1808,7 +1809,7 @@ the sequencer checker bound in.
      - 24 s to 38 s
      - Proved
    * - ``slice_fence l2fence``
-     - 80 s to 163 s
+     - 76 s to 163 s
      - Proved
    * - ``slice_fence mshr``
      - 1 s

@@ -14,6 +14,8 @@ bind bsw_l2 bsw_formal_l2_fenced #(
     .p1_valid       (p1_valid),
     .p1_op          (p1_op),
     .p1_seq         (p1_seq),
+    .p1_vpn         (p1_vpn),
+    .p1_key         (p1_key),
     .p3_valid       (p3_valid),
     .p3_op          (p3_op),
     .p3_miss        (p3_miss),
@@ -37,7 +39,8 @@ bind bsw_l2 bsw_formal_l2_fenced #(
     .old_virt       (u_fence.old_virt),
     .old_by_asid    (u_fence.old_by_asid),
     .old_all_vmid   (u_fence.old_all_vmid),
-    .old_vhash      (u_fence.old_vhash)
+    .old_vhash      (u_fence.old_vhash),
+    .old_ahash      (u_fence.old_ahash)
 );
 
 `default_nettype wire

@@ -16,6 +16,8 @@ module bsw_formal_l2_fenced #(
     input wire                        p1_valid,
     input wire [                 2:0] p1_op,
     input wire [       BSW_SEQ_W-1:0] p1_seq,
+    input wire [       BSW_VPN_W-1:0] p1_vpn,
+    input wire [       BSW_L2E_W-1:0] p1_key,
     input wire                        p3_valid,
     input wire [                 2:0] p3_op,
     input wire [      BSW_MISS_W-1:0] p3_miss,
@@ -39,7 +41,8 @@ module bsw_formal_l2_fenced #(
     input wire [               127:0] old_virt,
     input wire [               127:0] old_by_asid,
     input wire [               127:0] old_all_vmid,
-    input wire [           128*4-1:0] old_vhash
+    input wire [           128*4-1:0] old_vhash,
+    input wire [           128*4-1:0] old_ahash
 );
 
   `include "bsw_defs.vh"
@@ -72,6 +75,36 @@ module bsw_formal_l2_fenced #(
           !fence[BSW_FMSG_USE_ASID_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
           (!virt || (fence[BSW_FMSG_GSTAGE_BIT] && fence[BSW_FMSG_ALL_VMID_BIT]) ||
            (fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == vmid));
+    end
+  endfunction
+
+  // Judge a fill by any fence form
+  // The page is taken at the larger of the entry and its VS-stage leaf, and HFENCE.GVMA covers
+  // every V 1 fill of its VMID, as the block removes more than an address fence needs.
+  function automatic fill_cover(input [BSW_FMSG_W-1:0] fence, input [BSW_L2E_W-1:0] key,
+                                input [BSW_VPN_W-1:0] vpn);
+    reg [BSW_SIZE_W-1:0] size;
+    reg [BSW_VPN_W-1:0] mask;
+    reg virt;
+    begin
+      size = (key[BSW_L2E_VS_SIZE_LSB+:BSW_SIZE_W] > key[BSW_L2E_SIZE_LSB+:BSW_SIZE_W]) ?
+          key[BSW_L2E_VS_SIZE_LSB+:BSW_SIZE_W] : key[BSW_L2E_SIZE_LSB+:BSW_SIZE_W];
+      case (size)
+        BSW_SIZE_4K: mask = {BSW_VPN_W{1'b1}};
+        BSW_SIZE_64K: mask = {{(BSW_VPN_W - 4) {1'b1}}, 4'd0};
+        BSW_SIZE_2M: mask = {{(BSW_VPN_W - 9) {1'b1}}, 9'd0};
+        BSW_SIZE_1G: mask = {{(BSW_VPN_W - 18) {1'b1}}, 18'd0};
+        default: mask = {{(BSW_VPN_W - 27) {1'b1}}, 27'd0};
+      endcase
+      virt = key[BSW_L2E_VIRT_BIT];
+      fill_cover = !fence[BSW_FMSG_NOP_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+          (!virt || fence[BSW_FMSG_ALL_VMID_BIT] ||
+           (fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == key[BSW_L2E_VMID_LSB+:BSW_VMID_W])) &&
+          (fence[BSW_FMSG_GSTAGE_BIT] || !fence[BSW_FMSG_USE_ASID_BIT] ||
+           (!key[BSW_L2E_G_BIT] &&
+            (fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == key[BSW_L2E_ASID_LSB+:BSW_ASID_W]))) &&
+          (fence[BSW_FMSG_GSTAGE_BIT] || !fence[BSW_FMSG_USE_ADDR_BIT] ||
+           (((fence[BSW_FMSG_VPN_LSB+:BSW_VPN_W] ^ vpn) & mask) == {BSW_VPN_W{1'b0}}));
     end
   endfunction
 
@@ -148,12 +181,20 @@ module bsw_formal_l2_fenced #(
   // Carry the fill stamp and the fence state of P2 along the pipeline
   reg [BSW_SEQ_W-1:0] p2_fill_seq;
   reg [BSW_SEQ_W-1:0] p3_fill_seq;
+  reg [BSW_VPN_W-1:0] p2_fill_vpn;
+  reg [BSW_VPN_W-1:0] p3_fill_vpn;
+  reg [BSW_L2E_W-1:0] p2_fill_key;
+  reg [BSW_L2E_W-1:0] p3_fill_key;
   reg                 p3_after;
   reg [          6:0] p3_distance;
 
   always @(posedge clk) begin
     p2_fill_seq <= p1_seq;
     p3_fill_seq <= p2_fill_seq;
+    p2_fill_vpn <= p1_vpn;
+    p3_fill_vpn <= p2_fill_vpn;
+    p2_fill_key <= p1_key;
+    p3_fill_key <= p2_fill_key;
     p3_after    <= watch_seen_q || watch_start;
     p3_distance <= watch_start ? 7'd0 : watch_after_q;
   end
@@ -170,9 +211,7 @@ module bsw_formal_l2_fenced #(
         p_bank_removed : assert ((sa_valid & sa_stale_q) == {ENTRIES{1'b0}});
         p_cam_removed : assert ((cam_valid & cam_stale_q) == {L2_CAM{1'b0}});
       end
-      if (p3_fill_op && p3_old && whole_cover(
-              watch_msg_q, p3_miss[BSW_MISS_VIRT_BIT], p3_miss[BSW_MISS_VMID_LSB+:BSW_VMID_W]
-          )) begin
+      if (p3_fill_op && p3_old && fill_cover(watch_msg_q, p3_fill_key, p3_fill_vpn)) begin
         p_rule2 : assert (!sa_commit_p3 && !cam_commit_p3);
       end
     end
@@ -188,6 +227,8 @@ module bsw_formal_l2_fenced #(
   wire [BSW_VMID_W-1:0] watch_vmid = watch_msg_q[BSW_FMSG_VMID_LSB+:BSW_VMID_W];
   wire [H-1:0] watch_vhash = watch_vmid[3:0] ^ watch_vmid[7:4] ^ watch_vmid[11:8] ^
       {2'b00, watch_vmid[13:12]};
+  wire [BSW_ASID_W-1:0] watch_asid = watch_msg_q[BSW_FMSG_ASID_LSB+:BSW_ASID_W];
+  wire [H-1:0] watch_ahash = watch_asid[3:0] ^ watch_asid[7:4] ^ watch_asid[11:8] ^ watch_asid[15:12];
 
   always @(*) begin
     if (rst_n && watch_seen_q && (watch_after_q != 7'd127)) begin
@@ -201,6 +242,7 @@ module bsw_formal_l2_fenced #(
               (watch_msg_q[BSW_FMSG_USE_ASID_BIT] && !watch_msg_q[BSW_FMSG_GSTAGE_BIT]));
       assert (old_all_vmid[watch_slot] == watch_msg_q[BSW_FMSG_ALL_VMID_BIT]);
       assert (old_vhash[watch_slot*H+:H] == watch_vhash);
+      assert (old_ahash[watch_slot*H+:H] == watch_ahash);
       if (watch_after_q == 7'd0) begin
         assert (watch_done_q == (fence_state == F_IDLE));
         assert ((fence_state == F_IDLE) || (fence_cur == watch_msg_q));
