@@ -1824,6 +1824,55 @@ about 2 minutes 20 seconds when they run one after another. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
 
+Each task was also run once against a deliberate test bug applied to a copy
+of its unit, at the depth given in the table. These bugs are not in the
+design.
+
+.. list-table:: Deliberate test bugs of the slice fence proofs
+   :header-rows: 1
+   :widths: 56 16 28
+
+   * - Fault
+     - Task, depth
+     - Result
+   * - The finished count takes the number after the finishing fence
+     - ``seq``, 8
+     - Counterexample at step 5
+   * - A walk is not restamped at a finish
+     - ``walk``, 4
+     - Induction fails
+   * - A fence start keeps a walk-cache install in flight, and a marked
+       engine still installs
+     - ``walk``, 4
+     - Induction fails
+   * - A covering fence never abandons a walk
+     - ``walk``, 12
+     - Counterexample at step 6
+   * - The walk cover ignores the ASID of a fence
+     - ``walk``, 12
+     - Counterexample at step 4
+   * - A fence start clears no VS-stage walk-cache entry
+     - ``pwc``, 2
+     - Induction fails
+   * - A G-stage leaf install is written in a fence start cycle
+     - ``pwc``, 2
+     - Induction fails
+   * - An MSHR RETRY carries the finished count plus one
+     - ``mshr``, 10
+     - Counterexample at step 5
+   * - A miss stamped ahead of the finished count is answered at once
+     - ``l2``, 8
+     - Induction fails
+   * - A fence that starts in a fill's P2 cycle does not count for the fill
+     - ``l2fence``, 8
+     - Counterexample at step 5
+   * - The flash clear is never issued
+     - ``l2fence``, 8
+     - Induction fails
+   * - The fill cover ignores the address of a fence
+     - ``l2fence``, 8
+     - Counterexample at step 5
+
 Shootdown proof
 ~~~~~~~~~~~~~~~
 
