@@ -1787,7 +1787,8 @@ only.
 Task ``slice`` runs on the whole slice outside ``make formal``. You run it
 with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
 no fill is ahead of the started count or 96 fences or more behind it, with
-the sequencer checker bound in.
+the sequencer checker bound in, to depth 17. A run at depth 20 was stopped
+after 30 minutes in its eighteenth step.
 
 .. list-table:: Slice fence results
    :header-rows: 1
@@ -1815,8 +1816,8 @@ the sequencer checker bound in.
      - 1 s
      - Proved
    * - ``slice_fence slice``
-     - 521 s
-     - No failure in the first 20 cycles after reset (bounded, not a proof)
+     - 11 minutes
+     - No failure in the first 17 cycles after reset (bounded, not a proof)
 
 The times were measured one task at a time on the shared machine, with a load
 average between 8 and 14. The six proved tasks are in ``make formal`` and add

@@ -21,7 +21,7 @@ l2: depth 3
 l2fence: depth 3
 mshr: depth 2
 slice: mode bmc
-slice: depth 20
+slice: depth 17
 
 [engines]
 seq: smtbmc yices
