@@ -1756,33 +1756,35 @@ The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
 task is free, which includes page-table data, walk-cache hits and memory
 responses.
 
-The stamp rule rests on these rows as follows. A fill leaves the slice from the L2
-response queue, which holds the L2's own answers and the MSHR's answers. An
-L2 answer carries a count of its P1 or P2 cycle, and an MSHR answer carries
-the stamp of a walk result or the count of the cycle it is sent. A walk
-result carries the finished count of the cycle it leaves its engine, which
-is the count of the last fence applied when its walk began or the number of
-a later fence that was judged not to cover it. A miss that joined a held walk
-result takes the result's stamp, which is older than the miss's own count
-when fences of other contexts have finished while the result was held. The
-slice unit test ``test_join_waiting_result`` (``dv/unit/slice/test_slice.py``)
-shows such fills one, eight and nine fences older than their misses. Such a
-fill breaks ``p_fill_count`` of ``bsw_contract_slice``, whose window starts at
-the miss's stamp, and the slice constraints of ``rtl/formal/bsw_formal_l1.sv``
-take the same window, so the L1 proofs do not cover it.
+The stamp rule rests on these rows as follows. A fill leaves the slice from
+the L2 response queue, which holds the L2's own answers and the MSHR's
+answers. An L2 answer carries a count of its P1 or P2 cycle, and an MSHR
+answer carries the stamp of a walk result or the count of the cycle it is
+sent. A walk result carries the finished count of the cycle it leaves its
+engine, which is the count of the last fence applied when its walk began or
+the number of a later fence that was judged not to cover it. A miss that
+joined a held walk result takes the result's stamp, which is older than the
+miss's own count when fences of other contexts have finished while the result
+was held. The slice unit test ``test_join_waiting_result``
+(``dv/unit/slice/test_slice.py``) shows such fills one, eight and nine fences
+older than their misses. Such a fill breaks ``p_fill_count`` of
+``bsw_contract_slice``, whose window starts at the miss's stamp, and the slice
+constraints of ``rtl/formal/bsw_formal_l1.sv`` take the same window, so the L1
+proofs do not cover it.
 
 For a fence without an address or ASID, the removal rows combine as
 follows. The L2 and walk-cache entries that the fence covered are gone by its
 finish. A walk in flight at its start is abandoned with RETRY at the finish or
 leaves with a stamp before the fence. A fill with a stamp before the fence is
-not installed in the L2, for every fence form, and the L1 drops it by rule 1.
+not installed in the L2, and the L1 drops it by rule 1. The rule-2 row holds
+for every fence form.
 
 The proofs leave out by-address fences for walks and bank entries, fences with
-an ASID for bank entries, bank entries of one VMID (the bank flops keep only hashes of
-the VMID and ASID), the transit of stamps through the response queue, the
-fill queue and the park buffer, the MSHR's mark on a held result, and the
-bound of 77 fences on the age of a stamp. These are checked in simulation
-only.
+an ASID for bank entries, bank entries of one VMID (the bank flops keep only
+hashes of the VMID and ASID), the transit of stamps through the response
+queue, the fill queue and the park buffer, the MSHR's mark on a held result,
+and the bound of 77 fences on the age of a stamp. These are checked in
+simulation only.
 
 Task ``slice`` runs on the whole slice outside ``make formal``. You run it
 with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
@@ -1798,19 +1800,19 @@ after 30 minutes in its eighteenth step.
      - Time
      - Result
    * - ``slice_fence seq``
-     - 12 s to 20 s
+     - 7 s to 20 s
      - Proved
    * - ``slice_fence walk``
-     - 5 s to 14 s
+     - 4 s to 14 s
      - Proved
    * - ``slice_fence pwc``
      - 2 s
      - Proved
    * - ``slice_fence l2``
-     - 24 s to 38 s
+     - 16 s to 38 s
      - Proved
    * - ``slice_fence l2fence``
-     - 76 s to 163 s
+     - 66 s to 163 s
      - Proved
    * - ``slice_fence mshr``
      - 1 s
@@ -1820,8 +1822,8 @@ after 30 minutes in its eighteenth step.
      - No failure in the first 17 cycles after reset (bounded, not a proof)
 
 The times were measured one task at a time on the shared machine, with a load
-average between 8 and 14. The six proved tasks are in ``make formal`` and add
-about 2 minutes 20 seconds when they run one after another. Task ``l2fence``
+average between 8 and 14. The six proved tasks are in ``make formal`` and
+took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
 
