@@ -1385,6 +1385,13 @@ its log is next to that folder.
      - ``l2_cam match``
      - smtbmc, yices
      - k-induction, depth 3
+   * - No two valid entries of the two banks can match one lookup, and no
+       lookup hits two ways. The port rules of the banks are assumed.
+     - ``bsw_l2_sa``, 16 rows of 2 ways in each bank, one watched row per
+       bank
+     - ``l2_sa row``
+     - smtbmc, bitwuzla
+     - k-induction, depth 1
    * - No two valid entries of one level can match one lookup.
      - ``bsw_pwc_node``, 4 entries, VS-stage and G-stage forms
      - ``pwc node``, ``pwc gnode``
@@ -1436,6 +1443,24 @@ its log is next to that folder.
      - ``l1 bound``
      - abc bmc3
      - Bounded, depth 18
+   * - A fill that arrives while the fence queue is empty is answered by
+       the third cycle after it, plus one cycle for each fill of another
+       slot that takes the compare port first, while no fence arrives and
+       the core takes every response. A RETRY, a dropped fill and a fill
+       that needs an A/D update resend the miss instead.
+     - ``bsw_l1``, 4 entries
+     - ``l1 answer``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - The L1 keeps its side of the L1 contract and the TARGET side of the
+       fence contract (see `L1 proof`_). A presented miss is held unchanged
+       until it is taken, carries the L1's index, never names a slot whose
+       miss is open, and trails the last fence sent to the L1 by fewer than
+       96 fences. ``fence_ack`` pulses only while a fence is unacknowledged.
+     - ``bsw_l1``, 4 entries
+     - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``
+     - smtbmc, yices or bitwuzla as above
+     - k-induction, depth 3 or 4 as above
    * - Every fence is done exactly two cycles after its last acknowledgment
        and never before it, fences are broadcast with consecutive sequence
        numbers, and the fence ports, the A/D hold and the aged hold follow
@@ -1444,39 +1469,6 @@ its log is next to that folder.
      - ``shoot fence``, ``shoot harts``
      - smtbmc, yices
      - k-induction, depth 4
-   * - Every miss taken from the network is held in exactly one place in
-       the slice until its fill is taken, and a fill is presented only for
-       an open ID, so every miss is answered by exactly one fill. The slice
-       also keeps the target side of the fence contract.
-     - ``bsw_slice``, formal size
-     - ``slice_once slice``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - The same through the L2 pipeline, park buffer, response queue and
-       output register, with the MSHR ports free.
-     - ``bsw_l2``, 16 rows, 2 ways, 2 CAM entries
-     - ``slice_once l2``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - An allocated miss is held in exactly one entry or in the output
-       register until its answer is taken, an answer comes only for an
-       allocated ID, and no walk is issued for an entry that is walking.
-     - ``bsw_mshr``, 2 entries
-     - ``slice_once mshr``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - Every walk request is held by its engine or the output register
-       until its answer is taken, and an answer comes only for a dispatched
-       MSHR index.
-     - ``bsw_walk``, 1 engine
-     - ``slice_once walk``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - The memory port obeys the slice side of the memory contract.
-     - ``bsw_mem``, 1 engine
-     - ``slice_once mem``
-     - smtbmc, yices
-     - k-induction, depth 2
    * - Every miss that the network presents to a slice was taken from an L1
        and has not been presented to a slice since, goes to its home slice
        and keeps its stamp. The watched miss arrives with its whole message
@@ -1512,6 +1504,39 @@ its log is next to that folder.
      - ``net bound``
      - smtbmc, bitwuzla
      - k-induction, depth 6
+   * - Every miss taken from the network is held in exactly one place in
+       the slice until its fill is taken, and a fill is presented only for
+       an open ID, so every miss is answered by exactly one fill. The slice
+       also keeps the target side of the fence contract.
+     - ``bsw_slice``, formal size
+     - ``slice_once slice``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - The same through the L2 pipeline, park buffer, response queue and
+       output register, with the MSHR ports free.
+     - ``bsw_l2``, 16 rows, 2 ways, 2 CAM entries
+     - ``slice_once l2``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - An allocated miss is held in exactly one entry or in the output
+       register until its answer is taken, an answer comes only for an
+       allocated ID, and no walk is issued for an entry that is walking.
+     - ``bsw_mshr``, 2 entries
+     - ``slice_once mshr``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - Every walk request is held by its engine or the output register
+       until its answer is taken, and an answer comes only for a dispatched
+       MSHR index.
+     - ``bsw_walk``, 1 engine
+     - ``slice_once walk``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - The memory port obeys the slice side of the memory contract.
+     - ``bsw_mem``, 1 engine
+     - ``slice_once mem``
+     - smtbmc, yices
+     - k-induction, depth 2
 
 In an L1, the fence invariant of the requirements follows from the four
 fence rows together. Entries that the fence covered are gone at its
@@ -1522,6 +1547,10 @@ answers its request without being installed. This rests on the slice, which
 must stamp every fill with the count of the last fence it had applied when
 the walk began. The slice's part is proved unit by unit (see `Slice fence
 proofs`_) and checked as a whole only in simulation, by the scoreboard.
+
+The bank proof assumes only the port rules that the slice pipeline keeps at
+``bsw_l2_sa``, and ``top_match match`` proves them on the formal top (see
+`Single match on the formal top`_, which also gives its lemmas).
 
 Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
@@ -1542,339 +1571,130 @@ buffer) while it is open and nowhere otherwise, and that every busy, sent
 slot is in exactly one phase (miss register, at the slice, fill buffer,
 second stage).
 
-The answer bound is a bounded check only. Its environment returns every fill
-by the fifth cycle after the miss is taken, as an entry with A and D set or
-as a fault, never as a retry. The core and the slice never stall, and no
-fence arrives. At depth 18 it covers the requests accepted in the first four
-cycles after reset, that is up to three requests and their misses. A fence
-stream or repeated retries can delay an answer far beyond any depth a bounded
-check reaches, so the bound as a whole is checked only in simulation, by
-``a_answer_bound``.
+The answer bound of a whole request is a bounded check only. Its environment
+returns every fill by the fifth cycle after the miss is taken, as an entry
+with A and D set or as a fault, never as a retry. The core and the slice
+never stall, and no fence arrives. At depth 18 it covers the requests
+accepted in the first four cycles after reset, that is up to three requests
+and their misses. A fence stream or repeated retries can delay an answer far
+beyond any depth a bounded check reaches, so the bound as a whole is checked
+only in simulation, by ``a_answer_bound``. The L1's own part of the bound,
+from the fill to the response, is proved by ``l1 answer`` (see `L1 proof`_).
 
-The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
-the formal size. The checker places the contract checker ``bsw_contract_l1``
-on each L1 port and ``bsw_contract_slice`` on each slice port, with the
-network side of both asserted and the other side assumed, and drives one
-fence broadcast to all of them. The table lists every assumption.
+L1 proof
+~~~~~~~~
 
-.. list-table:: Assumptions of the network proofs
+Every L1 task binds ``rtl/formal/bsw_formal_l1.sv`` to one ``bsw_l1`` and
+takes the environment of its miss, fill and fence ports from two contracts.
+The L1 contract ``rtl/sva/bsw_contract_l1.sv`` covers the boundary between
+one L1 and the network, and the fence contract covers the boundary with the
+shootdown unit (see `Shootdown proof`_). The L1's own sides (L1 and TARGET)
+are asserted and the neighbours' sides (NET and SHOOT) are assumed. The
+request and response ports are constrained by the checker itself, as the
+environment table below gives. In simulation
+``rtl/sva/bsw_bind_contract_l1.sv`` binds the L1 contract with both sides
+asserted into every L1.
+
+The L1 contract keeps a monitor of every miss that was taken and not yet
+filled, with its stamp, and of the last fence sent to the L1. It exports
+them (``miss_open``, ``miss_open_seq``, ``fence_last``) so that a
+neighbour's proof can relate them to its own state. ``L1_ASSERT`` and
+``NET_ASSERT`` choose whether each side's properties are assertions or
+assumptions, and ``L1_INDEX`` gives the L1's index.
+
+.. list-table:: L1 contract
    :header-rows: 1
-   :widths: 28 22 50
-
-   * - Source
-     - Name
-     - Rule
-   * - ``bsw_contract_slice``, slice side
-     - ``p_fill_stable``
-     - A presented fill stays presented and unchanged until it is taken.
-   * - ``bsw_contract_slice``, slice side
-     - ``p_fill_open``
-     - A fill names a miss that is open at that slice.
-   * - ``bsw_contract_slice``, slice side
-     - ``p_fill_count``
-     - The fill's count is at most four fences ahead of the last fence
-       broadcast, counted from the miss's stamp, and that fence is less than
-       ``124 - NUM_SLICES`` fences past the stamp.
-   * - ``bsw_contract_l1``, L1 side
-     - ``p_miss_stable``
-     - A presented miss stays presented and unchanged until it is taken.
-   * - ``bsw_contract_l1``, L1 side
-     - ``p_miss_index``
-     - A miss names its own L1.
-   * - ``bsw_contract_l1``, L1 side
-     - ``p_miss_fresh``
-     - A miss uses no slot whose fill the L1 has not received.
-   * - ``bsw_contract_l1``, L1 side
-     - ``p_miss_stamp``
-     - A presented miss is less than 96 fences behind the last fence
-       broadcast.
-   * - Checker, shootdown side
-     - Fence order
-     - Each fence broadcast carries the number after the previous one.
-   * - Checker, shootdown side, ``net exact`` only
-     - Next number
-     - ``fence_next_seq`` is one past the last fence broadcast, counting a
-       fence broadcast in the same cycle.
-   * - Checker, shootdown side, ``net exact`` only
-     - Aged hold
-     - No fence is broadcast two cycles after ``miss_aged`` is high.
-   * - Checker, ``net bound`` only
-     - Ready
-     - The home slice's ``miss_ready`` is high from the cycle in which the
-       watched miss is taken until the slice takes it.
-
-In ``net aged`` the input ``fence_next_seq`` is free in every cycle, so that
-proof does not depend on the shootdown unit. ``net exact`` adds the two rules
-of the shootdown unit above and shows that no stamp held in the network
-comes near a wrap, so a number ahead of the count is never flagged. One miss ID is watched. It is a
-free constant, so the proofs cover every ID. The checker follows every ID
-through the network with one bit for the miss path and one for the fill
-path, and the lemmas state where each open ID is. An ID open at its L1 is in
-exactly one of the miss path, a slice and the fill path, and within a path
-in exactly one skid register, buffer entry or fill register, with the stamp
-recorded at its L1. A skid register holds a miss of its own L1 for its home
-slice. A fill skid register is first in its L1's round robin, so it waits one
-cycle at the most. The bound task needs depth 6 because a miss that meets a
-full buffer and a lost round robin stays in the network for three cycles.
-
-Slice fence proofs
-~~~~~~~~~~~~~~~~~~
-
-The slice's side of the fence protocol is proved on the units of one slice,
-each at the size it has inside ``bsw_top_formal``: one hart, one walk engine,
-two MSHR entries, L2 banks of 16 rows by two ways, two CAM entries and two
-entries in each walk cache. The tasks are in ``formal/slice_fence.sby``. Each
-task reads one unit and binds its checker from ``rtl/formal``. The outputs of
-the other units are free inputs, except where the assumption table below
-constrains them. The watched fence is a free constant sequence number, so a
-proof covers every fence. Where a property speaks of a fence that covers an
-entry, a walk or a fill, the checker decides coverage from the fence message
-and the stored context, by the coverage table of the interface specification
-(Fences, Forms and coverage), and not from the design's own compare logic.
-
-.. list-table:: Slice fence properties
-   :header-rows: 1
-   :widths: 40 16 14 12 18
+   :widths: 20 10 70
 
    * - Property
-     - Unit and size
-     - Task
-     - Engine
-     - Proof
-   * - The sequencer applies fences one at a time in sequence order. The
-       finished count equals the number of acknowledgments, and the started
-       count is one ahead of it exactly while a fence is in progress. A fence
-       starts with the number after the finished count, a start and a finish
-       never share a cycle, a finish comes two cycles or more after its
-       start, and ``sf_msg`` is stable from start to finish. The queue never
-       overflows and no acknowledgment precedes its fence.
-     - ``bsw_l2_fence``
-     - ``slice_fence seq``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - A busy walk engine carries the finished count as its stamp. A result
-       loaded into the output register carries the finished count of the
-       cycle after the load and does not change while it is held. A walk that
-       is in its engine when a covering fence without an address starts is
-       answered as RETRY, or carries the number just before that fence. In
-       the second case NOCACHE is set unless the result left the engine in
-       the start cycle. Such a walk writes nothing into the walk caches after
-       the start. A fence with an ASID is taken to cover a walk that is not
-       global at its start, and a walk that becomes global later is left out
-       of the stamp check.
-     - ``bsw_walk``, one engine
-     - ``slice_fence walk``
-     - smtbmc, yices
-     - k-induction, depth 2
-   * - Every walk-cache entry that a fence covers when it starts is invalid
-       from the next cycle until it is written again. No install is written
-       in the start cycle or the cycle after it. A VS-stage or single-stage
-       non-leaf entry is covered by a fence without an address that matches
-       its V bit, VMID and ASID, and by every HFENCE.GVMA of its VMID. A
-       G-stage non-leaf entry is covered by HFENCE.GVMA without an address
-       of its VMID, and a G-stage leaf by HFENCE.GVMA of its VMID whose
-       address, if it has one, falls in the leaf's page.
-     - ``bsw_pwc``, two entries in each cache
-     - ``slice_fence pwc``
-     - smtbmc, yices
-     - k-induction, depth 2
-   * - Every hit or fault that the L2 pipeline queues carries a finished
-       count at most one fence behind the current one and not older than its
-       miss. Every RETRY carries a started count at most one behind the
-       current one and newer than its miss.
-     - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
-     - ``slice_fence l2``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - When a fence without an address or ASID finishes, no CAM entry that it
-       covered at its start is still valid unless written again. The same
-       holds for bank entries when the fence covers a whole V=0 or V=1 space
-       (SFENCE.VMA with both operands ``x0``, HFENCE.GVMA with both operands
-       ``x0``). A fill stamped before a fence of any form that covers it is
-       not installed if the fence started by the fill's P2 cycle, while the
-       fill's stamp is at most 120 fences behind the last fence started. An
-       address is compared at the larger of the fill's size and its VS-stage
-       leaf size, and HFENCE.GVMA covers every V 1 fill of its VMID.
-     - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
-     - ``slice_fence l2fence``
-     - smtbmc, yices
-     - k-induction, depth 3
-   * - Every answer carries the stamp of the last walk result taken, or is a
-       RETRY with the finished count of the cycle before it is shown. Every
-       result sent to the L2 for install is the walk result taken in that
-       cycle, with its stamp.
-     - ``bsw_mshr``, 2 entries
-     - ``slice_fence mshr``
-     - smtbmc, yices
-     - k-induction, depth 2
+     - Side
+     - Rule
+   * - ``p_miss_stable``
+     - L1
+     - A miss that is presented and not taken is presented again in the
+       next cycle with the same message.
+   * - ``p_miss_index``
+     - L1
+     - The miss ID carries the L1's index.
+   * - ``p_miss_fresh``
+     - L1
+     - No miss names a slot whose previous miss was taken and has not been
+       filled.
+   * - ``p_miss_stamp``
+     - L1
+     - The stamp trails the last fence sent to the L1 by fewer than 96
+       fences, so it is never ahead of it.
+   * - ``p_fill_open``
+     - NET
+     - A fill comes only for a slot whose miss was taken and not yet
+       filled, so every miss gets at most one fill.
+   * - ``p_fill_index``
+     - NET
+     - The fill ID carries the L1's index.
+   * - ``p_fill_window``
+     - NET
+     - The fill's count is not older than the stamp of its miss and at most
+       four fences past the last fence sent to the L1, because a slice can
+       apply the fences of the broadcast pipeline first.
+   * - ``p_fill_age``
+     - NET
+     - Fewer than 124 fences were sent to the L1 after the stamp of the miss
+       that is filled.
 
-The walk, L2 and sequencer proofs need strengthening invariants, which are
-asserted and proved in the same task. They relate the sequencer queue to the
-numbers in flight, the watched fence to the started count, the filter
-history and the short forms of old fences, and a marked walk to its engine's
-state and stored context.
-
-.. list-table:: Assumptions of the slice fence proofs
+.. list-table:: Contract sides in the L1 tasks
    :header-rows: 1
-   :widths: 52 20 28
+   :widths: 24 40 36
 
-   * - Assumption
-     - Tasks
-     - Source
-   * - Fences arrive in sequence order from 1 (``p_seq_next``), and a fence
-       is broadcast only while fewer than four are unacknowledged
-       (``p_open_limit``).
-     - ``seq``, ``l2``, ``l2fence``, ``slice``
-     - ``bsw_contract_fence``, shootdown side
-   * - No fence is broadcast two cycles after the slice raises ``aged``
-       (``p_aged_stop``), and the A/D hold rules (``p_hold_bcast``,
-       ``p_hold_idle``).
-     - ``slice``
-     - ``bsw_contract_fence``, shootdown side
-   * - The network side of the slice contract (``p_miss_stable``,
-       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``).
-     - ``slice``
-     - ``bsw_contract_slice``, network side
-   * - The memory side of the memory contract.
-     - ``slice``
-     - ``bsw_contract_mem``, memory side
-   * - A miss carries a count at most 70 fences behind the last fence
-       broadcast.
-     - ``slice``
-     - The slice checker, since no contract states it
-   * - The fence events inside the slice follow the sequencer rules of the
-       first row.
-     - ``walk``
-     - Proved by ``seq``
+   * - Contract and side
+     - Properties
+     - Role
+   * - L1 contract, L1
+     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
+       ``p_miss_stamp``
+     - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
+       ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
+   * - L1 contract, NET
+     - ``p_fill_open``, ``p_fill_index``, ``p_fill_window``,
+       ``p_fill_age``
+     - Assumed in every task
+   * - Fence contract, TARGET
+     - ``p_ack_open``
+     - Asserted in every task
+   * - Fence contract, SHOOT
+     - ``p_seq_next``, ``p_open_limit``, ``p_aged_stop``
+     - Assumed in every task
 
-The tasks that read the fence contract assert its target side
-(``p_ack_open``). Task ``slice`` also asserts the slice sides of the slice and
-memory contracts, bounded only, so ``p_fill_count`` can pass there although
-the slice does not keep it (see below).
+``l1 fence`` runs abc pdr, which did not finish in six minutes with the L1
+side asserted, so that task takes it as an assumption. The other tasks prove
+that side under the same environment, so the assumption admits no run that
+the L1 can produce.
 
-The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
-task is free, which includes page-table data, walk-cache hits and memory
-responses.
+The L1 side needs lemmas of its own, which every k-induction task asserts.
+The fence queue and the acknowledgment queue keep their pointer relations,
+the fences not acknowledged equal those in both queues, the fence queue holds
+the numbers that follow the applied count, and every busy, sent slot is in
+exactly one phase. Every stamp held in a slot, a replay entry or the miss
+register trails the applied count by no more than it trails the last fence
+received, and trails that fence by at most 68 while the aged flag is low, 69
+if the flag was low in the previous cycle, 70 if it was low two cycles
+before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
+fences through.
 
-The stamp rule rests on these rows as follows. A fill leaves the slice from
-the L2 response queue, which holds the L2's own answers and the MSHR's
-answers. An L2 answer carries a count of its P1 or P2 cycle, and an MSHR
-answer carries the stamp of a walk result or the count of the cycle it is
-sent. A walk result carries the finished count of the cycle it leaves its
-engine, which is the count of the last fence applied when its walk began or
-the number of a later fence that was judged not to cover it. A miss that
-joined a held walk result takes the result's stamp, which is older than the
-miss's own count when fences of other contexts have finished while the result
-was held. The slice unit test ``test_join_waiting_result``
-(``dv/unit/slice/test_slice.py``) shows such fills one, eight and nine fences
-older than their misses. Such a fill breaks ``p_fill_count`` of
-``bsw_contract_slice``, whose window starts at the miss's stamp, and the slice
-constraints of ``rtl/formal/bsw_formal_l1.sv`` take the same window, so the L1
-proofs do not cover it.
-
-For a fence without an address or ASID, the removal rows combine as
-follows. The L2 and walk-cache entries that the fence covered are gone by its
-finish. A walk in flight at its start is abandoned with RETRY at the finish or
-leaves with a stamp before the fence. A fill with a stamp before the fence is
-not installed in the L2, and the L1 drops it by rule 1. The rule-2 row holds
-for every fence form.
-
-The proofs leave out by-address fences for walks and bank entries, fences with
-an ASID for bank entries, bank entries of one VMID (the bank flops keep only
-hashes of the VMID and ASID), the transit of stamps through the response
-queue, the fill queue and the park buffer, the MSHR's mark on a held result,
-and the bound of 77 fences on the age of a stamp. These are checked in
-simulation only.
-
-Task ``slice`` runs on the whole slice outside ``make formal``. You run it
-with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
-no fill is ahead of the started count or 96 fences or more behind it, with
-the sequencer checker bound in, to depth 17. A run at depth 20 was stopped
-after 30 minutes in its eighteenth step.
-
-.. list-table:: Slice fence results
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - Task
-     - Time
-     - Result
-   * - ``slice_fence seq``
-     - 7 s to 20 s
-     - Proved
-   * - ``slice_fence walk``
-     - 4 s to 14 s
-     - Proved
-   * - ``slice_fence pwc``
-     - 2 s
-     - Proved
-   * - ``slice_fence l2``
-     - 16 s to 38 s
-     - Proved
-   * - ``slice_fence l2fence``
-     - 66 s to 163 s
-     - Proved
-   * - ``slice_fence mshr``
-     - 1 s
-     - Proved
-   * - ``slice_fence slice``
-     - 11 minutes
-     - No failure in the first 17 cycles after reset (bounded, not a proof)
-
-The times were measured one task at a time on the shared machine, with a load
-average between 8 and 14. The six proved tasks are in ``make formal`` and
-took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
-has its own limit of 400 s in the script, because it took up to 163 s while
-another proof ran beside it.
-
-Each task was also run once against a deliberate test bug applied to a copy
-of its unit, at the depth given in the table. These bugs are not in the
-design.
-
-.. list-table:: Deliberate test bugs of the slice fence proofs
-   :header-rows: 1
-   :widths: 56 16 28
-
-   * - Fault
-     - Task, depth
-     - Result
-   * - The finished count takes the number after the finishing fence
-     - ``seq``, 8
-     - Counterexample at step 5
-   * - A walk is not restamped at a finish
-     - ``walk``, 4
-     - Induction fails
-   * - A fence start keeps a walk-cache install in flight, and a marked
-       engine still installs
-     - ``walk``, 4
-     - Induction fails
-   * - A covering fence never abandons a walk
-     - ``walk``, 12
-     - Counterexample at step 6
-   * - The walk cover ignores the ASID of a fence
-     - ``walk``, 12
-     - Counterexample at step 4
-   * - A fence start clears no VS-stage walk-cache entry
-     - ``pwc``, 2
-     - Induction fails
-   * - A G-stage leaf install is written in a fence start cycle
-     - ``pwc``, 2
-     - Induction fails
-   * - An MSHR RETRY carries the finished count plus one
-     - ``mshr``, 10
-     - Counterexample at step 5
-   * - A miss stamped ahead of the finished count is answered at once
-     - ``l2``, 8
-     - Induction fails
-   * - A fence that starts in a fill's P2 cycle does not count for the fill
-     - ``l2fence``, 8
-     - Counterexample at step 5
-   * - The flash clear is never issued
-     - ``l2fence``, 8
-     - Induction fails
-   * - The fill cover ignores the address of a fence
-     - ``l2fence``, 8
-     - Counterexample at step 5
+``l1 answer`` follows the fill of the watched request from its arrival. The
+task assumes that no fence arrives and that ``rsp_ready`` is high until the
+answer, and the fill must arrive while the fence queue is empty and must not
+be a RETRY. The delay counts the cycles since the fill, except those in which
+a fill of another slot takes the compare port before it, and must not exceed
+3 before the response is presented or the slot is resent. Its lemmas state
+that the watched fill waits in its buffer with the fence queue empty and room
+in the response buffer until it takes the port, spends one cycle in the
+second stage and is then at the head of the response buffer. The number of
+fills that take the port first is not bounded by this proof. Only fills of
+lower-numbered slots can, and a slot that is resent can take the port again
+after four cycles. A first version of the task with a fixed bound of 10
+cycles from the fill, without the allowance for other fills, was run once
+with smtbmc at depth 12 and once with abc pdr. Neither finished, after about
+five and ten minutes, and that version was not kept.
 
 Shootdown proof
 ~~~~~~~~~~~~~~~
@@ -2035,6 +1855,72 @@ latency reports, the content of the broadcast message and the wait of an
 AtomicCompare (``WAIT_BOUND``) are checked only in simulation, by
 ``bsw_shoot_sva``, ``bsw_top_sva`` and the target tests.
 
+The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
+the formal size. The checker places the contract checker ``bsw_contract_l1``
+on each L1 port and ``bsw_contract_slice`` on each slice port, with the
+network side of both asserted and the other side assumed, and drives one
+fence broadcast to all of them. The table lists every assumption.
+
+.. list-table:: Assumptions of the network proofs
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Source
+     - Name
+     - Rule
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_stable``
+     - A presented fill stays presented and unchanged until it is taken.
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_open``
+     - A fill names a miss that is open at that slice.
+   * - ``bsw_contract_slice``, slice side
+     - ``p_fill_count``
+     - The fill's count is at most four fences ahead of the last fence
+       broadcast, counted from the miss's stamp, and that fence is less than
+       ``124 - NUM_SLICES`` fences past the stamp.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_stable``
+     - A presented miss stays presented and unchanged until it is taken.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_index``
+     - A miss names its own L1.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_fresh``
+     - A miss uses no slot whose fill the L1 has not received.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_stamp``
+     - A presented miss is less than 96 fences behind the last fence
+       broadcast.
+   * - Checker, shootdown side
+     - Fence order
+     - Each fence broadcast carries the number after the previous one.
+   * - Checker, shootdown side, ``net exact`` only
+     - Next number
+     - ``fence_next_seq`` is one past the last fence broadcast, counting a
+       fence broadcast in the same cycle.
+   * - Checker, shootdown side, ``net exact`` only
+     - Aged hold
+     - No fence is broadcast two cycles after ``miss_aged`` is high.
+   * - Checker, ``net bound`` only
+     - Ready
+     - The home slice's ``miss_ready`` is high from the cycle in which the
+       watched miss is taken until the slice takes it.
+
+In ``net aged`` the input ``fence_next_seq`` is free in every cycle, so that
+proof does not depend on the shootdown unit. ``net exact`` adds the two rules
+of the shootdown unit above and shows that no stamp held in the network
+comes near a wrap, so a number ahead of the count is never flagged. One miss ID is watched. It is a
+free constant, so the proofs cover every ID. The checker follows every ID
+through the network with one bit for the miss path and one for the fill
+path, and the lemmas state where each open ID is. An ID open at its L1 is in
+exactly one of the miss path, a slice and the fill path, and within a path
+in exactly one skid register, buffer entry or fill register, with the stamp
+recorded at its L1. A skid register holds a miss of its own L1 for its home
+slice. A fill skid register is first in its L1's round robin, so it waits one
+cycle at the most. The bound task needs depth 6 because a miss that meets a
+full buffer and a lost round robin stays in the network for three cycles.
+
 Memory contract
 ~~~~~~~~~~~~~~~
 
@@ -2164,16 +2050,14 @@ MSHR holds as walking.
      - ``bsw_walk``
      - Every request to the memory port has an 8-byte aligned address.
 
-The L2 checker also asserts that an MSHR allocation comes in the cycle
-after the MSHR lookup of the same miss, which the MSHR's copy of the miss
-relies on, and that a P3 lookup leaves by at most one way (answer, park
-buffer or MSHR). The lemmas that make the proofs inductive state where the
+The L2 checker also asserts that a P3 lookup leaves by at most one way
+(answer, park buffer or MSHR). The lemmas that make the proofs inductive state where the
 state of a unit stands. In the L2, the park pointers and count agree, the response queue
 pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
-second cycle after reset, an entry is ANSWER exactly when the engine holds
-it, an entry is WALK or DOOM exactly when its walk is open, and a JOIN entry
+second cycle after reset, the one-hot grant of a presented walk request
+names its index, an entry is ANSWER exactly when the engine holds it, an entry is WALK or DOOM exactly when its walk is open, and a JOIN entry
 has another entry as its leader, in HOLD, WALK or DOOM, with the same V,
 VMID and ASID. In the walk unit, the engine state is a defined state and the
 PTE address registers are 8-byte aligned. No lemma reads ``p3_match`` of the
@@ -2280,28 +2164,304 @@ answer bound is checked in simulation by ``a_answer_bound``.
 
 Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
 (NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
-the fill of every ID, the slice checker adds one lemma per ID at this task:
-every open ID is held in exactly one of the 17 places of the table above
-(the L2's flag of a miss in the MSHR is replaced by the two MSHR entries and
-its output register), and a closed ID in none. The base case passes at depth
-3, but the induction step fails at ``p_fill_count``, so the task is not in
-``make formal`` and proves nothing yet. You run it with ``sby -f
-slice_once.sby contracts`` in ``formal``.
+the fill of every ID, the slice checker adds lemmas over every ID at this
+task: an ID is open exactly when one of the 17 places of the table above
+holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
+entries and its output register), and no two places hold one ID. The base
+case passes at depth 3, but the induction step fails at ``p_fill_count``, so
+the task is not in ``make formal`` and proves nothing yet. On a copy of the
+tree without ``p_fill_count``, the task proved in 152 s, so ``p_fill_stable``
+and ``p_fill_open`` of the contract hold with these lemmas. With the same
+lemmas written as counts per ID instead of pairs, it took 768 s. You run the
+task with ``sby -f slice_once.sby contracts`` in ``formal``.
 
-``p_fill_count`` has two parts. The first, that the number of a fill is at
-most four fences past the last broadcast, counted from the stamp of its
-miss, needs lemmas on every number held in the slice, which are not written.
-The second, that the stamp of an open miss is less than 122 fences behind
-the last broadcast, cannot be proved from the slice's contracts as they
-stand. A miss can wait in an MSHR entry (HOLD or WALK) for as long as the
-memory and the A/D retries of other walks take, and neither the slice's
-``aged`` output nor ``p_aged_stop`` of the fence contract covers the stamp of
-a miss in an MSHR entry. The limit holds in the cluster only because the L1
-slot of the miss reports its age (see "Sequence-number limit" in the
-interface specification). The proof needs that as an assumption on the
-fence broadcast at the slice's boundary: no fence is broadcast while the
-stamp of an open miss of the slice is 70 or more fences behind the last
-broadcast.
+``p_fill_count`` asks that the number of a fill lie between the stamp of its
+miss and four fences past the last broadcast, and that the stamp be less
+than 122 fences behind the last broadcast. Three things stand in the way.
+
+* The network side of ``bsw_contract_slice`` does not bound the stamp of a
+  miss against the last broadcast. A cover run on the slice (depth 9, with
+  ``p_fill_count`` removed from a copy) finds a miss stamped 128 ahead of
+  the slice, which P3 takes as behind and answers with RETRY, so the fill
+  is numbered below its stamp.
+* A miss can wait in an MSHR entry (HOLD or WALK) for as long as the memory
+  and the A/D retries of other walks take, and neither the slice's ``aged``
+  output nor ``p_aged_stop`` of the fence contract covers the stamp of a
+  miss in an MSHR entry. The limit holds in the cluster because the L1 slot
+  of the miss reports its age (see "Sequence-number limit" in the interface
+  specification).
+* By the protocol, misses may join a walk result held in the walk unit's
+  output register until a fence of its context finishes. Fences of another
+  context can finish first, and a miss stamped with them then joins and is
+  answered with the held number, below its stamp. Rule 1 at the L1 judges
+  such a fill, but ``p_fill_count`` rejects it. The case
+  ``test_join_waiting_result`` of ``dv/unit/slice/test_slice.py`` makes such
+  fills, one to nine fences below the stamp, and that testbench does not
+  bind the contract. A cover run for the case on the formal slice, with the
+  stamp of a presented miss held within 70 fences behind the last broadcast,
+  found no trace in 12 steps and was stopped in step 13 after 9 minutes,
+  because at the formal size the result waits only while the L2 fill queue
+  is full.
+
+The proof therefore needs the stamp limits as assumptions on the network
+and the fence broadcast at the slice's boundary, and a window in
+``p_fill_count`` that admits the held-result join, before it can close.
+
+Slice fence proofs
+~~~~~~~~~~~~~~~~~~
+
+The slice's side of the fence protocol is proved on the units of one slice,
+each at the size it has inside ``bsw_top_formal``: one hart, one walk engine,
+two MSHR entries, L2 banks of 16 rows by two ways, two CAM entries and two
+entries in each walk cache. The tasks are in ``formal/slice_fence.sby``. Each
+task reads one unit and binds its checker from ``rtl/formal``. The outputs of
+the other units are free inputs, except where the assumption table below
+constrains them. The watched fence is a free constant sequence number, so a
+proof covers every fence. Where a property speaks of a fence that covers an
+entry, a walk or a fill, the checker decides coverage from the fence message
+and the stored context, by the coverage table of the interface specification
+(Fences, Forms and coverage), and not from the design's own compare logic.
+
+.. list-table:: Slice fence properties
+   :header-rows: 1
+   :widths: 40 16 14 12 18
+
+   * - Property
+     - Unit and size
+     - Task
+     - Engine
+     - Proof
+   * - The sequencer applies fences one at a time in sequence order. The
+       finished count equals the number of acknowledgments, and the started
+       count is one ahead of it exactly while a fence is in progress. A fence
+       starts with the number after the finished count, a start and a finish
+       never share a cycle, a finish comes two cycles or more after its
+       start, and ``sf_msg`` is stable from start to finish. The queue never
+       overflows and no acknowledgment precedes its fence.
+     - ``bsw_l2_fence``
+     - ``slice_fence seq``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - A busy walk engine carries the finished count as its stamp. A result
+       loaded into the output register carries the finished count of the
+       cycle after the load and does not change while it is held. A walk that
+       is in its engine when a covering fence without an address starts is
+       answered as RETRY, or carries the number just before that fence. In
+       the second case NOCACHE is set unless the result left the engine in
+       the start cycle. Such a walk writes nothing into the walk caches after
+       the start. A fence with an ASID is taken to cover a walk that is not
+       global at its start, and a walk that becomes global later is left out
+       of the stamp check.
+     - ``bsw_walk``, one engine
+     - ``slice_fence walk``
+     - smtbmc, yices
+     - k-induction, depth 2
+   * - Every walk-cache entry that a fence covers when it starts is invalid
+       from the next cycle until it is written again. No install is written
+       in the start cycle or the cycle after it. A VS-stage or single-stage
+       non-leaf entry is covered by a fence without an address that matches
+       its V bit, VMID and ASID, and by every HFENCE.GVMA of its VMID. A
+       G-stage non-leaf entry is covered by HFENCE.GVMA without an address
+       of its VMID, and a G-stage leaf by HFENCE.GVMA of its VMID whose
+       address, if it has one, falls in the leaf's page.
+     - ``bsw_pwc``, two entries in each cache
+     - ``slice_fence pwc``
+     - smtbmc, yices
+     - k-induction, depth 2
+   * - Every hit or fault that the L2 pipeline queues carries a finished
+       count at most one fence behind the current one and not older than its
+       miss. Every RETRY carries a started count at most one behind the
+       current one and newer than its miss.
+     - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
+     - ``slice_fence l2``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - When a fence without an address or ASID finishes, no CAM entry that it
+       covered at its start is still valid unless written again. The same
+       holds for bank entries when the fence covers a whole V=0 or V=1 space
+       (SFENCE.VMA with both operands ``x0``, HFENCE.GVMA with both operands
+       ``x0``). A fill stamped before a fence of any form that covers it is
+       not installed if the fence started by the fill's P2 cycle, while the
+       fill's stamp is at most 120 fences behind the last fence started. An
+       address is compared at the larger of the fill's size and its VS-stage
+       leaf size, and HFENCE.GVMA covers every V 1 fill of its VMID.
+     - ``bsw_l2``, 16 rows by 2 ways, 2 CAM entries
+     - ``slice_fence l2fence``
+     - smtbmc, yices
+     - k-induction, depth 3
+   * - Every answer carries the stamp of the last walk result taken, or is a
+       RETRY with the finished count of the cycle before it is shown. Every
+       result sent to the L2 for install is the walk result taken in that
+       cycle, with its stamp.
+     - ``bsw_mshr``, 2 entries
+     - ``slice_fence mshr``
+     - smtbmc, yices
+     - k-induction, depth 2
+
+The walk, L2 and sequencer proofs need strengthening invariants, which are
+asserted and proved in the same task. They relate the sequencer queue to the
+numbers in flight, the watched fence to the started count, the filter
+history and the short forms of old fences, and a marked walk to its engine's
+state and stored context.
+
+.. list-table:: Assumptions of the slice fence proofs
+   :header-rows: 1
+   :widths: 52 20 28
+
+   * - Assumption
+     - Tasks
+     - Source
+   * - Fences arrive in sequence order from 1 (``p_seq_next``), and a fence
+       is broadcast only while fewer than four are unacknowledged
+       (``p_open_limit``).
+     - ``seq``, ``l2``, ``l2fence``, ``slice``
+     - ``bsw_contract_fence``, shootdown side
+   * - No fence is broadcast two cycles after the slice raises ``aged``
+       (``p_aged_stop``), and the A/D hold rules (``p_hold_bcast``,
+       ``p_hold_idle``).
+     - ``slice``
+     - ``bsw_contract_fence``, shootdown side
+   * - The network side of the slice contract (``p_miss_stable``,
+       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``).
+     - ``slice``
+     - ``bsw_contract_slice``, network side
+   * - The memory side of the memory contract.
+     - ``slice``
+     - ``bsw_contract_mem``, memory side
+   * - A miss carries a count at most 70 fences behind the last fence
+       broadcast.
+     - ``slice``
+     - The slice checker, since no contract states it
+   * - The fence events inside the slice follow the sequencer rules of the
+       first row.
+     - ``walk``
+     - Proved by ``seq``
+
+The tasks that read the fence contract assert its target side
+(``p_ack_open``). Task ``slice`` also asserts the slice sides of the slice and
+memory contracts, bounded only, so ``p_fill_count`` can pass there although
+the slice does not keep it (see below).
+
+The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
+task is free, which includes page-table data, walk-cache hits and memory
+responses.
+
+The stamp rule rests on these rows as follows. A fill leaves the slice from
+the L2 response queue, which holds the L2's own answers and the MSHR's
+answers. An L2 answer carries a count of its P1 or P2 cycle, and an MSHR
+answer carries the stamp of a walk result or the count of the cycle it is
+sent. A walk result carries the finished count of the cycle it leaves its
+engine, which is the count of the last fence applied when its walk began or
+the number of a later fence that was judged not to cover it. A miss that
+joined a held walk result takes the result's stamp, which is older than the
+miss's own count when fences of other contexts have finished while the result
+was held. Such fills break ``p_fill_count`` of ``bsw_contract_slice`` and
+``p_fill_window`` of ``bsw_contract_l1``, whose windows start at the miss's
+stamp (see `Slice exactly-once proofs`_ for the case that makes them).
+
+For a fence without an address or ASID, the removal rows combine as
+follows. The L2 and walk-cache entries that the fence covered are gone by its
+finish. A walk in flight at its start is abandoned with RETRY at the finish or
+leaves with a stamp before the fence. A fill with a stamp before the fence is
+not installed in the L2, and the L1 drops it by rule 1. The rule-2 row holds
+for every fence form.
+
+The proofs leave out by-address fences for walks and bank entries, fences with
+an ASID for bank entries, bank entries of one VMID (the bank flops keep only
+hashes of the VMID and ASID), the transit of stamps through the response
+queue, the fill queue and the park buffer, the MSHR's mark on a held result,
+and the bound of 77 fences on the age of a stamp. These are checked in
+simulation only.
+
+Task ``slice`` runs on the whole slice outside ``make formal``. You run it
+with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
+no fill is ahead of the started count or 96 fences or more behind it, with
+the sequencer checker bound in, to depth 17. A run at depth 20 was stopped
+after 30 minutes in its eighteenth step.
+
+.. list-table:: Slice fence results
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Task
+     - Time
+     - Result
+   * - ``slice_fence seq``
+     - 7 s to 20 s
+     - Proved
+   * - ``slice_fence walk``
+     - 4 s to 14 s
+     - Proved
+   * - ``slice_fence pwc``
+     - 2 s
+     - Proved
+   * - ``slice_fence l2``
+     - 16 s to 38 s
+     - Proved
+   * - ``slice_fence l2fence``
+     - 66 s to 163 s
+     - Proved
+   * - ``slice_fence mshr``
+     - 1 s
+     - Proved
+   * - ``slice_fence slice``
+     - 11 minutes
+     - No failure in the first 17 cycles after reset (bounded, not a proof)
+
+The times were measured one task at a time on the shared machine, with a load
+average between 8 and 14. The six proved tasks are in ``make formal`` and
+took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
+has its own limit of 400 s in the script, because it took up to 163 s while
+another proof ran beside it.
+
+Each task was also run once against a deliberate test bug applied to a copy
+of its unit, at the depth given in the table. These bugs are not in the
+design.
+
+.. list-table:: Deliberate test bugs of the slice fence proofs
+   :header-rows: 1
+   :widths: 56 16 28
+
+   * - Fault
+     - Task, depth
+     - Result
+   * - The finished count takes the number after the finishing fence
+     - ``seq``, 8
+     - Counterexample at step 5
+   * - A walk is not restamped at a finish
+     - ``walk``, 4
+     - Induction fails
+   * - A fence start keeps a walk-cache install in flight, and a marked
+       engine still installs
+     - ``walk``, 4
+     - Induction fails
+   * - A covering fence never abandons a walk
+     - ``walk``, 12
+     - Counterexample at step 6
+   * - The walk cover ignores the ASID of a fence
+     - ``walk``, 12
+     - Counterexample at step 4
+   * - A fence start clears no VS-stage walk-cache entry
+     - ``pwc``, 2
+     - Induction fails
+   * - A G-stage leaf install is written in a fence start cycle
+     - ``pwc``, 2
+     - Induction fails
+   * - An MSHR RETRY carries the finished count plus one
+     - ``mshr``, 10
+     - Counterexample at step 5
+   * - A miss stamped ahead of the finished count is answered at once
+     - ``l2``, 8
+     - Induction fails
+   * - A fence that starts in a fill's P2 cycle does not count for the fill
+     - ``l2fence``, 8
+     - Counterexample at step 5
+   * - The flash clear is never issued
+     - ``l2fence``, 8
+     - Induction fails
+   * - The fill cover ignores the address of a fence
+     - ``l2fence``, 8
+     - Counterexample at step 5
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -2537,15 +2697,19 @@ core obeys them.
        until its response is taken, at the latest in the same cycle.
      - ``a_hold_req``, ``a_id_unique``
    * - L1 fence port
-     - Sequence numbers advance by one for each fence, and at most four
-       fences are unacknowledged.
-     - ``a_env_fence_seq``
+     - The SHOOT side of the fence contract. Sequence numbers advance by one
+       for each fence, at most four fences are unacknowledged, and no fence
+       arrives two cycles after the L1's aged flag was high.
+     - ``p_seq_next``, ``p_open_limit``, ``p_aged_stop`` in
+       ``bsw_contract_fence``
    * - L1 fill port
-     - A fill comes only for a slot whose miss was taken and not yet
-       answered, with this L1's index. Its count lies between the count of
-       the miss and four fences past the last fence sent to this L1, because
-       a slice can apply the fences of the broadcast pipeline first.
-     - ``a_env_fill_open``, ``a_env_fill_count``
+     - The NET side of the L1 contract. A fill comes only for a slot whose
+       miss was taken and not yet answered, with this L1's index. Its count
+       lies between the count of the miss and four fences past the last
+       fence sent to this L1, because a slice can apply the fences of the
+       broadcast pipeline first.
+     - ``p_fill_open``, ``p_fill_index``, ``p_fill_window``, ``p_fill_age``
+       in ``bsw_contract_l1``
    * - L1 array port
      - An entry is written only with a fill on the compare port, compared
        under the fill's own page size, and the VS-stage size is at least the
@@ -2637,6 +2801,24 @@ their checkers one by one and do not bind them.
    * - Fence contract
      - The same properties in ``bsw_contract_fence``, bound to every L1 and
        slice with both sides asserted
+   * - L1 contract
+     - The same properties in ``bsw_contract_l1``, bound to every L1 with
+       both sides asserted
+   * - L1 fill answered by the third cycle plus one per fill taken first
+     - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
+       every fill of every slot. Its watch of a fill ends without a verdict
+       when a fence arrives or ``rsp_ready`` is low before the answer.
+   * - Network delivery and the network sides of the L1 and slice
+       contracts
+     - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
+       ``bsw_formal_twin_net``, which follow every ID, and the contract
+       checkers themselves, bound at every L1 and slice with both sides
+       asserted
+   * - Network age flag
+     - ``a_twin_net_aged`` (the exact form of ``net exact``)
+   * - Network bounds
+     - ``a_twin_net_miss_bound`` and ``a_twin_net_fill_bound``, with the
+       bounds ``NUM_L1 + 1`` and ``NUM_SLICES`` of the simulated build
    * - Slice exactly-once answers
      - ``a_slice_held_once``, ``a_slice_fill_open`` and
        ``a_slice_alloc_closed`` in ``bsw_formal_twin_slice_l2``,
@@ -2649,17 +2831,6 @@ their checkers one by one and do not bind them.
      - The contract checkers themselves, bound on every slice with both sides
        asserted by ``rtl/sva/bsw_bind_contract_mem.sv`` and
        ``rtl/sva/bsw_bind_contract_fence.sv``
-   * - Network delivery and the network sides of the L1 and slice
-       contracts
-     - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
-       ``bsw_formal_twin_net``, which follow every ID, and the contract
-       checkers themselves, bound at every L1 and slice with both sides
-       asserted
-   * - Network age flag
-     - ``a_twin_net_aged`` (the exact form of ``net exact``)
-   * - Network bounds
-     - ``a_twin_net_miss_bound`` and ``a_twin_net_fill_bound``, with the
-       bounds ``NUM_L1 + 1`` and ``NUM_SLICES`` of the simulated build
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,
@@ -2675,11 +2846,16 @@ region for every local fence form, warms both L1s of hart 0, remaps the page,
 presents the fence and reads the page again, with random traffic on both
 ports. Other tests read no marked PTE, so the fence twin stays idle in them.
 
+The network twin was run once against the second deliberate fault of the
+network proof (see `Results`_), applied to a copy of ``bsw_net``.
+``test_top_traffic`` failed at 672 ns on ``a_fill_count`` of ``bsw_net_sva``,
+and with that checker left out, at 674 ns on ``a_twin_net_fill``.
+
 Results
 ~~~~~~~
 
-Every task passes. The run times below were measured by ``make formal``
-with two tasks at a time, on a machine with a load average of about 13 on 8
+Every task passes. The run times below, except those of the L1 tasks, were
+measured by ``make formal`` with two tasks at a time, on a machine with a load average of about 13 on 8
 cores. The whole target took 3 minutes 26 seconds. Under a load of about 16
 the same target took 4 minutes 32 seconds before the install task was
 added.
@@ -2694,33 +2870,45 @@ added.
      - 6 s
    * - ``l2_cam match``
      - 10 s
+   * - ``l2_sa row``
+     - 18 s to 38 s, run alone and not yet within the whole target
    * - ``pwc node``, ``pwc gnode``, ``pwc leaf``
      - 6 s, 8 s, 10 s
    * - ``l1 fence``
      - 32 s
    * - ``l1 stale``
-     - 31 s
+     - 45 s
    * - ``l1 once``
-     - 53 s
+     - 45 s
    * - ``l1 fill``
-     - 92 s
+     - 39 s
    * - ``l1 install``
-     - 103 s
+     - 62 s
    * - ``l1 bound``
-     - 40 s
+     - 33 s
+   * - ``l1 answer``
+     - 114 s
+
+The L1 tasks were timed again after they took their environment from the
+contracts, with a copy of ``formal/run_formal.sh`` that lists only those
+seven tasks, two at a time, under a load of about 10. A full ``make
+formal`` was not run.
 
 The shootdown tasks were timed with ``sby`` alone, two at a time, not in a
 full ``make formal``, under a load of about 12 to 14. ``shoot fence`` took 9
 to 26 s over several runs, ``shoot harts`` 31 to 58 s, and the two cover
 tasks 10 to 19 s, model build included.
 
-The network tasks were added later and timed on their own with ``sby -f
-net.sby <task>``, one or two at a time under a load of about 12. ``net
-once`` took 42 s, ``net aged`` 52 s, ``net exact`` 59 s and ``net bound``
-53 s. With yices in place of
-bitwuzla, the induction step of ``net once`` alone took 4 minutes 55 seconds.
-The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
+The network tasks were added later and timed by ``formal/run_formal.sh``
+with only their four lines, two at a time under a load of about 10. ``net
+once`` took 31 s, ``net aged`` 44 s, ``net exact`` 79 s and ``net bound``
+49 s. With yices in place of bitwuzla, the induction step of ``net once``
+alone took 4 minutes 55 seconds. The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
 of 1, a bounded run of the same task finds a counterexample at step 7.
+
+The ``slice_once`` tasks were added after these runs and have not been run
+by ``make formal``. Their times when run alone are given in `Slice
+exactly-once proofs`_.
 
 With ``top ci`` added at depth 12, ``make formal`` took 5 minutes 47
 seconds for the twelve tasks under a load of about 21, and ``top ci`` itself
@@ -2851,6 +3039,14 @@ not in the design.
    * - A replayed miss stays in the replay entry after it moves to a slot
      - ``l1 once``
      - Induction fails
+   * - The miss register also reloads slots whose miss was sent, so a slot
+       is sent again while its miss is open
+     - ``l1 once``
+     - Induction fails
+   * - The compare port keeps one more response buffer entry free, so a
+       waiting fill can find the port idle
+     - ``l1 answer``
+     - Induction fails
    * - A buffered fill is not judged again when a covering fence is applied
      - ``l1 fill``
      - Induction fails
@@ -2971,8 +3167,15 @@ checker refuses to elaborate below that.
      - ``l2_sa lemmas``
      - smtbmc, yices
      - k-induction, depth 1
-   * - The single-match check of the banks with every lemma, with the port
-       rules assumed
+   * - No two valid entries of the two banks match one lookup, and no lookup
+       hits two ways, on one watched row of each bank, with the port rules
+       assumed
+     - ``bsw_l2_sa`` alone (16 rows, 2 ways)
+     - ``l2_sa row``
+     - smtbmc, bitwuzla
+     - k-induction, depth 1
+   * - The single-match check of the banks over every row, with every lemma
+       and the port rules assumed
      - ``bsw_l2_sa`` alone (16 rows, 2 ways)
      - ``l2_sa ind``
      - smtbmc, yices
@@ -2983,8 +3186,9 @@ checker refuses to elaborate below that.
      - smtbmc, yices
      - Bounded, depth 12 (by hand, not in CI)
 
-``make formal`` runs ``top_match match``, ``l2_sa match`` and ``l2_sa
-lemmas`` with limits of 600, 400 and 400 seconds, ahead of the unit proofs.
+``make formal`` runs ``top_match match``, ``l2_sa match``, ``l2_sa
+lemmas`` and ``l2_sa row`` with limits of 600, 400, 400 and 400 seconds,
+ahead of the unit proofs.
 Run by itself on a machine with a load average of about 25 on 8 cores, with
 the pipeline checker added, ``top_match match`` took 234 s (133 s of CPU
 time). ``l2_sa lemmas`` took 269 s (157 s of CPU time) and ``l2_sa match``
@@ -3004,12 +3208,13 @@ L1 fill that clears no overlapping entry, induction fails at the L1 array
 check. With a CAM commit that clears no overlapping entry, induction fails at
 the CAM check.
 
-The bank check is not yet proved without a bound. A fill reads its rows in
-P1, compares them in P2 and writes its row in P3, so an induction step needs
-facts about the pipeline that the single-match check alone does not state.
-They are written as lemmas, which are asserted and proved like any other
-property. Every lemma is white-box: it reads the RAM words, the entry flops
-and the P2 and P3 registers of ``bsw_l2_sa`` through the binding.
+The bank check is proved without a bound by task ``l2_sa row``. A fill
+reads its rows in P1, compares them in P2 and writes its row in P3, so an
+induction step needs facts about the pipeline that the single-match check
+alone does not state. They are written as lemmas, which are asserted and
+proved like any other property. Every lemma is white-box and reads the RAM
+words, the entry flops and the P2 and P3 registers of ``bsw_l2_sa`` through
+the binding.
 
 .. list-table:: Lemmas of the bank check
    :header-rows: 1
@@ -3027,49 +3232,130 @@ and the P2 and P3 registers of ``bsw_l2_sa`` through the binding.
      - Port rules of the banks, proved on the slice
    * - The read data of each bank in P2 equals the current content of the row
        that the operation in P2 read.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Row lemma
    * - While P3 holds a fill, its victim is one way, its row and bank are
        those of its VPN and size, the way being written holds its tag and
        key, every other way of the row equals the current RAM row, and its new
        flop values (V, G, ASID and VMID hashes, 4 KiB bit, range hash) are
        those of its key.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Row lemma
    * - Every valid entry that the fill in P3 overlaps is its victim, is marked
        by its own clear of the 4 KiB or NAPOT row, or, for a NAPOT install,
        is a 4 KiB entry that the range clear removes.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Entry lemma
    * - The V, G, hash and 4 KiB flops of a valid entry agree with its RAM
        word.
-     - ``bsw_formal_l2_sa``
+     - ``bsw_formal_l2_sa``, ``bsw_formal_l2_sa_row``
      - Entry lemma
 
-The bank proof runs on ``bsw_l2_sa`` alone (task ``l2_sa ind``), where the
-port rules in the first row are assumptions (``BSW_SA_ALONE``). The pipeline
-checker ``bsw_formal_l2_pipe`` is bound to ``bsw_l2`` and asserts the same
-rules, with the lemmas on P1 that make them inductive, in task ``top_match
-match``, so the slice pipeline of the cluster top is proved to obey them.
-The entry lemmas and the single-match check compare the pair of entries that
-the prover chooses. A proof for a free pair holds for every pair, and the
-pair check is inductive on its own once the entry lemmas hold for both
-entries of the pair, because the only entry that a step can make valid is
-the victim of the fill in P3, and the entry lemmas cover that fill against
-every entry.
+A lookup reads exactly one row of each bank, the 4 KiB row in the bank of
+VPN bit 4 and the NAPOT row in the other bank. Two entries of one bank in
+different rows never share a page, because the placement puts the row into
+the page (bits 3 to 0 for a 4 KiB entry, the low tag bits for a live NAPOT
+entry). Every pair of entries that one lookup can match therefore lies in one
+row of each bank. The watched-row checker ``bsw_formal_l2_sa_row`` follows
+one row of each bank, chosen by the prover as a free constant per bank, so a
+proof covers every pair of rows and every lookup. It asserts that no two of
+the four watched entries (two ways in each watched row) can match one
+lookup, and that a lookup that reads both watched rows hits at most one way.
+The row and entry lemmas above are asserted for the watched rows and their
+entries and proved in the same task.
 
-Task ``l2_sa lemmas`` proves the port rules (assumed) and the row lemmas by
-induction at depth 1 on ``bsw_l2_sa`` alone. It runs in ``make formal``.
-Task ``l2_sa ind`` adds the entry lemmas and the single-match check. Its base
-case passes, but its induction step (depth 1) was stopped unfinished after 21
-minutes of CPU time on yices, with every lemma above in place, so the
-single-match invariant of the banks is not proved. No counterexample to
-induction was found. The other runs below were also stopped unfinished, under
-a load average of 20 to 26 on 8 cores. The task is kept in
-``formal/l2_sa.sby`` and is run by hand with ``sby -f l2_sa.sby ind`` in
-``formal``.
+In this task the RAM model is replaced by ``bsw_formal_ram_watch.sv``, which
+declares a module of the same name and ports. It keeps the content of its
+watched row only and answers a read of any other row with a free value, so
+every behaviour of the real RAM at the watched row is included. Each RAM word
+draws its own watched row, and the checker assumes that the words of a
+bank agree. The entry flops of every row are left as they are, and every
+input of ``bsw_l2_sa`` is free apart from the port rules. ``rst_n`` is low in
+the first cycle and free afterwards.
 
-.. list-table:: Unfinished runs of the bank induction
+.. list-table:: Assumptions and assertions of ``l2_sa row``
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Property
+     - Kind
+     - Where it is proved
+   * - The port rules in the first row of the lemma table, at the ports of
+       ``bsw_l2_sa`` (``p_read_follows``, ``p_read_bubble``,
+       ``p_fill_size``, ``p_install_size``, ``p_row_interlock``)
+     - Assumed
+     - ``top_match match``, by ``bsw_formal_l2_pipe`` on both slices of
+       ``bsw_top_formal`` (k-induction, depth 3)
+   * - The RAM words of a bank watch one row (``p_watch_tied``)
+     - Assumed
+     - Not a property of the design. It chooses the rows that the stand-in
+       keeps.
+   * - The row lemmas (``p_read_current``, ``p_write_row``,
+       ``p_range_write``, ``p_write_way``, ``p_write_place``,
+       ``p_write_flops``, ``p_write_data``) and the entry lemmas
+       (``p_write_marks``, ``p_flops_agree``), on the watched rows
+     - Asserted
+     - ``l2_sa row``
+   * - No two valid watched entries can match one lookup
+       (``p_no_overlap``), and a lookup of both watched rows hits at most
+       one way (``p_single_hit``)
+     - Asserted
+     - ``l2_sa row``
+
+With the port rules proved in ``top_match match``, the single-match
+invariant of the banks is proved at the formal size (16 rows of 2 ways)
+without a gap. ``l2_sa row`` passed by k-induction at depth 1 on bitwuzla in
+18 s to 38 s, run alone with ``sby -f l2_sa.sby row`` under a load average
+of 10 to 12 on 8 cores. On yices the same task took 65 s. Task ``l2_sa
+row_reach`` (cover mode, run by hand) shows that the assumptions leave the
+interesting states reachable. In under 30 s it reached a 4 KiB fill over a
+valid watched entry at step 4, valid entries in both watched rows and a
+lookup hit in them at step 5, and NAPOT installs over a valid watched 4 KiB
+entry and over a valid watched NAPOT entry at step 6.
+
+To check that the proof can fail, ``l2_sa row`` was run against each of the
+deliberate test bugs below, each applied to a copy of ``bsw_l2_sa.v``. Every
+run that failed did so in the induction step within 20 s, on yices and on
+bitwuzla alike.
+
+.. list-table:: Deliberate test bugs of the watched-row proof
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Result
+   * - A 4 KiB fill no longer clears the NAPOT entries that it overlaps
+       (``p3_clear_napot`` loaded for installs only)
+     - Fails at the entry-mark lemma
+   * - A 4 KiB fill no longer clears the ways of its own row that it
+       overlaps (``p3_clear_4k`` loaded for probes only)
+     - Fails at the entry-mark lemma. The same copy run as a bounded check
+       from reset fails there at step 9, so the fault is real. A global fill
+       can overlap two ways of its row that hold its page under different
+       ASIDs, and only one of them is the victim.
+   * - The range clear of a NAPOT install works in the wrong bank
+     - Fails at the pair check
+   * - Every fill writes the row of its 4 KiB index (``p3_row`` loaded from
+       ``row_4k_p2``)
+     - Fails at the placement lemma
+   * - A lookup ignores the ASID of a non-global entry
+     - Fails at the hit check
+   * - The victim ignores the overlapping ways and takes the first free way
+       or the round-robin way
+     - Passes. The fill also clears every way of its row that it overlaps,
+       so the choice of victim does not matter for single match.
+
+Before the watched-row proof, the same check was stated over every row of
+both banks, with the pair of entries chosen as two free entry indices, in
+task ``l2_sa ind``. It reads the whole RAM model, where ``l2_sa row`` reads
+one row of each bank. Its base case passes, but its induction step (depth 1)
+was stopped unfinished after 21 minutes of CPU time on yices, with every
+lemma above in place. No counterexample to induction was found. The other
+runs below were also stopped unfinished, under a load average of 20 to 26 on
+8 cores. The task is kept in ``formal/l2_sa.sby`` and is run by hand with
+``sby -f l2_sa.sby ind`` in ``formal``.
+
+.. list-table:: Unfinished runs of the bank induction over every row
    :header-rows: 1
    :widths: 60 40
 
@@ -3088,13 +3374,14 @@ a load average of 20 to 26 on 8 cores. The task is kept in
    * - ``bsw_l2`` and ``bsw_l2_sa`` with lemmas, abc pdr
      - 4 to 6 minutes, per-property time-outs from frame 1
 
-The row lemmas alone prove in about two and a half minutes of CPU time, of
-which the read-data lemma takes the largest share.
-
-To check that the lemma task can fail, ``l2_sa lemmas`` was run once on a copy
-of the tree in which P3 keeps the old row without the new way
-(``p3_row_data`` loaded from ``write_old``). The induction step failed at the
-row-data lemma in 7 s.
+Task ``l2_sa lemmas`` proves the row lemmas over every row, with the port
+rules assumed, by induction at depth 1 on ``bsw_l2_sa`` with the real RAM
+model. It runs in ``make formal``. The row lemmas alone prove in about two
+and a half minutes of CPU time, of which the read-data lemma takes the
+largest share. To check that the lemma task can fail, ``l2_sa lemmas`` was
+run once on a copy of the tree in which P3 keeps the old row without the new
+way (``p3_row_data`` loaded from ``write_old``). The induction step failed at
+the row-data lemma in 7 s.
 
 On the formal top a bounded check of the banks says little, because no entry
 of a bank can be valid within 17 cycles of reset even with every input free.
@@ -3105,9 +3392,9 @@ and fence inputs make the first entry valid at step 6 and two entries at
 step 7 (task ``l2_sa reach``). Before the scrub-free NAPOT install landed,
 depth 10 passed in 140 s within ``make formal``, each step past 8 taking about
 twice as long as the one before. On the current RTL step 7 alone did not
-finish in 5 minutes, so CI runs depth 7 (56 s by itself), which reaches the first valid entry
-of a bank but not two. The bank check in CI is therefore close to empty, and
-the single-match invariant of the banks rests on the simulation checks.
+finish in 5 minutes, so CI runs depth 7 (56 s by itself), which reaches the
+first valid entry of a bank but not two. It adds little to ``l2_sa row``,
+which is the proof of the banks.
 
 Limitations
 ~~~~~~~~~~~
@@ -3135,6 +3422,18 @@ Limitations
 * The formal top has one hart with APB idle, so the broadcast scope, other
   harts' L1s and the SPACE register are not in the cluster checks.
 * The fence invariant is proved without a bound in the L1 only.
+* The single-match invariant of the L2 set-associative banks is proved at
+  the formal size only (16 rows of 2 ways), on ``bsw_l2_sa`` with its port
+  rules assumed from ``top_match match``. The proof uses a RAM stand-in that
+  keeps one row, so the RAM model itself is not in it. The same task at the
+  full size (``L2_ROWS`` 64, ``L2_WAYS`` 8), run once by hand, passed its
+  base case, and its induction step was stopped unfinished after 9 minutes
+  on yices and 13 minutes on bitwuzla, under a load average of 8 to 12. In
+  simulation the invariant is checked at every size by ``a_sa_single`` on
+  every lookup, by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
+  write, and by the twins of every lemma in every cycle.
+* Exactly-once answers are proved without a bound in the L1 only, not in
+  the MSHR or the network.
 * The single-match invariant of the L2 set-associative banks is checked
   only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
   formal top`_). The lemmas that make it inductive are written, and the port
@@ -3159,10 +3458,6 @@ The items below are not tested yet.
 
    * - Item
      - Plan
-   * - Single match in the L2 banks without a bound
-     - Task ``l2_sa ind`` with every lemma in place, made fast enough for
-       ``make formal``, for example by splitting the entry lemmas from the
-       pair check
    * - Deeper formal checks at the top level
      - The fence invariant and exactly-once answers on ``bsw_top_formal``
        to a depth that holds a nested walk with its A/D update and a fill,

@@ -24,10 +24,10 @@ rtl/sva/bsw_bind_age.sv
 rtl/sva/bsw_contract_mem.sv
 rtl/sva/bsw_bind_contract_mem.sv
 rtl/sva/bsw_formal_twin_l1_array.sv
-rtl/sva/bsw_formal_twin_l1_env.sv
 rtl/sva/bsw_contract_l1.sv
 rtl/sva/bsw_bind_contract_l1.sv
 rtl/sva/bsw_formal_twin_l1_fill.sv
+rtl/sva/bsw_formal_twin_l1_answer.sv
 rtl/sva/bsw_formal_twin_l2_cam.sv
 rtl/sva/bsw_formal_twin_l2_sa.sv
 rtl/sva/bsw_formal_twin_l2_pipe.sv
@@ -38,9 +38,9 @@ rtl/sva/bsw_formal_twin_top.sv
 rtl/sva/bsw_formal_twin_bind_top.sv
 rtl/sva/bsw_formal_twin_shoot.sv
 rtl/sva/bsw_formal_twin_bind_shoot.sv
+rtl/sva/bsw_formal_twin_net.sv
+rtl/sva/bsw_formal_twin_bind_net.sv
 rtl/sva/bsw_formal_twin_slice_l2.sv
 rtl/sva/bsw_formal_twin_slice_mshr.sv
 rtl/sva/bsw_formal_twin_slice_walk.sv
 rtl/sva/bsw_formal_twin_bind_slice.sv
-rtl/sva/bsw_formal_twin_net.sv
-rtl/sva/bsw_formal_twin_bind_net.sv
