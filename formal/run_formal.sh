@@ -40,6 +40,12 @@ proofs=(
   "slice_once.sby mshr"
   "slice_once.sby walk"
   "slice_once.sby mem"
+  "slice_fence.sby seq"
+  "slice_fence.sby walk"
+  "slice_fence.sby pwc"
+  "slice_fence.sby l2"
+  "slice_fence.sby l2fence 400"
+  "slice_fence.sby mshr"
 )
 
 mkdir -p "$work"
