@@ -2275,14 +2275,16 @@ and the stored context, by the coverage table of the interface specification
      - k-induction, depth 3
    * - A busy walk engine carries the finished count as its stamp. A result
        loaded into the output register carries the finished count of the
-       cycle after the load and does not change while it is held. A walk that
-       is in its engine when a covering fence without an address starts is
+       load cycle and does not change while it is held. A walk that is in
+       its engine when a covering fence without an address starts is
        answered as RETRY, or carries the number just before that fence. In
        the second case NOCACHE is set unless the result left the engine in
        the start cycle. Such a walk writes nothing into the walk caches after
        the start. A fence with an ASID is taken to cover a walk that is not
-       global at its start, and a walk that becomes global later is left out
-       of the stamp check.
+       global at its start. A walk that is global at the engine's judgement
+       in the cycle after the start, or becomes global later, is left out of
+       the NOCACHE, install and stamp checks, because every walk-cache entry
+       it writes after that is global or G-stage and no ASID form covers it.
      - ``bsw_walk``, one engine
      - ``slice_fence walk``
      - smtbmc, yices

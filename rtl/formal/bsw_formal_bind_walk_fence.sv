@@ -25,6 +25,8 @@ bind bsw_walk bsw_formal_walk_fence #(
     .rsp_load               (rsp_load),
     .ins_found              (ins_found),
     .sf_msg_q               (sf_msg_q),
+    .sf_start_q             (sf_start_q),
+    .sf_finish_q            (sf_finish_q),
     .eng_state              (g_engine[0].u_engine.u_step.eng_state),
     .eng_virt               (g_engine[0].u_engine.u_req.req_virt),
     .eng_vmid               (g_engine[0].u_engine.u_req.req_vmid),

@@ -25,6 +25,8 @@ module bsw_formal_walk_fence #(
     input wire                           rsp_load,
     input wire                           ins_found,
     input wire [         BSW_FMSG_W-1:0] sf_msg_q,
+    input wire                           sf_start_q,
+    input wire                           sf_finish_q,
     input wire [                    3:0] eng_state,
     input wire                           eng_virt,
     input wire [         BSW_VMID_W-1:0] eng_vmid,
@@ -64,6 +66,7 @@ module bsw_formal_walk_fence #(
   // Follow the fence events of the sequencer
   reg                   fence_busy_q;
   reg                   fence_start_q;
+  reg                   fence_finish_q;
   reg  [BSW_FMSG_W-1:0] fence_msg_q;
   reg  [ BSW_SEQ_W-1:0] finished_q;
 
@@ -73,10 +76,12 @@ module bsw_formal_walk_fence #(
     if (!rst_n) begin
       fence_busy_q  <= 1'b0;
       fence_start_q <= 1'b0;
+      fence_finish_q <= 1'b0;
       fence_msg_q   <= {BSW_FMSG_W{1'b0}};
       finished_q    <= {BSW_SEQ_W{1'b0}};
     end else begin
-      fence_start_q <= sf_start_valid;
+      fence_start_q  <= sf_start_valid;
+      fence_finish_q <= sf_finish_valid;
       if (sf_start_valid) begin
         fence_busy_q <= 1'b1;
         fence_msg_q  <= sf_msg;
@@ -129,6 +134,7 @@ module bsw_formal_walk_fence #(
   reg out_found_q;
   reg install_mark_q;
   reg out_loaded_q;
+  reg [BSW_SEQ_W-1:0] load_seq_q;
   reg [BSW_FMSG_W-1:0] walk_fence_q;
   reg out_global_q;
   reg walk_global_q;
@@ -148,6 +154,7 @@ module bsw_formal_walk_fence #(
       out_found_q    <= 1'b0;
       install_mark_q <= 1'b0;
       out_loaded_q   <= 1'b0;
+      load_seq_q     <= {BSW_SEQ_W{1'b0}};
       walk_fence_q   <= {BSW_FMSG_W{1'b0}};
       out_global_q   <= 1'b0;
       walk_global_q  <= 1'b0;
@@ -165,14 +172,17 @@ module bsw_formal_walk_fence #(
       if ((walk_req_valid && walk_req_ready) || rsp_load) walk_global_q <= 1'b0;
       else if (walk_mark_q && eng_global) walk_global_q <= 1'b1;
       if (rsp_load) begin
-        out_mark_q  <= walk_marked;
-        out_found_q <= walk_mark_q;
+        out_mark_q <= walk_marked;
+        out_found_q <= walk_mark_q && !(walk_fence_q[BSW_FMSG_USE_ASID_BIT] && (walk_global_q || eng_global));
       end else if (walk_rsp_ready) begin
         out_mark_q  <= 1'b0;
         out_found_q <= 1'b0;
       end
-      if (ins_found) install_mark_q <= walk_marked;
+      if (ins_found) begin
+        install_mark_q <= walk_marked && !(walk_asid && (walk_global_q || eng_global));
+      end
       out_loaded_q <= rsp_load;
+      load_seq_q   <= sf_seq;
     end
   end
 
@@ -185,7 +195,7 @@ module bsw_formal_walk_fence #(
   always @(*) begin
     if (rst_n) begin
       p_engine_stamp : assert (eng_idle[0] || sf_finish_valid || (eng_seq == sf_seq));
-      p_load_stamp : assert (!(walk_rsp_valid && out_loaded_q) || (out_seq == sf_seq));
+      p_load_stamp : assert (!(walk_rsp_valid && out_loaded_q) || (out_seq == load_seq_q));
       if (walk_rsp_valid && (out_kind != BSW_FILL_RETRY)) begin
         p_marked_stamp : assert (!out_mark_q || (out_seq == watch_seq - 1'b1) || out_global_q);
         p_marked_nocache : assert (!out_found_q || walk_rsp_msg[NOCACHE_BIT]);
@@ -223,10 +233,13 @@ module bsw_formal_walk_fence #(
       assert (!walk_mark_q || !eng_idle[0]);
       assert (eng_state <= 4'd10);
       assert (!fence_busy_q || (fence_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == finished_q + 1'b1));
-      if (walk_mark_q && !(eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY))) begin
+      if (walk_mark_q && !(eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) &&
+          !(walk_fence_q[BSW_FMSG_USE_ASID_BIT] && (walk_global_q || eng_global))) begin
         assert (eng_rsp_msg[NOCACHE_BIT]);
       end
-      assert (!fence_busy_q || fence_start_q || (sf_msg_q == fence_msg_q));
+      assert (!(fence_busy_q || fence_finish_q) || (sf_msg_q == fence_msg_q));
+      assert (sf_start_q == fence_start_q);
+      assert (sf_finish_q == fence_finish_q);
       if (!eng_idle[0]) begin
         assert (eng_virt == walk_miss_q[BSW_MISS_VIRT_BIT]);
         assert (eng_vmid == walk_miss_q[BSW_MISS_VMID_LSB+:BSW_VMID_W]);
@@ -237,7 +250,7 @@ module bsw_formal_walk_fence #(
       assert (!out_found_q || out_mark_q);
       if (walk_mark_q) begin
         assert ((eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) || (walk_fence_q[BSW_FMSG_USE_ASID_BIT] && (walk_global_q || eng_global)) ||
-                (fence_busy_q && (fence_msg_q == walk_fence_q) &&
+                ((fence_busy_q || fence_finish_q) && (fence_msg_q == walk_fence_q) &&
                  (walk_fence_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq) &&
                  whole_cover(walk_fence_q, walk_miss_q)));
       end
