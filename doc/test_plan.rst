@@ -1456,7 +1456,9 @@ its log is next to that folder.
        fence contract (see `L1 proof`_). A presented miss is held unchanged
        until it is taken, carries the L1's index, never names a slot whose
        miss is open, and trails the last fence sent to the L1 by fewer than
-       96 fences. ``fence_ack`` pulses only while a fence is unacknowledged.
+       96 fences. Every miss that was taken and not yet filled trails that
+       fence by at most 71 fences and is never ahead of it. ``fence_ack``
+       pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``
      - smtbmc, yices or bitwuzla as above
@@ -1476,7 +1478,9 @@ its log is next to that folder.
        has not been presented since, names an open miss of that L1 and lies
        in the L1's count window. The watched fill arrives unchanged. The
        network sides of the L1 and slice contracts hold at every port, in
-       this task and in the other network tasks.
+       this task and in the other network tasks. Among them, every miss
+       presented to a slice or open at it trails the last fence broadcast by
+       at most 71 fences.
      - ``bsw_net``, 2 L1s, 2 slices
      - ``net once``
      - smtbmc, bitwuzla
@@ -1623,6 +1627,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - L1
      - The stamp trails the last fence sent to the L1 by fewer than 96
        fences, so it is never ahead of it.
+   * - ``p_open_age``
+     - L1
+     - The stamp of every miss that was taken and not yet filled trails the
+       last fence sent to the L1 by at most 71 fences (``OPEN_AGE`` is 72),
+       so it is never ahead of it. The slot reports its miss aged at 64
+       fences behind the applied count, the fence queue holds at most four
+       more, and the registered flag and ``p_aged_stop`` let three more
+       arrive.
    * - ``p_fill_open``
      - NET
      - A fill comes only for a slot whose miss was taken and not yet
@@ -1649,7 +1661,7 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - Role
    * - L1 contract, L1
      - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
-       ``p_miss_stamp``
+       ``p_miss_stamp``, ``p_open_age``
      - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
    * - L1 contract, NET
@@ -1677,7 +1689,9 @@ register trails the applied count by no more than it trails the last fence
 received, and trails that fence by at most 68 while the aged flag is low, 69
 if the flag was low in the previous cycle, 70 if it was low two cycles
 before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
-fences through.
+fences through. The contract's stamp of every open slot equals the slot's
+own stamp, and the miss register carries the stamp of its slot, so
+``p_open_age`` follows from the same limit.
 
 ``l1 answer`` follows the fill of the watched request from its arrival. The
 task assumes that no fence arrives and that ``rsp_ready`` is high until the
@@ -1891,6 +1905,10 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_stamp``
      - A presented miss is less than 96 fences behind the last fence
        broadcast.
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_open_age``
+     - A miss taken from the L1 and not yet filled is at most 71 fences
+       behind the last fence broadcast and never ahead of it.
    * - Checker, shootdown side
      - Fence order
      - Each fence broadcast carries the number after the previous one.
@@ -1919,6 +1937,63 @@ recorded at its L1. A skid register holds a miss of its own L1 for its home
 slice. A fill skid register is first in its L1's round robin, so it waits one
 cycle at the most. The bound task needs depth 6 because a miss that meets a
 full buffer and a lost round robin stays in the network for three cycles.
+
+The network and slice contract ``rtl/sva/bsw_contract_slice.sv`` covers the
+boundary between the network and one slice. It keeps a monitor of every ID
+that the slice has taken and not yet filled, with its stamp, and of the last
+fence broadcast, and exports them (``miss_open``, ``miss_stamp``,
+``fence_seq``). ``NET_ASSERT`` and ``SLICE_ASSERT`` choose whether each
+side's properties are assertions or assumptions. In simulation
+``rtl/sva/bsw_bind_contract_slice.sv`` binds it with both sides asserted on
+every slice port of ``bsw_top``.
+
+.. list-table:: Network and slice contract
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_miss_stable``
+     - NET
+     - A miss that is presented and not taken is presented again in the
+       next cycle with the same message.
+   * - ``p_miss_home``
+     - NET
+     - The miss's VPN folds to this slice.
+   * - ``p_miss_l1``
+     - NET
+     - The miss ID names an existing L1.
+   * - ``p_miss_fresh``
+     - NET
+     - No miss names an ID that is open at this slice.
+   * - ``p_miss_age``
+     - NET
+     - A presented miss is at most 71 fences behind the last fence
+       broadcast and never ahead of it.
+   * - ``p_open_age``
+     - NET
+     - The stamp of every ID open at this slice is at most 71 fences behind
+       the last fence broadcast and never ahead of it.
+   * - ``p_fill_stable``
+     - SLICE
+     - A fill that is presented and not taken is presented again in the next
+       cycle with the same message.
+   * - ``p_fill_open``
+     - SLICE
+     - A fill names an ID that is open at this slice.
+   * - ``p_fill_count``
+     - SLICE
+     - The fill's count lies in the window of the L1 contract, counted from
+       the stamp of its miss, and the last fence broadcast is less than
+       ``124 - NUM_SLICES`` fences past that stamp.
+
+``p_miss_age`` and ``p_open_age`` use the limit of ``p_open_age`` in the L1
+contract (``OPEN_AGE`` is 72 in both). The network tasks prove them from that
+rule, which they assume, and from their own lemmas: every L1 contract and
+every slice contract see one broadcast, so their last fences are equal, an ID
+open at a slice is open at its L1 with the same stamp, and a miss in a slice
+buffer is open at its L1 and carries the stamp recorded there.
 
 Memory contract
 ~~~~~~~~~~~~~~~

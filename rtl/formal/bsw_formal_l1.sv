@@ -192,8 +192,9 @@ module bsw_formal_l1 #(
   localparam L1_SIDE_ASSERT = 1;
 `endif
 
-  wire [    NSLOT-1:0] slot_open;
-  wire [BSW_SEQ_W-1:0] fence_seq_q;
+  wire [          NSLOT-1:0] slot_open;
+  wire [NSLOT*BSW_SEQ_W-1:0] slot_open_seq;
+  wire [      BSW_SEQ_W-1:0] fence_seq_q;
 
   bsw_contract_l1 #(
       .L1_ASSERT (L1_SIDE_ASSERT),
@@ -210,7 +211,7 @@ module bsw_formal_l1 #(
       .fence_valid  (fence_valid),
       .fence_msg    (fence_msg),
       .miss_open    (slot_open),
-      .miss_open_seq(),
+      .miss_open_seq(slot_open_seq),
       .fence_last   (fence_seq_q)
   );
 
@@ -823,11 +824,13 @@ module bsw_formal_l1 #(
                 {1'b0, fb_valid[i]} + {1'b0, (kind_s1 == BSW_L1_OP_FILL) && (slot_s1 == i)} ==
                 {1'b0, sl_busy[i] && sl_sent[i]});
         if (sl_busy[i]) assert (stamp_fresh(sl_seq[i]));
+        if (slot_open[i]) assert (slot_open_seq[i*BSW_SEQ_W+:BSW_SEQ_W] == sl_seq[i]);
       end
       for (i = 0; i < 2; i = i + 1) begin
         if (rp_valid[i]) assert (stamp_fresh(rp_seq[i]));
       end
       if (miss_valid) assert (stamp_fresh(miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]));
+      if (miss_valid) assert (miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] == sl_seq[miss_slot]);
     end
 `endif
   end

@@ -28,6 +28,11 @@ module bsw_contract_l1 #(
   // A stamp may trail the last fence by less than this many fences.
   localparam [BSW_SEQ_W-1:0] STAMP_BEHIND = 8'd96;
 
+  // An open miss may trail the last fence by at most 71 fences. Its slot ages it at 64 fences
+  // behind the applied count, which trails the last fence by up to four, and three more fences can
+  // arrive while the registered aged flag closes the broadcast.
+  localparam [BSW_SEQ_W-1:0] OPEN_AGE = 8'd72;
+
   // Fills may run this many fences ahead of the last fence sent to the L1, and their miss may be
   // at most FILL_AGE fences older than that fence.
   localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
@@ -96,9 +101,13 @@ module bsw_contract_l1 #(
 
   genvar g;
 
+  // Place every open stamp against the last fence
+  wire [NSLOT-1:0] open_young;
+
   generate
     for (g = 0; g < NSLOT; g = g + 1) begin : g_open_seq
       assign miss_open_seq[g*BSW_SEQ_W+:BSW_SEQ_W] = open_seq_q[g];
+      assign open_young[g] = !open_q[g] || ((fence_last_q - open_seq_q[g]) < OPEN_AGE);
     end
   endgenerate
 
@@ -119,6 +128,8 @@ module bsw_contract_l1 #(
     assert property (@(posedge clk) !rst_n || !miss_valid || !open_q[miss_slot]);
     p_miss_stamp :
     assert property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < STAMP_BEHIND));
+    p_open_age :
+    assert property (@(posedge clk) !rst_n || (&open_young));
   end else begin : g_l1_assume
     p_miss_stable :
     assume property (@(posedge clk) !rst_n || !miss_hold_q ||
@@ -130,6 +141,8 @@ module bsw_contract_l1 #(
     assume property (@(posedge clk) !rst_n || !miss_valid || !open_q[miss_slot]);
     p_miss_stamp :
     assume property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < STAMP_BEHIND));
+    p_open_age :
+    assume property (@(posedge clk) !rst_n || (&open_young));
   end
 
   // Fill port rules of the network

@@ -35,6 +35,10 @@ module bsw_contract_slice #(
   localparam [8:0] FILL_LEAD_SLACK = 9'd4;
   localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = 8'd124 - NUM_SLICES[BSW_SEQ_W-1:0];
 
+  // A miss open at the slice or presented to it is open at its L1 with the same stamp, so it keeps
+  // the L1's limit of at most 71 fences behind the last broadcast.
+  localparam [BSW_SEQ_W-1:0] OPEN_AGE = 8'd72;
+
   // Fold VPN[37:9] into a slice number
   function automatic [SLICE_W-1:0] home_of(input [BSW_VPN_W-1:0] vpn);
     integer b;
@@ -58,6 +62,7 @@ module bsw_contract_slice #(
   // Decode the IDs
   wire [NUM_IDS-1:0] miss_sel;
   wire [NUM_IDS-1:0] fill_sel;
+  wire [NUM_IDS-1:0] open_young;
 
   genvar g;
 
@@ -116,6 +121,14 @@ module bsw_contract_slice #(
   assign miss_stamp = stamp_q;
   assign fence_seq  = fence_seq_q;
 
+  // Place every open stamp against the last broadcast
+  generate
+    for (g = 0; g < NUM_IDS; g = g + 1) begin : g_young
+      assign open_young[g] = !open_q[g] ||
+          ((fence_seq_q - stamp_q[g*BSW_SEQ_W+:BSW_SEQ_W]) < OPEN_AGE);
+    end
+  endgenerate
+
   // Measure the fill's count against its miss
   reg [BSW_SEQ_W-1:0] fill_stamp;
 
@@ -132,6 +145,7 @@ module bsw_contract_slice #(
   wire miss_l1_known = ({1'b0, miss_l1} < NUM_L1[BSW_L1_IDX_W:0]);
   wire [BSW_SEQ_W-1:0] fill_lead = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fill_stamp;
   wire [BSW_SEQ_W-1:0] fence_lead = fence_seq_q - fill_stamp;
+  wire [BSW_SEQ_W-1:0] miss_behind = fence_seq_q - miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
 
   // Name the rules of each side
   wire miss_kept = miss_valid && (miss_msg == miss_msg_q);
@@ -151,6 +165,10 @@ module bsw_contract_slice #(
       assert property (@(posedge clk) !rst_n || !miss_valid || miss_l1_known);
       p_miss_fresh :
       assert property (@(posedge clk) !rst_n || !miss_valid || !miss_id_open);
+      p_miss_age :
+      assert property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < OPEN_AGE));
+      p_open_age :
+      assert property (@(posedge clk) !rst_n || (&open_young));
     end else begin : g_net_assume
       p_miss_stable :
       assume property (@(posedge clk) !rst_n || !miss_hold_q || miss_kept);
@@ -160,6 +178,10 @@ module bsw_contract_slice #(
       assume property (@(posedge clk) !rst_n || !miss_valid || miss_l1_known);
       p_miss_fresh :
       assume property (@(posedge clk) !rst_n || !miss_valid || !miss_id_open);
+      p_miss_age :
+      assume property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < OPEN_AGE));
+      p_open_age :
+      assume property (@(posedge clk) !rst_n || (&open_young));
     end
   endgenerate
 
