@@ -1599,9 +1599,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - The fill ID carries the L1's index.
    * - ``p_fill_window``
      - NET
-     - The fill's count is not older than the stamp of its miss and at most
-       four fences past the last fence sent to the L1, because a slice can
-       apply the fences of the broadcast pipeline first.
+     - The fill's count is at most 77 fences behind the stamp of its miss
+       and at most four fences past the last fence sent to the L1. A count
+       behind the stamp comes from a miss that joined a walk result held in
+       the walk unit's output register, which keeps its older stamp, and the
+       L1 judges that fill by rule 1. The limit of 77 is the largest compared
+       distance of the interface specification (Sequence-number limit). A
+       count ahead comes from a slice that applied the fences of the
+       broadcast pipeline first.
    * - ``p_fill_age``
      - NET
      - Fewer than 124 fences were sent to the L1 after the stamp of the miss
@@ -1842,8 +1847,9 @@ fence broadcast to all of them. The table lists every assumption.
      - A fill names a miss that is open at that slice.
    * - ``bsw_contract_slice``, slice side
      - ``p_fill_count``
-     - The fill's count is at most four fences ahead of the last fence
-       broadcast, counted from the miss's stamp, and that fence is less than
+     - The fill's count is at most 77 fences behind the miss's stamp and at
+       most four fences past the last fence broadcast, as ``p_fill_window``
+       of the L1 contract has it, and that fence is less than
        ``124 - NUM_SLICES`` fences past the stamp.
    * - ``bsw_contract_l1``, L1 side
      - ``p_miss_stable``
@@ -2129,9 +2135,8 @@ core obeys them.
    * - L1 fill port
      - The NET side of the L1 contract. A fill comes only for a slot whose
        miss was taken and not yet answered, with this L1's index. Its count
-       lies between the count of the miss and four fences past the last
-       fence sent to this L1, because a slice can apply the fences of the
-       broadcast pipeline first.
+       is at most 77 fences behind the count of the miss and at most four
+       fences past the last fence sent to this L1.
      - ``p_fill_open``, ``p_fill_index``, ``p_fill_window``, ``p_fill_age``
        in ``bsw_contract_l1``
    * - L1 array port

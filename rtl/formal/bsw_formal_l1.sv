@@ -280,6 +280,10 @@ module bsw_formal_l1 #(
         assume (fill_msg[BSW_FILL_KIND_LSB+:2] != BSW_FILL_RETRY);
         assume (fill_msg[BSW_FILL_S1_A_BIT] && fill_msg[BSW_FILL_S1_D_BIT]);
         assume (fill_msg[BSW_FILL_S2_D_BIT]);
+
+        // With no fence since reset no walk result is older than its miss, so keep the count
+        // from trailing the last fence, which the L1 would drop as past its filter history.
+        assume (fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fence_seq_q <= 8'd4);
       end
     end
 `endif

@@ -281,11 +281,13 @@ module bsw_formal_net #(
     reg [BSW_SEQ_W-1:0] stamp;
     reg [BSW_SEQ_W-1:0] fill_lead;
     reg [BSW_SEQ_W-1:0] fence_lead;
+    reg [BSW_SEQ_W-1:0] fill_floor;
     begin
       stamp = l1_stamp[fill_id_of(fill)*BSW_SEQ_W+:BSW_SEQ_W];
       fill_lead = fill_seq_of(fill) - stamp;
       fence_lead = l1_fence_seq - stamp;
-      fill_fits = ({1'b0, fill_lead} <= {1'b0, fence_lead} + 9'd4) && (fence_lead < limit);
+      fill_floor = fill_lead + 8'd77;
+      fill_fits = ({1'b0, fill_floor} <= {1'b0, fence_lead} + 9'd81) && (fence_lead < limit);
     end
   endfunction
 

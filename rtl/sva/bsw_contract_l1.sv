@@ -28,8 +28,10 @@ module bsw_contract_l1 #(
   // A stamp may trail the last fence by less than this many fences.
   localparam [BSW_SEQ_W-1:0] STAMP_BEHIND = 8'd96;
 
-  // Fills may run this many fences ahead of the last fence sent to the L1, and their miss may be
-  // at most FILL_AGE fences older than that fence.
+  // A fill may trail its miss's stamp by up to 77 fences, because the miss can join a walk result
+  // that keeps an older stamp, and may lead the last fence sent by up to four. Its miss may be at
+  // most FILL_AGE fences older than that fence.
+  localparam [BSW_SEQ_W:0] FILL_BEHIND = 9'd77;
   localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
   localparam [BSW_SEQ_W-1:0] FILL_AGE = 8'd124;
 
@@ -106,6 +108,8 @@ module bsw_contract_l1 #(
   wire [BSW_SEQ_W-1:0] miss_behind = fence_last_q - miss_seq;
   wire [BSW_SEQ_W-1:0] fill_lead = fill_seq - open_seq_q[fill_slot];
   wire [BSW_SEQ_W-1:0] fence_lead = fence_last_q - open_seq_q[fill_slot];
+  wire [BSW_SEQ_W-1:0] fill_floor = fill_lead + FILL_BEHIND[BSW_SEQ_W-1:0];
+  wire fill_in_window = ({1'b0, fill_floor} <= {1'b0, fence_lead} + FILL_BEHIND + FILL_AHEAD);
 
   // Miss port rules of the L1
   if (L1_ASSERT) begin : g_l1_assert
@@ -140,8 +144,7 @@ module bsw_contract_l1 #(
     assert property (@(posedge clk) !rst_n || !fill_valid ||
                      (fill_l1 == L1_INDEX[BSW_L1_IDX_W-1:0]));
     p_fill_window :
-    assert property (@(posedge clk) !rst_n || !fill_valid ||
-                     ({1'b0, fill_lead} <= {1'b0, fence_lead} + FILL_AHEAD));
+    assert property (@(posedge clk) !rst_n || !fill_valid || fill_in_window);
     p_fill_age :
     assert property (@(posedge clk) !rst_n || !fill_valid || (fence_lead < FILL_AGE));
   end else begin : g_net_assume
@@ -151,8 +154,7 @@ module bsw_contract_l1 #(
     assume property (@(posedge clk) !rst_n || !fill_valid ||
                      (fill_l1 == L1_INDEX[BSW_L1_IDX_W-1:0]));
     p_fill_window :
-    assume property (@(posedge clk) !rst_n || !fill_valid ||
-                     ({1'b0, fill_lead} <= {1'b0, fence_lead} + FILL_AHEAD));
+    assume property (@(posedge clk) !rst_n || !fill_valid || fill_in_window);
     p_fill_age :
     assume property (@(posedge clk) !rst_n || !fill_valid || (fence_lead < FILL_AGE));
   end

@@ -30,9 +30,12 @@ module bsw_contract_slice #(
   localparam SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam FOLD_LSB = 9;
 
-  // The count window is the one an L1 takes of its fills, with the lag limit lowered by one fence
-  // for each cycle that a fill can spend in the network, so it still holds at the L1.
-  localparam [8:0] FILL_LEAD_SLACK = 9'd4;
+  // A fill may trail its miss's stamp by up to 77 fences, because the miss can join a walk result
+  // that keeps an older stamp, and may lead the last fence sent by up to four. The lag limit of
+  // the miss is the L1's, lowered by one fence for each cycle that a fill can spend in the
+  // network, so it still holds at the L1.
+  localparam [BSW_SEQ_W:0] FILL_BEHIND = 9'd77;
+  localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
   localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = 8'd124 - NUM_SLICES[BSW_SEQ_W-1:0];
 
   // Fold VPN[37:9] into a slice number
@@ -132,12 +135,13 @@ module bsw_contract_slice #(
   wire miss_l1_known = ({1'b0, miss_l1} < NUM_L1[BSW_L1_IDX_W:0]);
   wire [BSW_SEQ_W-1:0] fill_lead = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fill_stamp;
   wire [BSW_SEQ_W-1:0] fence_lead = fence_seq_q - fill_stamp;
+  wire [BSW_SEQ_W-1:0] fill_floor = fill_lead + FILL_BEHIND[BSW_SEQ_W-1:0];
 
   // Name the rules of each side
   wire miss_kept = miss_valid && (miss_msg == miss_msg_q);
   wire miss_homed = (miss_home == SLICE_INDEX[SLICE_W-1:0]);
   wire fill_kept = fill_valid && (fill_msg == fill_msg_q);
-  wire fill_in_window = ({1'b0, fill_lead} <= {1'b0, fence_lead} + FILL_LEAD_SLACK) &&
+  wire fill_in_window = ({1'b0, fill_floor} <= {1'b0, fence_lead} + FILL_BEHIND + FILL_AHEAD) &&
       (fence_lead < FENCE_LEAD_LIMIT);
 
   // Network side
