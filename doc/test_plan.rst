@@ -1464,7 +1464,8 @@ its log is next to that folder.
    * - Every fence is done exactly two cycles after its last acknowledgment
        and never before it, fences are broadcast with consecutive sequence
        numbers, and the fence ports, the A/D hold and the aged hold follow
-       the interface specification (see `Shootdown proof`_).
+       the interface specification (see `Shootdown proof`_). The SHOOT side
+       of the count contract holds (see `Count contract`_).
      - ``bsw_shoot``, 1 hart, 2 slices, and 2 harts, 2 slices
      - ``shoot fence``, ``shoot harts``
      - smtbmc, yices
@@ -1539,8 +1540,12 @@ second stage).
 
 The answer bound of a whole request is a bounded check only. Its environment
 returns every fill by the fifth cycle after the miss is taken, as an entry
-with A and D set or as a fault, never as a retry. The core and the slice
-never stall, and no fence arrives. At depth 18 it covers the requests
+with A and D set or as a fault, never as a retry, and with a count that does
+not trail the miss's stamp. The core and the slice never stall, and no fence
+arrives. Without a fence no walk result can be older than the miss, so the
+count restriction removes only fills that cannot occur. With the wider window
+of ``p_fill_window`` alone, abc bmc3 found a fill 64 fences behind the stamp
+at step 17, which the L1 drops as past its filter history and sends again. At depth 18 it covers the requests
 accepted in the first four cycles after reset, that is up to three requests
 and their misses. A fence stream or repeated retries can delay an answer far
 beyond any depth a bounded check reaches, so the bound as a whole is checked
@@ -1678,7 +1683,8 @@ that fences of different harts share the queues' arbiter, the in-flight
 table and the done pulses. The checker
 ``rtl/formal/bsw_formal_shoot.sv`` is bound to the unit by
 ``rtl/formal/bsw_formal_bind_shoot.sv``. It instantiates one fence contract
-per target with the SHOOT side asserted and the TARGET side assumed, and the
+per target with the SHOOT side asserted and the TARGET side assumed, the
+count contract with the SHOOT side asserted (see `Count contract`_), and the
 port checks of ``rtl/sva/bsw_formal_twin_shoot.sv``. Every other input is
 free. A hart may withdraw a presented fence or change its operands, and the
 starve flags, the aged flags and ``ac_waiting`` change at will, so no
@@ -1826,6 +1832,45 @@ latency reports, the content of the broadcast message and the wait of an
 AtomicCompare (``WAIT_BOUND``) are checked only in simulation, by
 ``bsw_shoot_sva``, ``bsw_top_sva`` and the target tests.
 
+Count contract
+~~~~~~~~~~~~~~
+
+The count contract ``rtl/sva/bsw_contract_count.sv`` covers the numbers that
+``bsw_shoot`` hands to ``bsw_net``: the fence broadcast, ``fence_next_seq``
+and the network's ``miss_aged`` flag. ``SHOOT_ASSERT`` and ``NET_ASSERT``
+choose whether each side's properties are assertions or assumptions. The
+shootdown tasks assert the SHOOT side and assume the NET side, and the
+network tasks do the reverse. In simulation
+``rtl/sva/bsw_bind_contract_count.sv`` binds one instance with both sides
+asserted into ``bsw_top``. The contract exports the number of the last fence
+broadcast (``fence_last``). The shootdown checker relates it to the count of
+broadcasts of its port checks.
+
+.. list-table:: Count contract
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_fence_step``
+     - SHOOT
+     - A broadcast carries the number one past the previous broadcast, and
+       the first after reset carries 1.
+   * - ``p_next_seq``
+     - SHOOT
+     - ``fence_next_seq`` is one past the fence broadcast in the same cycle,
+       or one past the last fence broadcast if there is none.
+   * - ``p_aged_hold``
+     - SHOOT
+     - No fence is broadcast two cycles after ``miss_aged`` was high.
+   * - ``p_aged_reset``
+     - NET
+     - ``miss_aged`` is low in the first cycle after reset.
+
+Network proof
+~~~~~~~~~~~~~
+
 The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
 the formal size. The checker places the contract checker ``bsw_contract_l1``
 on each L1 port and ``bsw_contract_slice`` on each slice port, with the
@@ -1864,25 +1909,25 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_stamp``
      - A presented miss is less than 96 fences behind the last fence
        broadcast.
-   * - Checker, shootdown side
-     - Fence order
+   * - ``bsw_contract_count``, shootdown side
+     - ``p_fence_step``
      - Each fence broadcast carries the number after the previous one.
-   * - Checker, shootdown side, ``net exact`` only
-     - Next number
+   * - ``bsw_contract_count``, shootdown side
+     - ``p_next_seq``
      - ``fence_next_seq`` is one past the last fence broadcast, counting a
        fence broadcast in the same cycle.
-   * - Checker, shootdown side, ``net exact`` only
-     - Aged hold
+   * - ``bsw_contract_count``, shootdown side
+     - ``p_aged_hold``
      - No fence is broadcast two cycles after ``miss_aged`` is high.
    * - Checker, ``net bound`` only
      - Ready
      - The home slice's ``miss_ready`` is high from the cycle in which the
        watched miss is taken until the slice takes it.
 
-In ``net aged`` the input ``fence_next_seq`` is free in every cycle, so that
-proof does not depend on the shootdown unit. ``net exact`` adds the two rules
-of the shootdown unit above and shows that no stamp held in the network
-comes near a wrap, so a number ahead of the count is never flagged. One miss ID is watched. It is a
+Every network task assumes the shootdown side of the count contract and
+asserts its network side. ``net exact`` needs the numbering and the aged hold
+to show that no stamp held in the network comes near a wrap, so a number
+ahead of the count is never flagged. One miss ID is watched. It is a
 free constant, so the proofs cover every ID. The checker follows every ID
 through the network with one bit for the miss path and one for the fill
 path, and the lemmas state where each open ID is. An ID open at its L1 is in
@@ -2156,13 +2201,12 @@ core obeys them.
        ``bsw_contract_slice``
      - The contract checkers, bound with both sides asserted
    * - Network fence inputs
-     - Each fence carries the number after the previous one.
-       ``fence_next_seq`` is one past the last fence broadcast, and no
-       fence is broadcast two cycles after ``miss_aged`` is high (``net
-       exact`` only).
-     - ``a_env_fence_seq``, and ``a_aged_hold`` with ``a_aged`` in
-       ``bsw_shoot_sva``. ``fence_next_seq`` is compared with the broadcast
-       only through ``a_twin_net_aged``.
+     - The SHOOT side of the count contract. Each fence carries the number
+       after the previous one, ``fence_next_seq`` is one past the last fence
+       broadcast, and no fence is broadcast two cycles after ``miss_aged``
+       is high.
+     - ``p_fence_step``, ``p_next_seq``, ``p_aged_hold`` in
+       ``bsw_contract_count``
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -2233,6 +2277,9 @@ their checkers one by one and do not bind them.
    * - L1 contract
      - The same properties in ``bsw_contract_l1``, bound to every L1 with
        both sides asserted
+   * - Count contract
+     - The same properties in ``bsw_contract_count``, bound to ``bsw_top``
+       with both sides asserted
    * - L1 fill answered by the third cycle plus one per fill taken first
      - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
        every fill of every slot. Its watch of a fill ends without a verdict
@@ -2315,6 +2362,11 @@ The shootdown tasks were timed with ``sby`` alone, two at a time, not in a
 full ``make formal``, under a load of about 12 to 14. ``shoot fence`` took 9
 to 26 s over several runs, ``shoot harts`` 31 to 58 s, and the two cover
 tasks 10 to 19 s, model build included.
+
+After the fill window was widened and the count contract was added, every
+L1, network and shootdown task was run again with ``sby`` alone, two at a
+time under a load of about 7 to 9, and all passed. ``net exact`` took 84 s
+and ``shoot harts`` 60 s, and every other task took under a minute.
 
 The network tasks were added later and timed by ``formal/run_formal.sh``
 with only their four lines, two at a time under a load of about 10. ``net

@@ -23,7 +23,7 @@ once: read_slang -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA --allow-use-before-declare
 aged: read_slang -D BSW_CHECK_AGED -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G NUM_L1=2 -G NUM_SLICES=2 --top bsw_net \
 exact: read_slang -D BSW_CHECK_AGED_EXACT -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G NUM_L1=2 -G NUM_SLICES=2 --top bsw_net \
 bound: read_slang -D BSW_CHECK_BOUND -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G NUM_L1=2 -G NUM_SLICES=2 --top bsw_net \
-  bsw_rr_arb.v bsw_net.v bsw_contract_l1.sv bsw_contract_slice.sv bsw_formal_net.sv bsw_formal_bind_net.sv
+  bsw_rr_arb.v bsw_net.v bsw_contract_l1.sv bsw_contract_slice.sv bsw_contract_count.sv bsw_formal_net.sv bsw_formal_bind_net.sv
 prep -top bsw_net
 memory_map
 opt -fast
@@ -35,6 +35,7 @@ opt -fast
 ../rtl/net/bsw_net.v
 ../rtl/sva/bsw_contract_l1.sv
 ../rtl/sva/bsw_contract_slice.sv
+../rtl/sva/bsw_contract_count.sv
 ../rtl/formal/bsw_formal_anyconst.v
 ../rtl/formal/bsw_formal_anyseq.v
 ../rtl/formal/bsw_formal_net.sv

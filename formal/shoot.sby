@@ -23,7 +23,7 @@ fence: read_slang --allow-use-before-declare -I . -G NUM_HARTS=1 -G NUM_SLICES=2
 reach: read_slang --allow-use-before-declare -I . -G NUM_HARTS=1 -G NUM_SLICES=2 --top bsw_shoot \
 harts: read_slang --allow-use-before-declare -I . -G NUM_HARTS=2 -G NUM_SLICES=2 --top bsw_shoot \
 harts_reach: read_slang --allow-use-before-declare -I . -G NUM_HARTS=2 -G NUM_SLICES=2 --top bsw_shoot \
-  bsw_fifo.v bsw_rr_arb.v bsw_shoot.v bsw_contract_fence.sv bsw_formal_twin_shoot.sv bsw_formal_shoot.sv bsw_formal_bind_shoot.sv
+  bsw_fifo.v bsw_rr_arb.v bsw_shoot.v bsw_contract_fence.sv bsw_contract_count.sv bsw_formal_twin_shoot.sv bsw_formal_shoot.sv bsw_formal_bind_shoot.sv
 prep -top bsw_shoot
 memory_map
 techmap t:$shiftx
@@ -36,6 +36,7 @@ opt -fast
 ../rtl/common/bsw_rr_arb.v
 ../rtl/shoot/bsw_shoot.v
 ../rtl/sva/bsw_contract_fence.sv
+../rtl/sva/bsw_contract_count.sv
 ../rtl/sva/bsw_formal_twin_shoot.sv
 ../rtl/formal/bsw_formal_anyconst.v
 ../rtl/formal/bsw_formal_shoot.sv

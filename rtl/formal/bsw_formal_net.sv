@@ -166,13 +166,21 @@ module bsw_formal_net #(
     end
   endgenerate
 
-  // Constrain the shootdown unit
-  // Sequence numbers advance by one for each fence broadcast.
-  wire [BSW_SEQ_W-1:0] fence_seq = sl_fence_seq[BSW_SEQ_W-1:0];
+  // Assume the shootdown side of the count contract
+  wire [BSW_SEQ_W-1:0] fence_seq;
 
-  always @(*) begin
-    if (rst_n && fence_valid) assume (fence_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == fence_seq + 8'd1);
-  end
+  bsw_contract_count #(
+      .SHOOT_ASSERT(0),
+      .NET_ASSERT  (1)
+  ) u_contract_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fence_valid   (fence_valid),
+      .fence_msg     (fence_msg),
+      .fence_next_seq(fence_next_seq),
+      .miss_aged     (miss_aged),
+      .fence_last    (fence_seq)
+  );
 
   // Assert the network side of each L1 port
   wire [NUM_IDS-1:0] l1_open;
@@ -362,26 +370,10 @@ module bsw_formal_net #(
   end
 
   // Raise the age flag exactly for aged misses
-  // This needs the shootdown unit's numbering and aged hold. The next number is one past the
-  // fence being broadcast, and no fence is broadcast two cycles after the flag is raised.
-  reg aged_last_q;
-  reg aged_before_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aged_last_q   <= 1'b0;
-      aged_before_q <= 1'b0;
-    end else begin
-      aged_last_q   <= miss_aged;
-      aged_before_q <= aged_last_q;
-    end
-  end
-
+  // This relies on the numbering and the aged hold of the count contract.
   always @(*) begin
 `ifdef BSW_CHECK_AGED_EXACT
     if (rst_n) begin
-      assume (fence_next_seq == fence_seq + 8'd1 + {7'd0, fence_valid});
-      if (fence_valid) assume (!aged_before_q);
       assert (miss_aged == aged_seen_q);
       for (j = 0; j < NUM_IDS; j = j + 1) begin
         if (miss_path_q[j]) assert ((fence_seq - l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]) < 8'd100);

@@ -87,6 +87,25 @@ module bsw_formal_shoot #(
     end
   endgenerate
 
+  // Check the count contract with the network
+  wire [BSW_SEQ_W-1:0] count_last;
+
+  bsw_contract_count #(
+      .SHOOT_ASSERT(1),
+      .NET_ASSERT  (0)
+  ) u_contract_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fence_valid   (fb_valid),
+      .fence_msg     (fb_msg),
+      .fence_next_seq(fence_next_seq),
+      .miss_aged     (miss_aged),
+      .fence_last    (count_last)
+  );
+
+  a_lemma_count_last :
+  assert property (@(posedge clk) !rst_n || (count_last == u_twin.sent_all_q));
+
   // Check the port rules
   bsw_formal_twin_shoot #(
       .NUM_HARTS (NUM_HARTS),
