@@ -24,7 +24,7 @@ bound: depth 18
 
 [engines]
 fence: abc pdr
-stale: smtbmc yices
+stale: smtbmc bitwuzla
 once: smtbmc yices
 fill: smtbmc bitwuzla
 install: smtbmc bitwuzla
