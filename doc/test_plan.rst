@@ -2300,37 +2300,39 @@ and ``p_fill_open`` of the contract hold with these lemmas. With the same
 lemmas written as counts per ID instead of pairs, it took 768 s. You run the
 task with ``sby -f slice_once.sby contracts`` in ``formal``.
 
-``p_fill_count`` asks that the number of a fill lie between the stamp of its
-miss and four fences past the last broadcast, and that the stamp be less
-than 122 fences behind the last broadcast. Three things stand in the way.
+``p_fill_count`` asks that the number of a fill be at most 77 fences behind
+the stamp of its miss and at most four fences past the last broadcast, and
+that the stamp be less than 122 fences behind the last broadcast. The
+contracts give it two rules that the slice cannot see for itself.
 
-* The network side of ``bsw_contract_slice`` does not bound the stamp of a
-  miss against the last broadcast. A cover run on the slice (depth 9, with
-  ``p_fill_count`` removed from a copy) finds a miss stamped 128 ahead of
-  the slice, which P3 takes as behind and answers with RETRY, so the fill
-  is numbered below its stamp.
 * A miss can wait in an MSHR entry (HOLD or WALK) for as long as the memory
   and the A/D retries of other walks take, and neither the slice's ``aged``
-  output nor ``p_aged_stop`` of the fence contract covers the stamp of a
-  miss in an MSHR entry. The limit holds in the cluster because the L1 slot
-  of the miss reports its age (see "Sequence-number limit" in the interface
-  specification).
+  output nor ``p_aged_stop`` of the fence contract covers its stamp there.
+  The limit holds because the L1 slot of the miss reports its age (see
+  "Sequence-number limit" in the interface specification). ``p_open_age``
+  of the L1 contract states it for every miss that the L1 has handed over,
+  and the network carries it to ``p_miss_age`` and ``p_open_age`` of the
+  slice contract, which this task assumes. They also exclude a miss stamped
+  ahead of the last broadcast, which an earlier cover run on the slice had
+  found 128 fences ahead and answered with a RETRY numbered below its stamp.
 * By the protocol, misses may join a walk result held in the walk unit's
   output register until a fence of its context finishes. Fences of another
-  context can finish first, and a miss stamped with them then joins and is
-  answered with the held number, below its stamp. Rule 1 at the L1 judges
-  such a fill, but ``p_fill_count`` rejects it. The case
+  context can finish first, and a miss stamped with them is then answered
+  with the held number, below its stamp. The case
   ``test_join_waiting_result`` of ``dv/unit/slice/test_slice.py`` makes such
-  fills, one to nine fences below the stamp, and that testbench does not
-  bind the contract. A cover run for the case on the formal slice, with the
-  stamp of a presented miss held within 70 fences behind the last broadcast,
-  found no trace in 12 steps and was stopped in step 13 after 9 minutes,
-  because at the formal size the result waits only while the L2 fill queue
-  is full.
+  fills, one to nine fences below the stamp. The window of 77 fences below
+  the stamp admits them.
 
-The proof therefore needs the stamp limits as assumptions on the network
-and the fence broadcast at the slice's boundary, and a window in
-``p_fill_count`` that admits the held-result join, before it can close.
+With both in place the age part of ``p_fill_count`` follows from
+``p_open_age`` for the filled ID. The induction step still fails, in its
+first step (35 s, smtbmc with yices): the counterexample presents a fill
+numbered 19 for a miss stamped 7 while the last broadcast is 14, so the fill
+leads the broadcast by five. The checker has no lemma that bounds the
+numbers held in the slice against the slice's finished count and the
+broadcast, so induction starts from states that hold a number ahead of
+every fence sent. Such lemmas are needed for the L2 pipeline, the fill and
+response queues, the MSHR entries and output register, the walk engines and
+the walk unit's output register before the task can close.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -2780,6 +2782,12 @@ once`` took 31 s, ``net aged`` 44 s, ``net exact`` 79 s and ``net bound``
 49 s. With yices in place of bitwuzla, the induction step of ``net once``
 alone took 4 minutes 55 seconds. The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
 of 1, a bounded run of the same task finds a counterexample at step 7.
+
+After the age rules (``p_open_age`` and ``p_miss_age``) were added, the L1
+and network tasks were run with ``sby`` alone, two at a time under a load of
+about 10 to 12. ``l1 stale`` took 256 s with yices and 14 s with bitwuzla,
+so it now runs on bitwuzla. The other L1 tasks took 19 s (``fence``) to
+109 s (``once``), and the network tasks 30 s to 69 s.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice
