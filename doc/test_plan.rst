@@ -1443,7 +1443,7 @@ its log is next to that folder.
        took the compare port is presented after the fence is acknowledged.
      - ``bsw_l1``, 4 entries
      - ``l1 stale``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 3
    * - Once a fence has taken the compare port, no fill from the slice whose
        count is older than the fence and whose translation the fence covers
@@ -1487,7 +1487,9 @@ its log is next to that folder.
        fence contract (see `L1 proof`_). A presented miss is held unchanged
        until it is taken, carries the L1's index, never names a slot whose
        miss is open, and trails the last fence sent to the L1 by fewer than
-       96 fences. ``fence_ack`` pulses only while a fence is unacknowledged.
+       96 fences. Every miss that was taken and not yet filled trails that
+       fence by at most 71 fences and is never ahead of it. ``fence_ack``
+       pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``
      - smtbmc, yices or bitwuzla as above
@@ -1495,7 +1497,8 @@ its log is next to that folder.
    * - Every fence is done exactly two cycles after its last acknowledgment
        and never before it, fences are broadcast with consecutive sequence
        numbers, and the fence ports, the A/D hold and the aged hold follow
-       the interface specification (see `Shootdown proof`_).
+       the interface specification (see `Shootdown proof`_). The SHOOT side
+       of the count contract holds (see `Count contract`_).
      - ``bsw_shoot``, 1 hart, 2 slices, and 2 harts, 2 slices
      - ``shoot fence``, ``shoot harts``
      - smtbmc, yices
@@ -1507,7 +1510,9 @@ its log is next to that folder.
        has not been presented since, names an open miss of that L1 and lies
        in the L1's count window. The watched fill arrives unchanged. The
        network sides of the L1 and slice contracts hold at every port, in
-       this task and in the other network tasks.
+       this task and in the other network tasks. Among them, every miss
+       presented to a slice or open at it trails the last fence broadcast by
+       at most 71 fences.
      - ``bsw_net``, 2 L1s, 2 slices
      - ``net once``
      - smtbmc, bitwuzla
@@ -1604,8 +1609,12 @@ second stage).
 
 The answer bound of a whole request is a bounded check only. Its environment
 returns every fill by the fifth cycle after the miss is taken, as an entry
-with A and D set or as a fault, never as a retry. The core and the slice
-never stall, and no fence arrives. At depth 18 it covers the requests
+with A and D set or as a fault, never as a retry, and with a count that does
+not trail the miss's stamp. The core and the slice never stall, and no fence
+arrives. Without a fence no walk result can be older than the miss, so the
+count restriction removes only fills that cannot occur. With the wider window
+of ``p_fill_window`` alone, abc bmc3 found a fill 64 fences behind the stamp
+at step 17, which the L1 drops as past its filter history and sends again. At depth 18 it covers the requests
 accepted in the first four cycles after reset, that is up to three requests
 and their misses. A fence stream or repeated retries can delay an answer far
 beyond any depth a bounded check reaches, so the bound as a whole is checked
@@ -1655,6 +1664,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - L1
      - The stamp trails the last fence sent to the L1 by fewer than 96
        fences, so it is never ahead of it.
+   * - ``p_open_age``
+     - L1
+     - The stamp of every miss that was taken and not yet filled trails the
+       last fence sent to the L1 by at most 71 fences (``OPEN_AGE`` is 72),
+       so it is never ahead of it. The slot reports its miss aged at 64
+       fences behind the applied count, the fence queue holds at most four
+       more, and the registered flag and ``p_aged_stop`` let three more
+       arrive.
    * - ``p_fill_open``
      - NET
      - A fill comes only for a slot whose miss was taken and not yet
@@ -1664,9 +1681,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - The fill ID carries the L1's index.
    * - ``p_fill_window``
      - NET
-     - The fill's count is not older than the stamp of its miss and at most
-       four fences past the last fence sent to the L1, because a slice can
-       apply the fences of the broadcast pipeline first.
+     - The fill's count is at most 77 fences behind the stamp of its miss
+       and at most four fences past the last fence sent to the L1. A count
+       behind the stamp comes from a miss that joined a walk result held in
+       the walk unit's output register, which keeps its older stamp, and the
+       L1 judges that fill by rule 1. The limit of 77 is the largest compared
+       distance of the interface specification (Sequence-number limit). A
+       count ahead comes from a slice that applied the fences of the
+       broadcast pipeline first.
    * - ``p_fill_age``
      - NET
      - Fewer than 124 fences were sent to the L1 after the stamp of the miss
@@ -1681,7 +1703,7 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - Role
    * - L1 contract, L1
      - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
-       ``p_miss_stamp``
+       ``p_miss_stamp``, ``p_open_age``
      - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
    * - L1 contract, NET
@@ -1709,7 +1731,9 @@ register trails the applied count by no more than it trails the last fence
 received, and trails that fence by at most 68 while the aged flag is low, 69
 if the flag was low in the previous cycle, 70 if it was low two cycles
 before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
-fences through.
+fences through. The contract's stamp of every open slot equals the slot's
+own stamp, and the miss register carries the stamp of its slot, so
+``p_open_age`` follows from the same limit.
 
 ``l1 answer`` follows the fill of the watched request from its arrival. The
 task assumes that no fence arrives and that ``rsp_ready`` is high until the
@@ -1738,7 +1762,8 @@ that fences of different harts share the queues' arbiter, the in-flight
 table and the done pulses. The checker
 ``rtl/formal/bsw_formal_shoot.sv`` is bound to the unit by
 ``rtl/formal/bsw_formal_bind_shoot.sv``. It instantiates one fence contract
-per target with the SHOOT side asserted and the TARGET side assumed, and the
+per target with the SHOOT side asserted and the TARGET side assumed, the
+count contract with the SHOOT side asserted (see `Count contract`_), and the
 port checks of ``rtl/sva/bsw_formal_twin_shoot.sv``. Every other input is
 free. A hart may withdraw a presented fence or change its operands, and the
 starve flags, the aged flags and ``ac_waiting`` change at will, so no
@@ -1886,6 +1911,45 @@ latency reports, the content of the broadcast message and the wait of an
 AtomicCompare (``WAIT_BOUND``) are checked only in simulation, by
 ``bsw_shoot_sva``, ``bsw_top_sva`` and the target tests.
 
+Count contract
+~~~~~~~~~~~~~~
+
+The count contract ``rtl/sva/bsw_contract_count.sv`` covers the numbers that
+``bsw_shoot`` hands to ``bsw_net``: the fence broadcast, ``fence_next_seq``
+and the network's ``miss_aged`` flag. ``SHOOT_ASSERT`` and ``NET_ASSERT``
+choose whether each side's properties are assertions or assumptions. The
+shootdown tasks assert the SHOOT side and assume the NET side, and the
+network tasks do the reverse. In simulation
+``rtl/sva/bsw_bind_contract_count.sv`` binds one instance with both sides
+asserted into ``bsw_top``. The contract exports the number of the last fence
+broadcast (``fence_last``). The shootdown checker relates it to the count of
+broadcasts of its port checks.
+
+.. list-table:: Count contract
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_fence_step``
+     - SHOOT
+     - A broadcast carries the number one past the previous broadcast, and
+       the first after reset carries 1.
+   * - ``p_next_seq``
+     - SHOOT
+     - ``fence_next_seq`` is one past the fence broadcast in the same cycle,
+       or one past the last fence broadcast if there is none.
+   * - ``p_aged_hold``
+     - SHOOT
+     - No fence is broadcast two cycles after ``miss_aged`` was high.
+   * - ``p_aged_reset``
+     - NET
+     - ``miss_aged`` is low in the first cycle after reset.
+
+Network proof
+~~~~~~~~~~~~~
+
 The network proofs bind ``rtl/formal/bsw_formal_net.sv`` to ``bsw_net`` at
 the formal size. The checker places the contract checker ``bsw_contract_l1``
 on each L1 port and ``bsw_contract_slice`` on each slice port, with the
@@ -1907,8 +1971,9 @@ fence broadcast to all of them. The table lists every assumption.
      - A fill names a miss that is open at that slice.
    * - ``bsw_contract_slice``, slice side
      - ``p_fill_count``
-     - The fill's count is at most four fences ahead of the last fence
-       broadcast, counted from the miss's stamp, and that fence is less than
+     - The fill's count is at most 77 fences behind the miss's stamp and at
+       most four fences past the last fence broadcast, as ``p_fill_window``
+       of the L1 contract has it, and that fence is less than
        ``124 - NUM_SLICES`` fences past the stamp.
    * - ``bsw_contract_l1``, L1 side
      - ``p_miss_stable``
@@ -1923,25 +1988,29 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_stamp``
      - A presented miss is less than 96 fences behind the last fence
        broadcast.
-   * - Checker, shootdown side
-     - Fence order
+   * - ``bsw_contract_l1``, L1 side
+     - ``p_open_age``
+     - A miss taken from the L1 and not yet filled is at most 71 fences
+       behind the last fence broadcast and never ahead of it.
+   * - ``bsw_contract_count``, shootdown side
+     - ``p_fence_step``
      - Each fence broadcast carries the number after the previous one.
-   * - Checker, shootdown side, ``net exact`` only
-     - Next number
+   * - ``bsw_contract_count``, shootdown side
+     - ``p_next_seq``
      - ``fence_next_seq`` is one past the last fence broadcast, counting a
        fence broadcast in the same cycle.
-   * - Checker, shootdown side, ``net exact`` only
-     - Aged hold
+   * - ``bsw_contract_count``, shootdown side
+     - ``p_aged_hold``
      - No fence is broadcast two cycles after ``miss_aged`` is high.
    * - Checker, ``net bound`` only
      - Ready
      - The home slice's ``miss_ready`` is high from the cycle in which the
        watched miss is taken until the slice takes it.
 
-In ``net aged`` the input ``fence_next_seq`` is free in every cycle, so that
-proof does not depend on the shootdown unit. ``net exact`` adds the two rules
-of the shootdown unit above and shows that no stamp held in the network
-comes near a wrap, so a number ahead of the count is never flagged. One miss ID is watched. It is a
+Every network task assumes the shootdown side of the count contract and
+asserts its network side. ``net exact`` needs the numbering and the aged hold
+to show that no stamp held in the network comes near a wrap, so a number
+ahead of the count is never flagged. One miss ID is watched. It is a
 free constant, so the proofs cover every ID. The checker follows every ID
 through the network with one bit for the miss path and one for the fill
 path, and the lemmas state where each open ID is. An ID open at its L1 is in
@@ -1951,6 +2020,63 @@ recorded at its L1. A skid register holds a miss of its own L1 for its home
 slice. A fill skid register is first in its L1's round robin, so it waits one
 cycle at the most. The bound task needs depth 6 because a miss that meets a
 full buffer and a lost round robin stays in the network for three cycles.
+
+The network and slice contract ``rtl/sva/bsw_contract_slice.sv`` covers the
+boundary between the network and one slice. It keeps a monitor of every ID
+that the slice has taken and not yet filled, with its stamp, and of the last
+fence broadcast, and exports them (``miss_open``, ``miss_stamp``,
+``fence_seq``). ``NET_ASSERT`` and ``SLICE_ASSERT`` choose whether each
+side's properties are assertions or assumptions. In simulation
+``rtl/sva/bsw_bind_contract_slice.sv`` binds it with both sides asserted on
+every slice port of ``bsw_top``.
+
+.. list-table:: Network and slice contract
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Property
+     - Side
+     - Rule
+   * - ``p_miss_stable``
+     - NET
+     - A miss that is presented and not taken is presented again in the
+       next cycle with the same message.
+   * - ``p_miss_home``
+     - NET
+     - The miss's VPN folds to this slice.
+   * - ``p_miss_l1``
+     - NET
+     - The miss ID names an existing L1.
+   * - ``p_miss_fresh``
+     - NET
+     - No miss names an ID that is open at this slice.
+   * - ``p_miss_age``
+     - NET
+     - A presented miss is at most 71 fences behind the last fence
+       broadcast and never ahead of it.
+   * - ``p_open_age``
+     - NET
+     - The stamp of every ID open at this slice is at most 71 fences behind
+       the last fence broadcast and never ahead of it.
+   * - ``p_fill_stable``
+     - SLICE
+     - A fill that is presented and not taken is presented again in the next
+       cycle with the same message.
+   * - ``p_fill_open``
+     - SLICE
+     - A fill names an ID that is open at this slice.
+   * - ``p_fill_count``
+     - SLICE
+     - The fill's count is at most 77 fences behind the stamp of its miss
+       and at most four fences past the last fence broadcast, and that fence
+       is less than ``124 - NUM_SLICES`` fences past the stamp.
+
+``p_miss_age`` and ``p_open_age`` use the limit of ``p_open_age`` in the L1
+contract (``OPEN_AGE`` is 72 in both). The network tasks prove them from that
+rule, which they assume, and from their own lemmas: every L1 contract and
+every slice contract see one broadcast, so their last fences are equal, an ID
+open at a slice is open at its L1 with the same stamp, and a miss in a slice
+buffer is open at its L1 and carries the stamp recorded there.
 
 Memory contract
 ~~~~~~~~~~~~~~~
@@ -2206,37 +2332,39 @@ and ``p_fill_open`` of the contract hold with these lemmas. With the same
 lemmas written as counts per ID instead of pairs, it took 768 s. You run the
 task with ``sby -f slice_once.sby contracts`` in ``formal``.
 
-``p_fill_count`` asks that the number of a fill lie between the stamp of its
-miss and four fences past the last broadcast, and that the stamp be less
-than 122 fences behind the last broadcast. Three things stand in the way.
+``p_fill_count`` asks that the number of a fill be at most 77 fences behind
+the stamp of its miss and at most four fences past the last broadcast, and
+that the stamp be less than 122 fences behind the last broadcast. The
+contracts give it two rules that the slice cannot see for itself.
 
-* The network side of ``bsw_contract_slice`` does not bound the stamp of a
-  miss against the last broadcast. A cover run on the slice (depth 9, with
-  ``p_fill_count`` removed from a copy) finds a miss stamped 128 ahead of
-  the slice, which P3 takes as behind and answers with RETRY, so the fill
-  is numbered below its stamp.
 * A miss can wait in an MSHR entry (HOLD or WALK) for as long as the memory
   and the A/D retries of other walks take, and neither the slice's ``aged``
-  output nor ``p_aged_stop`` of the fence contract covers the stamp of a
-  miss in an MSHR entry. The limit holds in the cluster because the L1 slot
-  of the miss reports its age (see "Sequence-number limit" in the interface
-  specification).
+  output nor ``p_aged_stop`` of the fence contract covers its stamp there.
+  The limit holds because the L1 slot of the miss reports its age (see
+  "Sequence-number limit" in the interface specification). ``p_open_age``
+  of the L1 contract states it for every miss that the L1 has handed over,
+  and the network carries it to ``p_miss_age`` and ``p_open_age`` of the
+  slice contract, which this task assumes. They also exclude a miss stamped
+  ahead of the last broadcast, which an earlier cover run on the slice had
+  found 128 fences ahead and answered with a RETRY numbered below its stamp.
 * By the protocol, misses may join a walk result held in the walk unit's
   output register until a fence of its context finishes. Fences of another
-  context can finish first, and a miss stamped with them then joins and is
-  answered with the held number, below its stamp. Rule 1 at the L1 judges
-  such a fill, but ``p_fill_count`` rejects it. The case
+  context can finish first, and a miss stamped with them is then answered
+  with the held number, below its stamp. The case
   ``test_join_waiting_result`` of ``dv/unit/slice/test_slice.py`` makes such
-  fills, one to nine fences below the stamp, and that testbench does not
-  bind the contract. A cover run for the case on the formal slice, with the
-  stamp of a presented miss held within 70 fences behind the last broadcast,
-  found no trace in 12 steps and was stopped in step 13 after 9 minutes,
-  because at the formal size the result waits only while the L2 fill queue
-  is full.
+  fills, one to nine fences below the stamp. The window of 77 fences below
+  the stamp admits them.
 
-The proof therefore needs the stamp limits as assumptions on the network
-and the fence broadcast at the slice's boundary, and a window in
-``p_fill_count`` that admits the held-result join, before it can close.
+With both in place the age part of ``p_fill_count`` follows from
+``p_open_age`` for the filled ID. The induction step still fails, in its
+first step (35 s, smtbmc with yices): the counterexample presents a fill
+numbered 19 for a miss stamped 7 while the last broadcast is 14, so the fill
+leads the broadcast by five. The checker has no lemma that bounds the
+numbers held in the slice against the slice's finished count and the
+broadcast, so induction starts from states that hold a number ahead of
+every fence sent. Such lemmas are needed for the L2 pipeline, the fill and
+response queues, the MSHR entries and output register, the walk engines and
+the walk unit's output register before the task can close.
 
 Slice fence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2738,9 +2866,8 @@ core obeys them.
    * - L1 fill port
      - The NET side of the L1 contract. A fill comes only for a slot whose
        miss was taken and not yet answered, with this L1's index. Its count
-       lies between the count of the miss and four fences past the last
-       fence sent to this L1, because a slice can apply the fences of the
-       broadcast pipeline first.
+       is at most 77 fences behind the count of the miss and at most four
+       fences past the last fence sent to this L1.
      - ``p_fill_open``, ``p_fill_index``, ``p_fill_window``, ``p_fill_age``
        in ``bsw_contract_l1``
    * - L1 array port
@@ -2760,13 +2887,12 @@ core obeys them.
        ``bsw_contract_slice``
      - The contract checkers, bound with both sides asserted
    * - Network fence inputs
-     - Each fence carries the number after the previous one.
-       ``fence_next_seq`` is one past the last fence broadcast, and no
-       fence is broadcast two cycles after ``miss_aged`` is high (``net
-       exact`` only).
-     - ``a_env_fence_seq``, and ``a_aged_hold`` with ``a_aged`` in
-       ``bsw_shoot_sva``. ``fence_next_seq`` is compared with the broadcast
-       only through ``a_twin_net_aged``.
+     - The SHOOT side of the count contract. Each fence carries the number
+       after the previous one, ``fence_next_seq`` is one past the last fence
+       broadcast, and no fence is broadcast two cycles after ``miss_aged``
+       is high.
+     - ``p_fence_step``, ``p_next_seq``, ``p_aged_hold`` in
+       ``bsw_contract_count``
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -2837,6 +2963,9 @@ their checkers one by one and do not bind them.
    * - L1 contract
      - The same properties in ``bsw_contract_l1``, bound to every L1 with
        both sides asserted
+   * - Count contract
+     - The same properties in ``bsw_contract_count``, bound to ``bsw_top``
+       with both sides asserted
    * - L1 fill answered by the third cycle plus one per fill taken first
      - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
        every fill of every slot. Its watch of a fill ends without a verdict
@@ -2932,12 +3061,23 @@ full ``make formal``, under a load of about 12 to 14. ``shoot fence`` took 9
 to 26 s over several runs, ``shoot harts`` 31 to 58 s, and the two cover
 tasks 10 to 19 s, model build included.
 
+After the fill window was widened and the count contract was added, every
+L1, network and shootdown task was run again with ``sby`` alone, two at a
+time under a load of about 7 to 9, and all passed. ``net exact`` took 84 s
+and ``shoot harts`` 60 s, and every other task took under a minute.
+
 The network tasks were added later and timed by ``formal/run_formal.sh``
 with only their four lines, two at a time under a load of about 10. ``net
 once`` took 31 s, ``net aged`` 44 s, ``net exact`` 79 s and ``net bound``
 49 s. With yices in place of bitwuzla, the induction step of ``net once``
 alone took 4 minutes 55 seconds. The bounds of ``net bound`` are exact. With a miss bound of 2 or a fill bound
 of 1, a bounded run of the same task finds a counterexample at step 7.
+
+After the age rules (``p_open_age`` and ``p_miss_age``) were added, the L1
+and network tasks were run with ``sby`` alone, two at a time under a load of
+about 10 to 12. ``l1 stale`` took 256 s with yices and 14 s with bitwuzla,
+so it now runs on bitwuzla. The other L1 tasks took 19 s (``fence``) to
+109 s (``once``), and the network tasks 30 s to 69 s.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice

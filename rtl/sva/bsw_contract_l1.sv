@@ -28,8 +28,15 @@ module bsw_contract_l1 #(
   // A stamp may trail the last fence by less than this many fences.
   localparam [BSW_SEQ_W-1:0] STAMP_BEHIND = 8'd96;
 
-  // Fills may run this many fences ahead of the last fence sent to the L1, and their miss may be
-  // at most FILL_AGE fences older than that fence.
+  // An open miss may trail the last fence by at most 71 fences. Its slot ages it at 64 fences
+  // behind the applied count, which trails the last fence by up to four, and three more fences can
+  // arrive while the registered aged flag closes the broadcast.
+  localparam [BSW_SEQ_W-1:0] OPEN_AGE = 8'd72;
+
+  // A fill may trail its miss's stamp by up to 77 fences, because the miss can join a walk result
+  // that keeps an older stamp, and may lead the last fence sent by up to four. Its miss may be at
+  // most FILL_AGE fences older than that fence.
+  localparam [BSW_SEQ_W:0] FILL_BEHIND = 9'd77;
   localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
   localparam [BSW_SEQ_W-1:0] FILL_AGE = 8'd124;
 
@@ -96,9 +103,13 @@ module bsw_contract_l1 #(
 
   genvar g;
 
+  // Place every open stamp against the last fence
+  wire [NSLOT-1:0] open_young;
+
   generate
     for (g = 0; g < NSLOT; g = g + 1) begin : g_open_seq
       assign miss_open_seq[g*BSW_SEQ_W+:BSW_SEQ_W] = open_seq_q[g];
+      assign open_young[g] = !open_q[g] || ((fence_last_q - open_seq_q[g]) < OPEN_AGE);
     end
   endgenerate
 
@@ -106,6 +117,8 @@ module bsw_contract_l1 #(
   wire [BSW_SEQ_W-1:0] miss_behind = fence_last_q - miss_seq;
   wire [BSW_SEQ_W-1:0] fill_lead = fill_seq - open_seq_q[fill_slot];
   wire [BSW_SEQ_W-1:0] fence_lead = fence_last_q - open_seq_q[fill_slot];
+  wire [BSW_SEQ_W-1:0] fill_floor = fill_lead + FILL_BEHIND[BSW_SEQ_W-1:0];
+  wire fill_in_window = ({1'b0, fill_floor} <= {1'b0, fence_lead} + FILL_BEHIND + FILL_AHEAD);
 
   // Miss port rules of the L1
   if (L1_ASSERT) begin : g_l1_assert
@@ -119,6 +132,8 @@ module bsw_contract_l1 #(
     assert property (@(posedge clk) !rst_n || !miss_valid || !open_q[miss_slot]);
     p_miss_stamp :
     assert property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < STAMP_BEHIND));
+    p_open_age :
+    assert property (@(posedge clk) !rst_n || (&open_young));
   end else begin : g_l1_assume
     p_miss_stable :
     assume property (@(posedge clk) !rst_n || !miss_hold_q ||
@@ -130,6 +145,8 @@ module bsw_contract_l1 #(
     assume property (@(posedge clk) !rst_n || !miss_valid || !open_q[miss_slot]);
     p_miss_stamp :
     assume property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < STAMP_BEHIND));
+    p_open_age :
+    assume property (@(posedge clk) !rst_n || (&open_young));
   end
 
   // Fill port rules of the network
@@ -140,8 +157,7 @@ module bsw_contract_l1 #(
     assert property (@(posedge clk) !rst_n || !fill_valid ||
                      (fill_l1 == L1_INDEX[BSW_L1_IDX_W-1:0]));
     p_fill_window :
-    assert property (@(posedge clk) !rst_n || !fill_valid ||
-                     ({1'b0, fill_lead} <= {1'b0, fence_lead} + FILL_AHEAD));
+    assert property (@(posedge clk) !rst_n || !fill_valid || fill_in_window);
     p_fill_age :
     assert property (@(posedge clk) !rst_n || !fill_valid || (fence_lead < FILL_AGE));
   end else begin : g_net_assume
@@ -151,8 +167,7 @@ module bsw_contract_l1 #(
     assume property (@(posedge clk) !rst_n || !fill_valid ||
                      (fill_l1 == L1_INDEX[BSW_L1_IDX_W-1:0]));
     p_fill_window :
-    assume property (@(posedge clk) !rst_n || !fill_valid ||
-                     ({1'b0, fill_lead} <= {1'b0, fence_lead} + FILL_AHEAD));
+    assume property (@(posedge clk) !rst_n || !fill_valid || fill_in_window);
     p_fill_age :
     assume property (@(posedge clk) !rst_n || !fill_valid || (fence_lead < FILL_AGE));
   end
