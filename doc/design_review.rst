@@ -11,7 +11,10 @@ specification before its RTL was written. The fourth table holds the review
 of the arrival-order parking of L2 misses and the short-form rule-3 check,
 which was made from the interface and design documents after their RTL had
 been written. The fifth table holds the output register of the walk unit,
-which moved the cycle in which a fence meets a finished walk.
+which moved the cycle in which a fence meets a finished walk. The sixth table
+holds the review of the boundary registers on the fence events of the walk
+unit and on the MSHR lookup, made from the documents and the RTL after the
+RTL had been written.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
 
@@ -592,3 +595,82 @@ Walk output register
      - The path counts 16, and the total outside walks is 125 at full size
        and 89 on the reduced build, within the 128 of ``Ttry``.
      - The answer-bound checkers of every slice and top-level test
+
+Fence boundary registers
+------------------------
+
+The walk unit and the MSHR register ``sf_start_valid``, ``sf_finish_valid``
+and ``sf_msg`` and judge each fence event one cycle later, and the MSHR
+registers the P1 lookup for its P2 compare. In the table, *s* is the cycle of
+``sf_start_valid`` and *f* the cycle of ``sf_finish_valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A fence starts in cycle 1 and finishes in cycle 3, and a walk
+       dispatched in cycle 2 is loaded into the output register in
+       cycle 3. It is shown in cycle 4 with ``SEQ`` 0 while ``sf_seq`` is
+       1, as the walk document now specifies. The walk fence proof still
+       asserts the count of the cycle after the load (``p_load_stamp``),
+       and its lemma requires a covered walk to be RETRY as soon as the
+       fence is no longer busy, although the engine abandons it in *f* + 1.
+       Task ``slice_fence walk`` fails by induction on that lemma, and the
+       same task run bounded from reset fails ``p_load_stamp`` in cycle 4.
+       The test plan lists the task as proved.
+     - medium
+     - None in the RTL, because the design does what the walk document
+       says. The checker must move both properties to the judgement cycle
+       (the count of the load cycle, and a covered walk that is RETRY from
+       *f* + 2) and take over the global case of row 2. The test plan row
+       and results follow once the task passes.
+     - ``formal/slice_fence.sby`` task ``walk``, and a copy of it run as
+       bounded model check to depth 12
+   * - 2
+     - A walk checks a leaf with G set in cycle *s* of SFENCE.VMA x0, ASID
+       and is loaded in *s* + 1. The start judgement sees the G bit and
+       leaves the walk out, so its result has no ``NOCACHE`` and it can
+       still install global walk-cache entries. A walk-cache hit with G set
+       in *s* does the same. Judged in *s*, the walk used to be tainted.
+       The walk document named only a pointer, a smaller leaf and a missed
+       lookup as ways to leave a start's coverage.
+     - low
+     - None in the RTL. A fence with an ASID does not cover global
+       translations (interface specification, Forms and coverage), and
+       the L2's rule-2 check exempts global fills the same way. The walk
+       document names the G bit. The walk fence proof needs the global
+       exception on its ``NOCACHE`` lemma, ``p_marked_nocache`` and
+       ``p_marked_install``, as it already has on the stamp.
+     - Counterexample of ``slice_fence walk`` on a copy of the checker with
+       the row 1 changes
+   * - 3
+     - The change as a whole, with these cases worked cycle by cycle. A
+       covering start in the cycle a walk is dispatched, checks a pointer,
+       reads its leaf, or is loaded, and in the cycle before a load. An
+       install requested from *s* - 3 to *s* is dropped in ``bsw_walk`` or
+       ``bsw_pwc``, and one from *s* + 1 by the combined taint. A covering
+       finish in the cycle a walk is dispatched (judged in its engine, DOOM
+       in the MSHR), loaded (shown unjudged and marked in *f* + 2, before a
+       miss stamped with the fence reaches P3 in *f* + 3), loaded in
+       *f* + 1 (RETRY or restamp in the message), taken by the MSHR (the
+       take wins over DOOM), and on a walk already abandoned. An MSHR
+       allocation whose P2 compare falls in *f* + 1 on a leader that is
+       abandoned, and one allocated in *f* + 1, which rule 3 retries in P2.
+       A request withdrawn after its entry is abandoned, the copy of its
+       miss, and the miss flops written through the free pointer. A start
+       in *f* + 1 behind a finish, and a reset in the cycle after a fence
+       event. No case uses a stale translation or leaves a request
+       unanswered.
+     - none
+     - No change.
+     - ``dv/unit/slice/test_slice.py``, ``dv/top/test_top_taint.py`` and
+       ``dv/top/test_top_walk_result.py``. ``make model`` (message model
+       7,242,938 states, slice pipeline model 664,300 states). Tasks
+       ``seq``, ``pwc``, ``l2``, ``l2fence`` and ``mshr`` of
+       ``slice_fence`` and ``walk`` and ``mshr`` of ``slice_once``

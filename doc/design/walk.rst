@@ -393,8 +393,11 @@ arrays by their own check of fences started since the result's stamp.
 The start is judged on the walk as it stands one cycle after the start. In
 that cycle a walk loses coverage only when it learns that the fence does not
 cover it by the table above: it has read a pointer or a leaf smaller than its
-level, so the fence's address lies outside the leaf it will return, or its
-walk-cache lookup has missed. A walk that restarts after a lost compare in
+level, so the fence's address lies outside the leaf it will return, its
+walk-cache lookup has missed, or it has read a PTE or taken a walk-cache entry
+with G set while the fence names an ASID. Such a walk gets no ``NOCACHE`` and
+can still install global walk-cache entries, which the coverage table allows,
+because a fence with an ASID does not cover global translations. A walk that restarts after a lost compare in
 that cycle reads every level again after the start. A walk dispatched in the
 start cycle is in its engine and is judged. Installs that a walk requested in
 the start cycle are dropped in ``bsw_walk`` and in the walk cache, because the
