@@ -614,10 +614,12 @@ registers the P1 lookup for its P2 compare. In the table, *s* is the cycle of
      - Fix
      - Test or run
    * - 1
-     - A fence starts in cycle 1 and finishes in cycle 3, and a walk
-       dispatched in cycle 2 is loaded into the output register in
-       cycle 3. It is shown in cycle 4 with ``SEQ`` 0 while ``sf_seq`` is
-       1, as the walk document now specifies. The walk fence proof still
+     - A fence starts in cycle 1 after reset and finishes in cycle 3. A
+       walk with both stages Bare, dispatched in cycle 2, goes straight to
+       its result and is loaded into the output register in cycle 3. It is
+       shown in cycle 4 with ``SEQ`` 0 while ``sf_seq`` is 1, as the walk
+       document now specifies for any load in the cycle of
+       ``sf_finish_valid``. The walk fence proof still
        asserts the count of the cycle after the load (``p_load_stamp``),
        and its lemma requires a covered walk to be RETRY as soon as the
        fence is no longer busy, although the engine abandons it in *f* + 1.
