@@ -675,4 +675,5 @@ registers the P1 lookup for its P2 compare. In the table, *s* is the cycle of
        ``dv/top/test_top_walk_result.py``. ``make model`` (message model
        7,242,938 states, slice pipeline model 664,300 states). Tasks
        ``seq``, ``pwc``, ``l2``, ``l2fence`` and ``mshr`` of
-       ``slice_fence`` and ``walk`` and ``mshr`` of ``slice_once``
+       ``slice_fence``, ``slice``, ``walk`` and ``mshr`` of
+       ``slice_once``, and ``ci`` of ``top``
