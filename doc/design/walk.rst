@@ -397,11 +397,11 @@ level, so the fence's address lies outside the leaf it will return, its
 walk-cache lookup has missed, or it has read a PTE or taken a walk-cache entry
 with G set while the fence names an ASID. Such a walk gets no ``NOCACHE`` and
 can still install global walk-cache entries, which the coverage table allows,
-because a fence with an ASID does not cover global translations. A walk that restarts after a lost compare in
-that cycle reads every level again after the start. A walk dispatched in the
-start cycle is in its engine and is judged. Installs that a walk requested in
-the start cycle are dropped in ``bsw_walk`` and in the walk cache, because the
-walk cache invalidates in that cycle.
+because a fence with an ASID does not cover global translations. A walk that
+restarts after a lost compare in that cycle reads every level again after the
+start. A walk dispatched in the start cycle is in its engine and is judged.
+Installs that a walk requested in the start cycle are dropped in ``bsw_walk``
+and in the walk cache, because the walk cache invalidates in that cycle.
 
 Walk caches
 -----------
