@@ -1621,6 +1621,174 @@ beyond any depth a bounded check reaches, so the bound as a whole is checked
 only in simulation, by ``a_answer_bound``. The L1's own part of the bound,
 from the fill to the response, is proved by ``l1 answer`` (see `L1 proof`_).
 
+Composition of the invariants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit proofs meet at five contracts, one per boundary that the invariants
+cross. Each contract is one checker in ``rtl/sva`` that both neighbours read.
+A parameter per side turns that side's rules into assertions or assumptions,
+so the unit that drives the signals proves its side and its neighbour assumes
+the same text. Each rule is a clocked property of one expression, so the same
+file is the proof obligation in SymbiYosys and a concurrent assertion in
+Verilator. Every top-level test binds every contract with both sides
+asserted.
+
+.. list-table:: Contracts
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Contract
+     - Sides
+     - Boundary
+   * - ``bsw_contract_l1``
+     - L1, NET
+     - One L1 and the network: the miss port, the fill port and the fence
+       broadcast that the L1 sees
+   * - ``bsw_contract_slice``
+     - NET, SLICE
+     - The network and one slice: miss and fill handshakes and the fence
+       broadcast
+   * - ``bsw_contract_fence``
+     - SHOOT, TARGET
+     - The shootdown unit and one fence target (an L1 or a slice), with the
+       AtomicCompare hold and the aged report for a slice
+   * - ``bsw_contract_count``
+     - SHOOT, NET
+     - The shootdown unit and the network: the fence numbers and the aged
+       hold against ``miss_aged``
+   * - ``bsw_contract_mem``
+     - SLICE, MEM
+     - One slice and its AXI5 and PMA/PMP ports. MEM is the testbench's
+       memory and checker, so its side is always assumed and is a rule of
+       the interface specification
+
+Each invariant follows from the proved guarantees below. A step marked open
+is not proved and is not counted.
+
+.. list-table:: How the invariants follow
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Proved guarantees and open steps
+   * - No array holds two entries that match one lookup
+     - Closed at the formal size. ``l1_array match``, ``l2_cam match``,
+       ``pwc node``, ``pwc gnode`` and ``pwc leaf`` prove each array under
+       its port rules, and ``top_match match`` proves those port rules and
+       the arrays together on the formal top with every input free.
+       ``l2_sa row`` proves the L2 banks under the bank port rules, which
+       ``top_match match`` also proves. No contract is involved, because
+       every port rule is internal to one unit and proved there.
+   * - Every request is answered exactly once
+     - The L1 answers each accepted request at most once and only from an
+       open slot (``l1 once``), if the network keeps ``p_fill_open`` and
+       ``p_fill_index`` of the L1 contract. The network proves both, and
+       delivers every miss to its home slice and every fill to its L1
+       exactly once (``net once``), if the slice keeps ``p_fill_open`` and
+       ``p_fill_stable`` of the slice contract. ``slice_once slice`` proves
+       that the slice holds every taken miss in exactly one place until its
+       fill is taken and fills only open IDs, stated in the checker's own
+       words for the watched ID. The contract instance itself is proved
+       only in ``slice_once contracts``, outside CI, which fails on
+       ``p_fill_count`` (open). That answers come at all, and within the
+       bound, is not proved as a whole (open): the proofs are safety
+       properties, and the bound rests on ``a_answer_bound`` and the cluster
+       twins in simulation. The parts where a unit's own wait is fixed are
+       proved: ``l1 answer`` (fill to response), ``net bound`` (three
+       cycles for a miss while the slice is ready, two for a fill) and
+       ``shoot fence`` (done two cycles after the last acknowledgment).
+   * - Nothing a fence covered is used after its done
+     - The shootdown unit signals done only after every target has
+       acknowledged, numbers fences without a gap and broadcasts none under
+       the AtomicCompare or aged hold (``shoot fence``, ``shoot harts``,
+       the SHOOT sides of the fence and count contracts). The L1 removes
+       covered entries by its acknowledgment (``l1 fence``), presents no
+       response computed before it (``l1 stale``) and answers or installs no
+       covered fill whose count is older than the fence (``l1 fill``,
+       ``l1 install``). This rests on the count of every fill, which the L1
+       takes from ``p_fill_window`` and ``p_fill_age`` of the L1 contract.
+       The network proves those from ``p_fill_count`` of the slice contract
+       (``net once``). In the slice, ``slice_fence`` proves unit by unit
+       that the fence sequencer counts and orders fences (``seq``), that a
+       walk running at a covering start is abandoned or carries the number
+       before it and writes nothing into the walk caches (``walk``), that
+       the walk caches lose every covered entry at the start (``pwc``),
+       that the L2 answers with the numbers of its own counts (``l2``),
+       removes covered CAM entries and whole-space bank entries and refuses
+       a covered fill by rule 2 for every form (``l2fence``), and that the
+       MSHR answers with the stamp of the walk result it took (``mshr``).
+       Open: ``p_fill_count`` on the whole slice, the by-address forms for
+       walks and bank entries, the ASID and single-VMID forms for bank
+       entries, the numbers in the fill queue, response queue and park
+       buffer, and the MSHR's held-result mark. These rest on the simulation
+       checkers and the scoreboard.
+
+.. list-table:: Assumptions and the proofs that assert them
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Assumption (contract, side: rules)
+     - Assumed by
+     - Asserted by
+   * - L1 contract, L1: ``p_miss_stable``, ``p_miss_index``,
+       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
+     - ``net`` tasks, and ``l1 fence``
+     - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
+       ``l1 answer``
+   * - L1 contract, NET: ``p_fill_open``, ``p_fill_index``,
+       ``p_fill_window``, ``p_fill_age``
+     - every ``l1`` task
+     - every ``net`` task
+   * - Slice contract, NET: ``p_miss_stable``, ``p_miss_home``,
+       ``p_miss_l1``, ``p_miss_fresh``, ``p_miss_age``, ``p_open_age``
+     - ``slice_once contracts`` (outside CI). ``slice_once slice``
+       assumes the stability and freshness rules in its checker's own
+       words, and ``slice_fence slice`` these and the age limit
+     - every ``net`` task
+   * - Slice contract, SLICE: ``p_fill_stable``, ``p_fill_open``
+     - every ``net`` task
+     - ``slice_once slice``, in the checker's own words for the watched ID
+   * - Slice contract, SLICE: ``p_fill_count``
+     - every ``net`` task
+     - Open. ``slice_once contracts`` fails by induction, and
+       ``slice_fence slice`` checks it bounded to 17 cycles only
+   * - Fence contract, SHOOT: ``p_seq_next``, ``p_open_limit``,
+       ``p_aged_stop``, and for a slice ``p_hold_bcast``, ``p_hold_idle``
+     - every ``l1`` task, ``slice_once slice``, ``slice_fence`` ``seq``,
+       ``l2``, ``l2fence``
+     - ``shoot fence``, ``shoot harts``
+   * - Fence contract, TARGET: ``p_ack_open``, and for a slice
+       ``p_issue_hold``, ``p_issue_wait``
+     - ``shoot fence``, ``shoot harts``
+     - every ``l1`` task (L1), ``slice_once slice`` (slice)
+   * - Count contract, SHOOT: ``p_fence_step``, ``p_next_seq``,
+       ``p_aged_hold``
+     - every ``net`` task
+     - ``shoot fence``, ``shoot harts``
+   * - Count contract, NET: ``p_aged_reset``
+     - ``shoot fence``, ``shoot harts``
+     - every ``net`` task
+   * - Memory contract, SLICE: every rule
+     - Nothing (the memory is a testbench model)
+     - ``slice_once slice``
+   * - Memory contract, MEM: ``p_r_open``, ``p_b_open``,
+       ``p_pmp_rsp_open``
+     - ``slice_once slice``, ``slice_fence slice``
+     - Not proved. These are rules of the interface specification for the
+       memory and checker outside the block (AXI5 manager, PMA/PMP check
+       port), and the testbench models keep them with the contract bound
+   * - Sequencer rules of the slice (counts, message held while busy)
+     - ``slice_fence walk``, in its checker's own words
+     - ``slice_fence seq``
+   * - Bank port rules (read follows, bubble, fill size, row interlock)
+     - ``l2_sa row``, ``l2_sa lemmas``
+     - ``top_match match``
+   * - Core side of the L1: request held until taken, legal privilege and
+       access type, no open ID reused, ``trsp_ready`` rules of each task
+     - every ``l1`` task
+     - Not proved. These are rules of the interface specification for the
+       core outside the block
+
 L1 proof
 ~~~~~~~~
 
@@ -1688,7 +1856,8 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
        L1 judges that fill by rule 1. The limit of 77 is the largest compared
        distance of the interface specification (Sequence-number limit). A
        count ahead comes from a slice that applied the fences of the
-       broadcast pipeline first.
+       broadcast pipeline first. The count is also less than 96 fences
+       behind the last fence sent, so the L1 can still compare it.
    * - ``p_fill_age``
      - NET
      - Fewer than 124 fences were sent to the L1 after the stamp of the miss
@@ -1974,7 +2143,8 @@ fence broadcast to all of them. The table lists every assumption.
      - The fill's count is at most 77 fences behind the miss's stamp and at
        most four fences past the last fence broadcast, as ``p_fill_window``
        of the L1 contract has it, and that fence is less than
-       ``124 - NUM_SLICES`` fences past the stamp.
+       ``124 - NUM_SLICES`` fences past the stamp. The count is less than
+       ``96 - NUM_SLICES`` fences behind the last fence broadcast.
    * - ``bsw_contract_l1``, L1 side
      - ``p_miss_stable``
      - A presented miss stays presented and unchanged until it is taken.
@@ -2069,7 +2239,9 @@ every slice port of ``bsw_top``.
      - SLICE
      - The fill's count is at most 77 fences behind the stamp of its miss
        and at most four fences past the last fence broadcast, and that fence
-       is less than ``124 - NUM_SLICES`` fences past the stamp.
+       is less than ``124 - NUM_SLICES`` fences past the stamp. The count is
+       less than ``96 - NUM_SLICES`` fences behind the last fence broadcast,
+       one fence less for each cycle that a fill can spend in the network.
 
 ``p_miss_age`` and ``p_open_age`` use the limit of ``p_open_age`` in the L1
 contract (``OPEN_AGE`` is 72 in both). The network tasks prove them from that

@@ -295,7 +295,8 @@ module bsw_formal_net #(
       fill_lead = fill_seq_of(fill) - stamp;
       fence_lead = l1_fence_seq - stamp;
       fill_floor = fill_lead + 8'd77;
-      fill_fits = ({1'b0, fill_floor} <= {1'b0, fence_lead} + 9'd81) && (fence_lead < limit);
+      fill_fits = ({1'b0, fill_floor} <= {1'b0, fence_lead} + 9'd81) && (fence_lead < limit) &&
+          ((fill_seq_of(fill) - l1_fence_seq + (limit - 8'd29)) <= (limit - 8'd25));
     end
   endfunction
 

@@ -40,6 +40,9 @@ module bsw_contract_l1 #(
   localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
   localparam [BSW_SEQ_W-1:0] FILL_AGE = 8'd124;
 
+  // A fill arrives less than 96 fences behind the last fence sent, so the L1 can still compare it
+  localparam [BSW_SEQ_W-1:0] FILL_TRAIL = 8'd95;
+
   integer i;
 
   // Decode the ports
@@ -118,7 +121,9 @@ module bsw_contract_l1 #(
   wire [BSW_SEQ_W-1:0] fill_lead = fill_seq - open_seq_q[fill_slot];
   wire [BSW_SEQ_W-1:0] fence_lead = fence_last_q - open_seq_q[fill_slot];
   wire [BSW_SEQ_W-1:0] fill_floor = fill_lead + FILL_BEHIND[BSW_SEQ_W-1:0];
-  wire fill_in_window = ({1'b0, fill_floor} <= {1'b0, fence_lead} + FILL_BEHIND + FILL_AHEAD);
+  wire fill_recent = ((fill_seq - fence_last_q + FILL_TRAIL) <= (FILL_TRAIL + FILL_AHEAD[BSW_SEQ_W-1:0]));
+  wire fill_in_window = ({1'b0, fill_floor} <= {1'b0, fence_lead} + FILL_BEHIND + FILL_AHEAD) &&
+      fill_recent;
 
   // Miss port rules of the L1
   if (L1_ASSERT) begin : g_l1_assert

@@ -38,6 +38,9 @@ module bsw_contract_slice #(
   localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
   localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = 8'd124 - NUM_SLICES[BSW_SEQ_W-1:0];
 
+  // A fill trails the last broadcast by less than the L1's limit of 96, lowered in the same way
+  localparam [BSW_SEQ_W-1:0] FILL_TRAIL = 8'd95 - NUM_SLICES[BSW_SEQ_W-1:0];
+
   // A miss open at the slice or presented to it is open at its L1 with the same stamp, so it keeps
   // the L1's limit of at most 71 fences behind the last broadcast.
   localparam [BSW_SEQ_W-1:0] OPEN_AGE = 8'd72;
@@ -155,8 +158,10 @@ module bsw_contract_slice #(
   wire miss_kept = miss_valid && (miss_msg == miss_msg_q);
   wire miss_homed = (miss_home == SLICE_INDEX[SLICE_W-1:0]);
   wire fill_kept = fill_valid && (fill_msg == fill_msg_q);
+  wire fill_recent = ((fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fence_seq_q + FILL_TRAIL) <=
+                      (FILL_TRAIL + FILL_AHEAD[BSW_SEQ_W-1:0]));
   wire fill_in_window = ({1'b0, fill_floor} <= {1'b0, fence_lead} + FILL_BEHIND + FILL_AHEAD) &&
-      (fence_lead < FENCE_LEAD_LIMIT);
+      (fence_lead < FENCE_LEAD_LIMIT) && fill_recent;
 
   // Network side
   generate
