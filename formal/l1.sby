@@ -6,6 +6,9 @@ fill
 install
 bound
 answer
+reach
+answer_reach
+bound_reach
 
 [options]
 fence: mode prove
@@ -21,6 +24,12 @@ bound: mode bmc
 answer: mode prove
 answer: depth 3
 bound: depth 18
+reach: mode cover
+reach: depth 16
+answer_reach: mode cover
+answer_reach: depth 12
+bound_reach: mode cover
+bound_reach: depth 18
 
 [engines]
 fence: abc pdr
@@ -30,6 +39,9 @@ fill: smtbmc bitwuzla
 install: smtbmc bitwuzla
 bound: abc bmc3
 answer: smtbmc yices
+reach: smtbmc yices
+answer_reach: smtbmc yices
+bound_reach: smtbmc yices
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
@@ -40,6 +52,9 @@ install: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_INSTALL -D BSW_CHECK_IN
 bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 answer: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_ANSWER -D BSW_CHECK_ANSWER_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
 stale: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+reach: read_slang -D BSW_COVER_L1 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+answer_reach: read_slang -D BSW_CHECK_ANSWER -D BSW_COVER_ANSWER --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+bound_reach: read_slang -D BSW_CHECK_BOUND -D BSW_COVER_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_contract_l1.sv bsw_contract_fence.sv bsw_formal_l1.sv bsw_formal_bind_l1.sv
 prep -top bsw_l1

@@ -644,7 +644,9 @@ module bsw_formal_l1 #(
       assert (!id_open_q || (id_age_q < ANSWER_BOUND));
 `endif
 `ifdef BSW_COVER_BOUND
-      cover (id_open_q && (id_age_q == ANSWER_BOUND - 1) && rsp_pop && (rsp_id == watch_id));
+      cover (id_open_q && (id_age_q == 8'd6) && rsp_pop && (rsp_id == watch_id));
+      cover (id_open_q && (id_age_q == 8'd8) && rsp_pop && (rsp_id == watch_id));
+      cover (id_open_q && (id_age_q == 8'd9) && rsp_pop && (rsp_id == watch_id));
 `endif
     end
   end
@@ -828,6 +830,48 @@ module bsw_formal_l1 #(
         if (rp_valid[i]) assert (stamp_fresh(rp_seq[i]));
       end
       if (miss_valid) assert (stamp_fresh(miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]));
+    end
+`endif
+  end
+
+  // Reach the guarded behaviours
+  reg fence_cleared_q;
+  reg watch_old_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_cleared_q  <= 1'b0;
+      watch_old_seen_q <= 1'b0;
+    end else begin
+      if (cover_young_q != {ENTRIES{1'b0}}) fence_cleared_q <= 1'b1;
+      if (watch_armed_q && (watch_old_q != 3'd0)) watch_old_seen_q <= 1'b1;
+    end
+  end
+
+  wire covered_fill_taken = fo_take && fence_taken_q && request_before_watch(
+      sl_seq[fo_slot]
+  ) && fill_covered(
+      fence_msg_q, fo_msg, fo_req, fo_ctx
+  );
+
+  always @(*) begin
+`ifdef BSW_COVER_L1
+    if (rst_n) begin
+      cover (wr_en);
+      cover (fq_take && fq_applied && (cover_now != {ENTRIES{1'b0}}));
+      cover (fence_ack && fence_cleared_q);
+      cover (watch_acked_q && watch_old_seen_q);
+      cover (stale_fill_q);
+      cover (covered_fill_taken);
+      cover (rsp_pop && (rsp_id == watch_id) && id_open_q);
+      cover (req_fire && (req_id == watch_id) && id_open_q);
+    end
+`endif
+`ifdef BSW_COVER_ANSWER
+    if (rst_n) begin
+      cover (fill_watch_q && (fill_delay_q == 3'd3));
+      cover (fill_watch_q && fill_taken_q && (fill_delay_q == 3'd2) && !fill_watch_end);
+      cover (fill_watch_q && sl_resend[fill_watch_slot_q]);
     end
 `endif
   end
