@@ -2,8 +2,9 @@
 `default_nettype none
 
 bind bsw_l1 bsw_formal_l1 #(
-    .ENTRIES (ENTRIES),
-    .L1_INDEX(L1_INDEX)
+    .ENTRIES(ENTRIES),
+    .L1_INDEX(L1_INDEX),
+    .HART_INDEX(HART_INDEX)
 ) u_formal_l1 (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -27,7 +28,6 @@ bind bsw_l1 bsw_formal_l1 #(
     .fence_ack     (fence_ack),
     .aged          (aged),
     .fq_take       (fq_take),
-    .fq_applied    (fq_applied),
     .fq_msg        (fq_msg),
     .aq_done       (u_fence.aq_done),
     .aq_count      (u_fence.aq_count),

@@ -12,6 +12,7 @@ module bsw_formal_l1 #(
     parameter ENTRIES = 2,
     parameter NSLOT = 4,
     parameter L1_INDEX = 0,
+    parameter HART_INDEX = 0,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
     parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
@@ -38,7 +39,6 @@ module bsw_formal_l1 #(
     input wire                                    fence_ack,
     input wire                                    aged,
     input wire                                    fq_take,
-    input wire                                    fq_applied,
     input wire [                  BSW_FMSG_W-1:0] fq_msg,
     input wire                                    aq_done,
     input wire [                             2:0] aq_count,
@@ -285,6 +285,13 @@ module bsw_formal_l1 #(
 `endif
   end
 
+  // Decide the scope of the fence at the compare port
+  // The scope is taken from the message and the hart, not from the L1, so an L1 that skips a
+  // fence in its scope fails the fence checks.
+  wire fence_in_scope = (fq_msg[BSW_FMSG_BCAST_BIT] ||
+      (fq_msg[BSW_FMSG_HART_LSB+:BSW_HART_W] == HART_INDEX[BSW_HART_W-1:0])) &&
+      !fq_msg[BSW_FMSG_NOP_BIT];
+
   // Covered entries are gone when the fence is acknowledged
   reg [ENTRIES-1:0] cover_now;
   reg [ENTRIES-1:0] cover_young_q;
@@ -292,7 +299,7 @@ module bsw_formal_l1 #(
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      cover_now[i] = fq_take && fq_applied && ent_valid[i] && fence_covers(fq_msg, i);
+      cover_now[i] = fq_take && fence_in_scope && ent_valid[i] && fence_covers(fq_msg, i);
     end
   end
 
@@ -494,7 +501,7 @@ module bsw_formal_l1 #(
       stale_fill_q  <= 1'b0;
     end else begin
       if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
-        fence_taken_q <= fq_applied;
+        fence_taken_q <= fence_in_scope;
         fence_msg_q   <= fq_msg;
       end else if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq + 8'd128)) begin
         fence_taken_q <= 1'b0;
@@ -858,7 +865,7 @@ module bsw_formal_l1 #(
 `ifdef BSW_COVER_L1
     if (rst_n) begin
       cover (wr_en);
-      cover (fq_take && fq_applied && (cover_now != {ENTRIES{1'b0}}));
+      cover (fq_take && fence_in_scope && (cover_now != {ENTRIES{1'b0}}));
       cover (fence_ack && fence_cleared_q);
       cover (watch_acked_q && watch_old_seen_q);
       cover (stale_fill_q);
