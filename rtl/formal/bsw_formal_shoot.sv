@@ -5,34 +5,42 @@ module bsw_formal_shoot #(
     parameter NUM_HARTS  = 1,
     parameter NUM_SLICES = 2
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire [    NUM_HARTS-1:0] fence_valid,
-    input wire [    NUM_HARTS-1:0] fence_ready,
-    input wire [    NUM_HARTS-1:0] fence_done,
-    input wire [  2*NUM_HARTS-1:0] starve,
-    input wire                     fb_valid,
-    input wire [   BSW_FMSG_W-1:0] fb_msg,
-    input wire [  2*NUM_HARTS-1:0] l1_ack,
-    input wire [   NUM_SLICES-1:0] slice_ack,
-    input wire                     ac_hold,
-    input wire [   NUM_SLICES-1:0] ac_issued,
-    input wire [   NUM_SLICES-1:0] ac_waiting,
-    input wire [    BSW_SEQ_W-1:0] fence_next_seq,
-    input wire                     miss_aged,
-    input wire [  2*NUM_HARTS-1:0] l1_aged,
-    input wire [   NUM_SLICES-1:0] slice_aged,
-    input wire                     aged_hold,
-    input wire [              2:0] flight,
-    input wire [              1:0] head,
-    input wire [              3:0] live,
-    input wire [ 4*HART_SEL_W-1:0] hart,
-    input wire [4*NUM_TARGETS-1:0] mask,
-    input wire [2*NUM_TARGETS-1:0] next,
-    input wire [  NUM_TARGETS-1:0] ack_q,
-    input wire                     turn_last,
-    input wire [    NUM_HARTS-1:0] owed,
-    input wire                     ac_busy
+    input wire                                  clk,
+    input wire                                  rst_n,
+    input wire [                 NUM_HARTS-1:0] fence_valid,
+    input wire [                 NUM_HARTS-1:0] fence_ready,
+    input wire [                 NUM_HARTS-1:0] fence_done,
+    input wire [NUM_HARTS*BSW_FENCE_TYPE_W-1:0] fence_type,
+    input wire [        NUM_HARTS*BSW_XLEN-1:0] fence_rs1,
+    input wire [        NUM_HARTS*BSW_XLEN-1:0] fence_rs2,
+    input wire [                 NUM_HARTS-1:0] fence_rs1_x0,
+    input wire [                 NUM_HARTS-1:0] fence_rs2_x0,
+    input wire [                 NUM_HARTS-1:0] fence_virt,
+    input wire [      NUM_HARTS*BSW_VMID_W-1:0] fence_vmid,
+    input wire [                 NUM_HARTS-1:0] bcast_en,
+    input wire [               2*NUM_HARTS-1:0] starve,
+    input wire                                  fb_valid,
+    input wire [                BSW_FMSG_W-1:0] fb_msg,
+    input wire [               2*NUM_HARTS-1:0] l1_ack,
+    input wire [                NUM_SLICES-1:0] slice_ack,
+    input wire                                  ac_hold,
+    input wire [                NUM_SLICES-1:0] ac_issued,
+    input wire [                NUM_SLICES-1:0] ac_waiting,
+    input wire [                 BSW_SEQ_W-1:0] fence_next_seq,
+    input wire                                  miss_aged,
+    input wire [               2*NUM_HARTS-1:0] l1_aged,
+    input wire [                NUM_SLICES-1:0] slice_aged,
+    input wire                                  aged_hold,
+    input wire [                           2:0] flight,
+    input wire [                           1:0] head,
+    input wire [                           3:0] live,
+    input wire [              4*HART_SEL_W-1:0] hart,
+    input wire [             4*NUM_TARGETS-1:0] mask,
+    input wire [             2*NUM_TARGETS-1:0] next,
+    input wire [               NUM_TARGETS-1:0] ack_q,
+    input wire                                  turn_last,
+    input wire [                 NUM_HARTS-1:0] owed,
+    input wire                                  ac_busy
 );
 
   `include "bsw_defs.vh"
@@ -263,6 +271,137 @@ module bsw_formal_shoot #(
   a_lemma_watch_hart :
   assert property (@(posedge clk) !rst_n || !watch_in_flight || (watch_entry_hart == watch_hart));
 
+  // Check the operands of one accepted fence in its broadcast
+  // The n-th fence accepted from the watched hart must be that hart's n-th broadcast. Its fields
+  // are decoded from the port by the form table of the interface specification, and only the
+  // fields that its form uses are compared.
+  wire [31:0] watch_cmd_free;
+
+  bsw_formal_anyconst u_watch_cmd (.value(watch_cmd_free));
+
+  wire [HART_SEL_W-1:0] cmd_hart = watch_cmd_free[HART_SEL_W-1:0];
+  wire [ BSW_SEQ_W-1:0] cmd_index = watch_cmd_free[16+:BSW_SEQ_W];
+
+  always @(*) begin
+    assume (cmd_hart < NUM_HARTS);
+  end
+
+  reg [BSW_FMSG_W-1:0] cmd_value;
+  reg [BSW_FMSG_W-1:0] cmd_care;
+
+  always @(*) begin : p_cmd_decode
+    reg [BSW_FENCE_TYPE_W-1:0] kind;
+    reg [BSW_XLEN-1:0] rs1;
+    reg [BSW_XLEN-1:0] rs2;
+    reg nop;
+    reg gvma;
+    reg vvma;
+    reg virt;
+    reg use_addr;
+    reg use_asid;
+    kind = fence_type[cmd_hart*BSW_FENCE_TYPE_W+:BSW_FENCE_TYPE_W];
+    rs1 = fence_rs1[cmd_hart*BSW_XLEN+:BSW_XLEN];
+    rs2 = fence_rs2[cmd_hart*BSW_XLEN+:BSW_XLEN];
+    nop = (kind == BSW_FENCE_W_INVAL) || (kind == BSW_FENCE_INVAL_IR);
+    gvma = (kind == BSW_FENCE_HFENCE_GVMA) || (kind == BSW_FENCE_HINVAL_GVMA);
+    vvma = (kind == BSW_FENCE_HFENCE_VVMA) || (kind == BSW_FENCE_HINVAL_VVMA);
+    virt = gvma || vvma || (!nop && fence_virt[cmd_hart]);
+    use_addr = !nop && !fence_rs1_x0[cmd_hart];
+    use_asid = !nop && !gvma && !fence_rs2_x0[cmd_hart];
+    cmd_value = {BSW_FMSG_W{1'b0}};
+    cmd_care = {BSW_FMSG_W{1'b0}};
+
+    cmd_value[BSW_FMSG_TYPE_LSB+:BSW_FENCE_TYPE_W] = kind;
+    cmd_value[BSW_FMSG_HART_LSB+:BSW_HART_W] = cmd_hart;
+    cmd_value[BSW_FMSG_BCAST_BIT] = bcast_en[cmd_hart];
+    cmd_value[BSW_FMSG_NOP_BIT] = nop;
+    cmd_value[BSW_FMSG_VIRT_BIT] = virt;
+    cmd_value[BSW_FMSG_GSTAGE_BIT] = gvma;
+    cmd_value[BSW_FMSG_USE_ADDR_BIT] = use_addr;
+    cmd_value[BSW_FMSG_USE_ASID_BIT] = use_asid;
+    cmd_care[BSW_FMSG_TYPE_LSB+:BSW_FENCE_TYPE_W] = {BSW_FENCE_TYPE_W{1'b1}};
+    cmd_care[BSW_FMSG_HART_LSB+:BSW_HART_W] = {BSW_HART_W{1'b1}};
+    cmd_care[BSW_FMSG_BCAST_BIT] = 1'b1;
+    cmd_care[BSW_FMSG_NOP_BIT] = 1'b1;
+    cmd_care[BSW_FMSG_VIRT_BIT] = !nop;
+    cmd_care[BSW_FMSG_GSTAGE_BIT] = !nop;
+    cmd_care[BSW_FMSG_USE_ADDR_BIT] = !nop;
+    cmd_care[BSW_FMSG_USE_ASID_BIT] = !nop;
+
+    // Take the page from bits 49 to 12 of the address, where a GVMA operand is shifted by two
+    if (use_addr) begin
+      cmd_value[BSW_FMSG_VPN_LSB+:BSW_VPN_W] = gvma ? rs1[10+:BSW_VPN_W] : rs1[12+:BSW_VPN_W];
+      cmd_care[BSW_FMSG_VPN_LSB+:BSW_VPN_W]  = {BSW_VPN_W{1'b1}};
+    end
+    if (use_asid) begin
+      cmd_value[BSW_FMSG_ASID_LSB+:BSW_ASID_W] = rs2[BSW_ASID_W-1:0];
+      cmd_care[BSW_FMSG_ASID_LSB+:BSW_ASID_W]  = {BSW_ASID_W{1'b1}};
+    end
+    if (gvma) begin
+      cmd_value[BSW_FMSG_ALL_VMID_BIT] = fence_rs2_x0[cmd_hart];
+      cmd_care[BSW_FMSG_ALL_VMID_BIT]  = 1'b1;
+    end
+    if (gvma && !fence_rs2_x0[cmd_hart]) begin
+      cmd_value[BSW_FMSG_VMID_LSB+:BSW_VMID_W] = rs2[BSW_VMID_W-1:0];
+      cmd_care[BSW_FMSG_VMID_LSB+:BSW_VMID_W]  = {BSW_VMID_W{1'b1}};
+    end else if (virt && !gvma) begin
+      cmd_value[BSW_FMSG_VMID_LSB+:BSW_VMID_W] = fence_vmid[cmd_hart*BSW_VMID_W+:BSW_VMID_W];
+      cmd_care[BSW_FMSG_VMID_LSB+:BSW_VMID_W]  = {BSW_VMID_W{1'b1}};
+    end
+  end
+
+  // Record the watched fence at its acceptance
+  reg cmd_taken_q;
+  reg [BSW_FMSG_W-1:0] cmd_value_q;
+  reg [BSW_FMSG_W-1:0] cmd_care_q;
+
+  wire cmd_accept = fence_valid[cmd_hart] && fence_ready[cmd_hart] &&
+      (u_twin.accepted_q[cmd_hart] == cmd_index);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_taken_q <= 1'b0;
+      cmd_value_q <= {BSW_FMSG_W{1'b0}};
+      cmd_care_q  <= {BSW_FMSG_W{1'b0}};
+    end else if (cmd_accept) begin
+      cmd_taken_q <= 1'b1;
+      cmd_value_q <= cmd_value;
+      cmd_care_q  <= cmd_care;
+    end
+  end
+
+  wire cmd_sent = fb_valid && (u_twin.fb_hart == cmd_hart) && (u_twin.sent_q[cmd_hart] == cmd_index);
+
+`ifdef BSW_CHECK_MSG
+  // Hold the recorded fields in the queue entry of the watched fence
+  generate
+    for (h = 0; h < NUM_HARTS; h = h + 1) begin : g_cmd_hart
+      wire [1:0] rd_ptr = bsw_shoot.g_hart[h].u_queue.fifo_rd_ptr;
+      wire [2:0] count = bsw_shoot.g_hart[h].u_queue.fifo_count;
+      wire [BSW_SEQ_W-1:0] sent_now = u_twin.g_hart[h].sent_now;
+      wire [BSW_SEQ_W-1:0] cmd_place = cmd_index - sent_now;
+      wire cmd_queued = (cmd_hart == h) && (cmd_place < {5'd0, count});
+
+      a_lemma_cmd_taken :
+      assert property (@(posedge clk) !rst_n || !cmd_queued || cmd_taken_q);
+
+      for (e = 0; e < 4; e = e + 1) begin : g_cmd_entry
+        wire [1:0] offset = e[1:0] - rd_ptr;
+        wire [BSW_FMSG_W+LAT_W-1:0] entry = bsw_shoot.g_hart[h].u_queue.fifo_mem[e];
+
+        a_lemma_cmd_entry :
+        assert property (@(posedge clk) !rst_n || !cmd_queued ||
+            (cmd_place != {6'd0, offset}) ||
+            (((entry[BSW_FMSG_W-1:0] ^ cmd_value_q) & cmd_care_q) == {BSW_FMSG_W{1'b0}}));
+      end
+    end
+  endgenerate
+
+  a_msg_operands :
+  assert property (@(posedge clk) !rst_n || !cmd_sent ||
+      (cmd_taken_q && (((fb_msg ^ cmd_value_q) & cmd_care_q) == {BSW_FMSG_W{1'b0}})));
+`endif
+
   // Relate the turn state to the port monitors
   a_lemma_turn_last :
   assert property (@(posedge clk) !rst_n || (turn_last == !u_twin.hold_q));
@@ -289,6 +428,13 @@ module bsw_formal_shoot #(
   c_harts_mixed :
   cover property (@(posedge clk) rst_n && (g_hart[0].live_count != 0) &&
       (g_hart[NUM_HARTS-1].live_count != 0) && fence_done[NUM_HARTS-1]);
+  c_msg_vvma :
+  cover property (@(posedge clk) rst_n && cmd_sent && cmd_value_q[BSW_FMSG_BCAST_BIT] &&
+      cmd_value_q[BSW_FMSG_USE_ADDR_BIT] && cmd_value_q[BSW_FMSG_USE_ASID_BIT] &&
+      cmd_value_q[BSW_FMSG_VIRT_BIT] && (cmd_hart == NUM_HARTS - 1));
+  c_msg_gvma :
+  cover property (@(posedge clk) rst_n && cmd_sent && cmd_value_q[BSW_FMSG_GSTAGE_BIT] &&
+      !cmd_value_q[BSW_FMSG_ALL_VMID_BIT] && (cmd_index != 0));
   c_accept_owed :
   cover property (@(posedge clk) rst_n && ((fence_valid & fence_ready) != 0) && u_twin.waiting_q);
 
