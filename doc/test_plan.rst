@@ -1469,6 +1469,12 @@ its log is next to that folder.
      - ``shoot fence``, ``shoot harts``
      - smtbmc, yices
      - k-induction, depth 4
+   * - The n-th broadcast of a hart carries the operands of the n-th fence
+       accepted from that hart, in every field that its form uses.
+     - ``bsw_shoot``, 2 harts, 2 slices
+     - ``shoot msg``
+     - smtbmc, yices
+     - k-induction, depth 4
 
 In an L1, the fence invariant of the requirements follows from the four
 fence rows together. Entries that the fence covered are gone at its
@@ -1627,6 +1633,100 @@ cycles from the fill, without the allowance for other fills, was run once
 with smtbmc at depth 12 and once with abc pdr. Neither finished, after about
 five and ten minutes, and that version was not kept.
 
+The fence checks decide the scope of each fence from its message and the
+L1's hart (``BCAST``, ``HART`` and ``NOP``), as the Scope table of the
+interface specification gives, and not from ``fq_applied`` of
+``bsw_l1_fence``. While the checker read ``fq_applied``, an L1 that skipped
+fences in its scope passed ``l1 fence``. The simulation twin
+``a_fence_clears`` in ``bsw_l1_sva`` still reads ``fq_applied``, so in
+simulation only the scoreboard catches such a fault.
+
+Three cover tasks show that the environment of the L1 tasks leaves the
+guarded behaviours reachable. They are run by hand, for example with ``sby
+-f l1.sby reach`` in ``formal``, and are not in ``make formal``. ``reach``
+has the environment of the k-induction tasks, ``answer_reach`` adds the
+assumptions of ``l1 answer`` and ``bound_reach`` those of ``l1 bound``. Each
+took 13 s to 19 s.
+
+.. list-table:: Cover points of the L1 tasks
+   :header-rows: 1
+   :widths: 64 20 16
+
+   * - Cover
+     - Task
+     - Step
+   * - The watched request is answered, and its ID is accepted again in the
+       cycle in which its response is taken
+     - ``reach``
+     - 4
+   * - The watched fence is acknowledged after a response was buffered
+       ahead of it
+     - ``reach``
+     - 5
+   * - A fill is installed
+     - ``reach``
+     - 8
+   * - A covered fill of a request from before the watched fence takes the
+       compare port (the case that ``l1 install`` judges)
+     - ``reach``
+     - 8
+   * - An applied fence covers a valid entry when it takes the compare port
+     - ``reach``
+     - 9
+   * - A fill older than the watched fence and covered by it takes the
+       compare port (the case that ``l1 fill`` judges)
+     - ``reach``
+     - 9
+   * - A fence is acknowledged after it covered a valid entry
+     - ``reach``
+     - 11
+   * - The slot of the watched fill is resent
+     - ``answer_reach``
+     - 8
+   * - The watched fill is in the second stage at delay 2, and is presented
+       at delay 3
+     - ``answer_reach``
+     - 9, 10
+   * - The watched request is answered 6, 8 and 9 cycles after it is
+       accepted
+     - ``bound_reach``
+     - 11, 13, 14
+
+An answer 10 cycles after acceptance is not reached within the 18 steps of
+``bound_reach``, so ``l1 bound`` holds with two cycles to spare for the
+requests that it covers.
+
+.. list-table:: Where the assumptions of the L1 tasks are proved
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Proved by
+   * - A request is held until it is accepted, privilege 2 and access type
+       3 are not used, and an ID is not reused before its response is taken
+     - The request port rules of the interface specification (the core)
+   * - NET side of the L1 contract
+     - The network proofs, which assert it with the same contract and
+       ``L1_INDEX``. They assume ``p_fill_count`` of the slice contract,
+       which no slice proof closes yet.
+   * - SHOOT side of the fence contract
+     - ``shoot fence`` and ``shoot harts``, with ``SLICE`` 0 for the L1
+       targets
+   * - L1 side of the L1 contract (``l1 fence`` only)
+     - The other L1 tasks, under the same environment
+   * - The restrictions of ``l1 bound`` and ``l1 answer``
+     - Nothing. They narrow each check to the runs that its row states.
+
+``p_fill_window`` lets the count of a fill lie no lower than the stamp of
+its miss. A slice sends a lower count when a miss joins a walk result that
+was held while fences of other contexts finished, so that case is outside
+the L1 proofs. The six proved tasks also pass on a copy of the tree in
+which the rule reads "the fill's count is at most four fences ahead of the
+last fence sent to the L1 and fewer than 124 behind it", with no bound from
+the stamp. Each took 24 s to 60 s. The contract can be widened this way,
+together with ``p_fill_count`` of the slice contract, without a change to
+the L1.
+
 Shootdown proof
 ~~~~~~~~~~~~~~~
 
@@ -1782,9 +1882,29 @@ both harts have fences in flight are all reached, the deepest at step 11.
 The proofs say nothing about progress. Whether every accepted fence is
 broadcast and done depends on the targets' acknowledgments, which the
 contract does not bound. The latency targets of 96 and 128 cycles, the
-latency reports, the content of the broadcast message and the wait of an
+latency reports and the wait of an
 AtomicCompare (``WAIT_BOUND``) are checked only in simulation, by
 ``bsw_shoot_sva``, ``bsw_top_sva`` and the target tests.
+
+Task ``shoot msg`` (two harts) checks the operands of every broadcast. One
+accepted fence is watched, chosen by the prover as the n-th acceptance of
+one hart, and its fields are decoded at the port by the form table of the
+interface specification. When that hart's n-th broadcast is sent, its type,
+hart, ``BCAST``, ``NOP``, V, G-stage and filter fields must match wherever
+the form uses them (``a_msg_operands``). Two lemmas carry the recorded
+fields through the hart's queue. The task is proved by k-induction at depth
+4 in 68 s, and two covers in ``shoot harts_reach`` show a broadcast
+HFENCE.VVMA with an address and an ASID from hart 1 at step 5 and an
+HFENCE.GVMA of one VMID at step 6. Without this task, ``shoot harts`` passes
+with ``BCAST`` forced to 0 in every broadcast, although the L1s of every
+other hart then keep the entries that a broadcast fence covers, because the
+L1 and slice proofs take the message as a free input. ``shoot msg`` is not
+in ``make formal`` yet, and has no simulation twin.
+
+The TARGET side that the shootdown proofs assume is asserted by the L1 tasks
+for the L1s and by the slice proofs for the slices, with the same contract
+and ``SLICE`` parameter. ``shoot reach`` and ``shoot harts_reach`` were run
+again and reach every cover.
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -2301,6 +2421,11 @@ not in the design.
    * - A fence clears no entry
      - ``l1 fence``
      - Counterexample
+   * - An L1 ignores the BCAST bit, so it keeps the entries of another
+       hart's broadcast fence (the ``BCAST`` term of ``fq_scope`` removed)
+     - ``l1 fence``
+     - Passed while the checker took the scope from ``fq_applied``. With
+       the checker's own scope, counterexample at step 19
    * - A V=1 entry is fenced under its own size, not its VS-stage size
      - ``l1 fence``
      - Undecided in 300 s
@@ -2349,6 +2474,10 @@ not in the design.
    * - The sequence number advances by two
      - ``shoot fence``
      - Induction fails
+   * - Every broadcast carries ``BCAST`` 0
+     - ``shoot harts``, ``shoot msg``
+     - ``shoot harts`` passes. ``shoot msg`` fails in the induction step, and
+       a bounded run fails at step 4
    * - The done of a retiring fence pulses on every hart except its own
      - ``shoot harts``
      - Induction fails
@@ -2601,10 +2730,24 @@ bitwuzla alike.
      - Fails at the placement lemma
    * - A lookup ignores the ASID of a non-global entry
      - Fails at the hit check
+   * - A global fill no longer clears the ways of its rows that hold its
+       page under another ASID (the ``G`` term of the new key dropped from
+       ``overlap_match``)
+     - Fails at the entry-mark lemma in 9 s
    * - The victim ignores the overlapping ways and takes the first free way
        or the round-robin way
      - Passes. The fill also clears every way of its row that it overlaps,
        so the choice of victim does not matter for single match.
+
+The RAM stand-in keeps the watched row exactly, with the read, write and
+hold behaviour of the RAM model, and answers a read of any other row with a
+free value, so it admits every run of the real RAM. The five port rules are
+stated twice with the same expressions, as assumptions in
+``bsw_formal_l2_sa_row`` and as assertions in ``bsw_formal_l2_pipe``, which
+``top_match match`` proves. Two of them (``p_read_bubble`` and
+``p_row_interlock``) also read ``p3_write`` of ``bsw_l2_sa``, which the slice
+pipeline tracks as its own fill in P3. Keeping the rules in one contract
+module with a parameter for each side would make the two texts one.
 
 Before the watched-row proof, the same check was stated over every row of
 both banks, with the pair of entries chosen as two free entry indices, in
