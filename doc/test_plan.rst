@@ -1898,8 +1898,8 @@ HFENCE.VVMA with an address and an ASID from hart 1 at step 5 and an
 HFENCE.GVMA of one VMID at step 6. Without this task, ``shoot harts`` passes
 with ``BCAST`` forced to 0 in every broadcast, although the L1s of every
 other hart then keep the entries that a broadcast fence covers, because the
-L1 and slice proofs take the message as a free input. ``shoot msg`` is not
-in ``make formal`` yet, and has no simulation twin.
+L1 and slice proofs take the message as a free input. ``shoot msg`` runs in
+``make formal`` and has no simulation twin.
 
 The TARGET side that the shootdown proofs assume is asserted by the L1 tasks
 for the L1s and by the slice proofs for the slices, with the same contract

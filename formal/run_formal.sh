@@ -30,6 +30,7 @@ proofs=(
   "shoot.sby fence"
   "shoot.sby reach"
   "shoot.sby harts"
+  "shoot.sby msg"
   "shoot.sby harts_reach"
 )
 
