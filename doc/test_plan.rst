@@ -1493,7 +1493,9 @@ Several proofs need strengthening invariants, which are asserted and proved
 in the same task. The CAM and walk-cache proofs add that the fill or install
 in flight has marked every valid entry that it overlaps. The stale-response
 proof adds the pointer and count relations of the response buffer and the
-acknowledgment queue, and that the queued targets never decrease. The fill
+acknowledgment queue, that the queued targets never decrease, and that the
+acknowledgments owed at the port before the watched fence are those still
+in the queue plus a pending one. The fill
 proof adds that the fence queue holds consecutive sequence numbers, that the
 filter history holds the watched fence at its place, and that every buffered
 fill that the watched fence covers is already marked for dropping. The
@@ -1640,6 +1642,14 @@ interface specification gives, and not from ``fq_applied`` of
 fences in its scope passed ``l1 fence``. The simulation twin
 ``a_fence_clears`` in ``bsw_l1_sva`` still reads ``fq_applied``, so in
 simulation only the scoreboard catches such a fault.
+
+The stale-response check ends its watch at the L1's ``fence_ack``. The
+acknowledgments still owed for earlier fences are counted from the fence
+contract when the watched fence takes the compare port, and a lemma equates
+them with the fences in the acknowledgment queue plus a pending
+acknowledgment. While the check followed ``aq_done`` of the queue instead,
+an L1 that acknowledged every fence in the cycle after it took the port
+failed ``l1 stale`` only at a counting lemma, and passed ``l1 fence``.
 
 Three cover tasks show that the environment of the L1 tasks leaves the
 guarded behaviours reachable. They are run by hand, for example with ``sby
@@ -2421,6 +2431,12 @@ not in the design.
    * - A fence clears no entry
      - ``l1 fence``
      - Counterexample
+   * - The acknowledgment pulses in the cycle after a fence takes the
+       compare port, before the responses ahead of it are taken
+       (``fc_ack_q`` loaded from ``fq_take``)
+     - ``l1 fence``, ``l1 stale``
+     - ``l1 fence`` passes. ``l1 stale`` fails in the induction step, and a
+       bounded run without the lemmas fails at the stale check at step 4
    * - An L1 ignores the BCAST bit, so it keeps the entries of another
        hart's broadcast fence (the ``BCAST`` term of ``fq_scope`` removed)
      - ``l1 fence``

@@ -365,10 +365,33 @@ module bsw_formal_l1 #(
     end
   end
 
+  // Find the acknowledgment of the watched fence at the port
+  // The acknowledgments still owed for earlier fences are counted from the contract, so an L1
+  // that acknowledges before its queue does is caught.
+  reg watch_port_q;
+  reg [2:0] watch_port_ahead_q;
+
+  wire watch_port_ack = watch_port_q && fence_ack && (watch_port_ahead_q == 3'd0);
+  wire watch_port_take = fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq) &&
+      (!watch_port_q || watch_port_ack);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_port_q       <= 1'b0;
+      watch_port_ahead_q <= 3'd0;
+    end else if (watch_port_take) begin
+      watch_port_q       <= 1'b1;
+      watch_port_ahead_q <= fence_open_q - fq_count - {2'd0, fence_ack};
+    end else if (watch_port_q && fence_ack) begin
+      if (watch_port_ahead_q == 3'd0) watch_port_q <= 1'b0;
+      else watch_port_ahead_q <= watch_port_ahead_q - 3'd1;
+    end
+  end
+
   always @(*) begin
 `ifdef BSW_CHECK_STALE
     if (rst_n) begin
-      assert (!watch_acked_q || (watch_old_q == 3'd0));
+      assert (!watch_port_ack || (watch_old_q == 3'd0));
     end
 `endif
   end
@@ -411,6 +434,13 @@ module bsw_formal_l1 #(
         end
       end
       if (watch_acked_q) assert (watch_old_q == 3'd0);
+      if (watch_armed_q) begin
+        assert (watch_port_q && (watch_port_ahead_q == watch_ahead_q + {2'd0, fence_ack}));
+      end else if (watch_acked_q) begin
+        assert (watch_port_q && fence_ack && (watch_port_ahead_q == 3'd0));
+      end else begin
+        assert (!watch_port_q);
+      end
     end
 `endif
   end
