@@ -1412,7 +1412,7 @@ its log is next to that folder.
        took the compare port is presented after the fence is acknowledged.
      - ``bsw_l1``, 4 entries
      - ``l1 stale``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 3
    * - Once a fence has taken the compare port, no fill from the slice whose
        count is older than the fence and whose translation the fence covers
@@ -2290,7 +2290,7 @@ added.
    * - ``l1 fence``
      - 32 s
    * - ``l1 stale``
-     - 45 s
+     - 13 s on bitwuzla with the port watch (201 s on yices)
    * - ``l1 once``
      - 45 s
    * - ``l1 fill``

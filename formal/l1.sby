@@ -33,7 +33,7 @@ bound_reach: depth 18
 
 [engines]
 fence: abc pdr
-stale: smtbmc yices
+stale: smtbmc bitwuzla
 once: smtbmc yices
 fill: smtbmc bitwuzla
 install: smtbmc bitwuzla

@@ -21,7 +21,7 @@ proofs=(
   "pwc.sby gnode"
   "pwc.sby leaf"
   "l1.sby fence"
-  "l1.sby stale 400"
+  "l1.sby stale"
   "l1.sby once"
   "l1.sby fill"
   "l1.sby install"
