@@ -1892,9 +1892,9 @@ both harts have fences in flight are all reached, the deepest at step 11.
 The proofs say nothing about progress. Whether every accepted fence is
 broadcast and done depends on the targets' acknowledgments, which the
 contract does not bound. The latency targets of 96 and 128 cycles, the
-latency reports and the wait of an
-AtomicCompare (``WAIT_BOUND``) are checked only in simulation, by
-``bsw_shoot_sva``, ``bsw_top_sva`` and the target tests.
+latency reports and the wait of an AtomicCompare (``WAIT_BOUND``) are
+checked only in simulation, by ``bsw_shoot_sva``, ``bsw_top_sva`` and the
+target tests.
 
 Task ``shoot msg`` (two harts) checks the operands of every broadcast. One
 accepted fence is watched, chosen by the prover as the n-th acceptance of
