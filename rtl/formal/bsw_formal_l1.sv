@@ -12,6 +12,7 @@ module bsw_formal_l1 #(
     parameter ENTRIES = 2,
     parameter NSLOT = 4,
     parameter L1_INDEX = 0,
+    parameter HART_INDEX = 0,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
     parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
@@ -38,7 +39,6 @@ module bsw_formal_l1 #(
     input wire                                    fence_ack,
     input wire                                    aged,
     input wire                                    fq_take,
-    input wire                                    fq_applied,
     input wire [                  BSW_FMSG_W-1:0] fq_msg,
     input wire                                    aq_done,
     input wire [                             2:0] aq_count,
@@ -290,6 +290,13 @@ module bsw_formal_l1 #(
 `endif
   end
 
+  // Decide the scope of the fence at the compare port
+  // The scope is taken from the message and the hart, not from the L1, so an L1 that skips a
+  // fence in its scope fails the fence checks.
+  wire fence_in_scope = (fq_msg[BSW_FMSG_BCAST_BIT] ||
+      (fq_msg[BSW_FMSG_HART_LSB+:BSW_HART_W] == HART_INDEX[BSW_HART_W-1:0])) &&
+      !fq_msg[BSW_FMSG_NOP_BIT];
+
   // Covered entries are gone when the fence is acknowledged
   reg [ENTRIES-1:0] cover_now;
   reg [ENTRIES-1:0] cover_young_q;
@@ -297,7 +304,7 @@ module bsw_formal_l1 #(
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      cover_now[i] = fq_take && fq_applied && ent_valid[i] && fence_covers(fq_msg, i);
+      cover_now[i] = fq_take && fence_in_scope && ent_valid[i] && fence_covers(fq_msg, i);
     end
   end
 
@@ -363,10 +370,33 @@ module bsw_formal_l1 #(
     end
   end
 
+  // Find the acknowledgment of the watched fence at the port
+  // The acknowledgments still owed for earlier fences are counted from the contract, so an L1
+  // that acknowledges before its queue does is caught.
+  reg watch_port_q;
+  reg [2:0] watch_port_ahead_q;
+
+  wire watch_port_ack = watch_port_q && fence_ack && (watch_port_ahead_q == 3'd0);
+  wire watch_port_take = fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq) &&
+      (!watch_port_q || watch_port_ack);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_port_q       <= 1'b0;
+      watch_port_ahead_q <= 3'd0;
+    end else if (watch_port_take) begin
+      watch_port_q       <= 1'b1;
+      watch_port_ahead_q <= fence_open_q - fq_count - {2'd0, fence_ack};
+    end else if (watch_port_q && fence_ack) begin
+      if (watch_port_ahead_q == 3'd0) watch_port_q <= 1'b0;
+      else watch_port_ahead_q <= watch_port_ahead_q - 3'd1;
+    end
+  end
+
   always @(*) begin
 `ifdef BSW_CHECK_STALE
     if (rst_n) begin
-      assert (!watch_acked_q || (watch_old_q == 3'd0));
+      assert (!watch_port_ack || (watch_old_q == 3'd0));
     end
 `endif
   end
@@ -409,6 +439,13 @@ module bsw_formal_l1 #(
         end
       end
       if (watch_acked_q) assert (watch_old_q == 3'd0);
+      if (watch_armed_q) begin
+        assert (watch_port_q && (watch_port_ahead_q == watch_ahead_q + {2'd0, fence_ack}));
+      end else if (watch_acked_q) begin
+        assert (watch_port_q && fence_ack && (watch_port_ahead_q == 3'd0));
+      end else begin
+        assert (!watch_port_q);
+      end
     end
 `endif
   end
@@ -499,7 +536,7 @@ module bsw_formal_l1 #(
       stale_fill_q  <= 1'b0;
     end else begin
       if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
-        fence_taken_q <= fq_applied;
+        fence_taken_q <= fence_in_scope;
         fence_msg_q   <= fq_msg;
       end else if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq + 8'd128)) begin
         fence_taken_q <= 1'b0;
@@ -649,7 +686,9 @@ module bsw_formal_l1 #(
       assert (!id_open_q || (id_age_q < ANSWER_BOUND));
 `endif
 `ifdef BSW_COVER_BOUND
-      cover (id_open_q && (id_age_q == ANSWER_BOUND - 1) && rsp_pop && (rsp_id == watch_id));
+      cover (id_open_q && (id_age_q == 8'd6) && rsp_pop && (rsp_id == watch_id));
+      cover (id_open_q && (id_age_q == 8'd8) && rsp_pop && (rsp_id == watch_id));
+      cover (id_open_q && (id_age_q == 8'd9) && rsp_pop && (rsp_id == watch_id));
 `endif
     end
   end
@@ -835,6 +874,48 @@ module bsw_formal_l1 #(
       end
       if (miss_valid) assert (stamp_fresh(miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]));
       if (miss_valid) assert (miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] == sl_seq[miss_slot]);
+    end
+`endif
+  end
+
+  // Reach the guarded behaviours
+  reg fence_cleared_q;
+  reg watch_old_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_cleared_q  <= 1'b0;
+      watch_old_seen_q <= 1'b0;
+    end else begin
+      if (cover_young_q != {ENTRIES{1'b0}}) fence_cleared_q <= 1'b1;
+      if (watch_armed_q && (watch_old_q != 3'd0)) watch_old_seen_q <= 1'b1;
+    end
+  end
+
+  wire covered_fill_taken = fo_take && fence_taken_q && request_before_watch(
+      sl_seq[fo_slot]
+  ) && fill_covered(
+      fence_msg_q, fo_msg, fo_req, fo_ctx
+  );
+
+  always @(*) begin
+`ifdef BSW_COVER_L1
+    if (rst_n) begin
+      cover (wr_en);
+      cover (fq_take && fence_in_scope && (cover_now != {ENTRIES{1'b0}}));
+      cover (fence_ack && fence_cleared_q);
+      cover (watch_acked_q && watch_old_seen_q);
+      cover (stale_fill_q);
+      cover (covered_fill_taken);
+      cover (rsp_pop && (rsp_id == watch_id) && id_open_q);
+      cover (req_fire && (req_id == watch_id) && id_open_q);
+    end
+`endif
+`ifdef BSW_COVER_ANSWER
+    if (rst_n) begin
+      cover (fill_watch_q && (fill_delay_q == 3'd3));
+      cover (fill_watch_q && fill_taken_q && (fill_delay_q == 3'd2) && !fill_watch_end);
+      cover (fill_watch_q && sl_resend[fill_watch_slot_q]);
     end
 `endif
   end
