@@ -1709,7 +1709,9 @@ is not proved and is not counted.
      - The shootdown unit signals done only after every target has
        acknowledged, numbers fences without a gap and broadcasts none under
        the AtomicCompare or aged hold (``shoot fence``, ``shoot harts``,
-       the SHOOT sides of the fence and count contracts). The L1 removes
+       the SHOOT sides of the fence and count contracts), and every
+       broadcast carries the operands of the fence it was accepted as
+       (``shoot msg``). The L1 removes
        covered entries by its acknowledgment (``l1 fence``), presents no
        response computed before it (``l1 stale``) and answers or installs no
        covered fill whose count is older than the fence (``l1 fill``,
