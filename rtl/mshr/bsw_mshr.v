@@ -215,7 +215,7 @@ module bsw_mshr #(
 
   // No fence judges a result that waits in the walk unit's output register, so a finish of any
   // fence form of its context marks its entry, whatever the fence's address. The mark is set a
-  // cycle late from flops, which keeps it off the walk_rsp_msg to mshr_fill_miss path. A miss
+  // cycle late from flops, which keeps it off the index bits that select the fill's miss. A miss
   // stamped with the fence reaches P3 two cycles after the judgement at the earliest, when the
   // mark is in the entry state.
   always @(posedge clk or negedge rst_n) begin
@@ -402,13 +402,34 @@ module bsw_mshr #(
 
   assign mshr_aged = aged_q;
 
-  // Send installable results to the L2. A result is taken only while the fill queue has room,
-  // which drains without the MSHR, so no install is dropped.
+  // Register installable results for the L2
+  // A result is taken only while the fill queue has room and nothing else pushes into it, so the
+  // queue still has room in the next cycle and the register is emptied there. The hold term
+  // keeps the handshake correct on its own.
   wire rsp_install = rsp_take && (rsp_fill[BSW_FILL_KIND_LSB+:2] == BSW_FILL_ENTRY) &&
                      !rsp_fill[BSW_FILL_NOCACHE_BIT];
-  assign mshr_fill_valid = rsp_install;
-  assign mshr_fill_msg   = rsp_fill;
-  assign mshr_fill_miss  = ent_miss[rsp_index];
+  reg fill_valid_q;
+  reg [BSW_FILL_W-1:0] fill_msg_q;
+  reg [BSW_MISS_W-1:0] fill_miss_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= rsp_install || (fill_valid_q && !mshr_fill_ready);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_take) begin
+      fill_msg_q  <= rsp_fill;
+      fill_miss_q <= ent_miss[rsp_index];
+    end
+  end
+
+  assign mshr_fill_valid = fill_valid_q;
+  assign mshr_fill_msg   = fill_msg_q;
+  assign mshr_fill_miss  = fill_miss_q;
 
   // Walk requests, withheld while a finish is judged
   // The held grant is kept one-hot beside its index, so walk_req_valid needs no index decode.

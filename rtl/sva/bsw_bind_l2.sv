@@ -64,6 +64,10 @@ bind bsw_mshr bsw_mshr_sva #(
     .walk_rsp_valid  (walk_rsp_valid),
     .walk_rsp_ready  (walk_rsp_ready),
     .walk_rsp_msg    (walk_rsp_msg),
+    .mshr_fill_valid (mshr_fill_valid),
+    .mshr_fill_ready (mshr_fill_ready),
+    .mshr_fill_msg   (mshr_fill_msg),
+    .mshr_fill_miss  (mshr_fill_miss),
     .mshr_alloc_valid(mshr_alloc_valid),
     .mshr_alloc_ready(mshr_alloc_ready),
     // The MSHR judges a finish from its boundary registers, in the cycle after sf_finish_valid

@@ -11,6 +11,10 @@ module bsw_mshr_sva #(
     input logic                        walk_rsp_valid,
     input logic                        walk_rsp_ready,
     input logic [      BSW_WRSP_W-1:0] walk_rsp_msg,
+    input logic                        mshr_fill_valid,
+    input logic                        mshr_fill_ready,
+    input logic [      BSW_FILL_W-1:0] mshr_fill_msg,
+    input logic [      BSW_MISS_W-1:0] mshr_fill_miss,
     input logic                        mshr_alloc_valid,
     input logic                        mshr_alloc_ready,
     input logic                        sf_finish_valid,
@@ -52,6 +56,39 @@ module bsw_mshr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_rsp_valid && !walk_rsp_ready |=> walk_rsp_valid && rsp_held)
   else $error("bsw_mshr: walk result changed before it was accepted");
+
+  // Fill register holds until the L2 takes it
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_fill_valid && !mshr_fill_ready |=> mshr_fill_valid && $stable(
+      mshr_fill_msg
+  ) && $stable(
+      mshr_fill_miss
+  ))
+  else $error("bsw_mshr: fill changed before the L2 took it");
+
+  // Show each installable result in the cycle after its take, with the leader's miss
+  logic                  take_q;
+  logic [BSW_FILL_W-1:0] take_fill_q;
+  logic [BSW_MISS_W-1:0] take_miss_q;
+  wire  [BSW_FILL_W-1:0] take_fill = walk_rsp_msg[BSW_WRSP_FILL_LSB+:BSW_FILL_W];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= walk_rsp_valid && walk_rsp_ready &&
+          (take_fill[BSW_FILL_KIND_LSB+:2] == BSW_FILL_ENTRY) && !take_fill[BSW_FILL_NOCACHE_BIT];
+    end
+  end
+  always_ff @(posedge clk) begin
+    take_fill_q <= take_fill;
+    take_miss_q <= ent_miss[walk_rsp_msg[BSW_WRSP_MSHR_LSB+:IDX_W]];
+  end
+  a_fill_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_fill_valid == take_q && (!take_q || (mshr_fill_msg == take_fill_q &&
+      mshr_fill_miss == take_miss_q)))
+  else $error("bsw_mshr: fill register does not show the result taken in the cycle before");
 
   // Results come back only for walks in flight
   localparam logic [2:0] STATE_WALK = 3'd2;
@@ -170,7 +207,9 @@ module bsw_mshr_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) held_fenced != '0);
   c_waiters_woken :
   cover property (@(posedge clk) disable iff (!rst_n)
-      walk_rsp_valid && walk_rsp_ready && $countones(rsp_waiters) > 1);
+      walk_rsp_valid && walk_rsp_ready && $countones(
+      rsp_waiters
+  ) > 1);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -766,8 +766,19 @@ async def test_join_waiting_result(dut):
             f"{name}: joined answer stamped {fill['seq']}, the leader's {leader_fill['seq']}"
         assert fill["kind"] == (KIND_ENTRY if mapped else KIND_FAULT), f"{name}: joined miss answered {fill}"
         assert verdict == expected, f"{name}: the L1 model {verdict} the joined answer, expected it {expected}"
-        assert bench.walker.walked.count(vpn) == (2 if cover else 1), \
-            f"{name}: {vpn:#x} walked {bench.walker.walked.count(vpn)} times"
+        # A miss resent after an uncovered answer was dropped can reach P1 before the old result is
+        # installed, a cycle after the MSHR's fill register takes it, and then walks again
+        walks = bench.walker.walked.count(vpn)
+        allowed = (2,) if cover else (1, 2) if expected == "dropped" else (1,)
+        assert walks in allowed, f"{name}: {vpn:#x} walked {walks} times"
+
+        # Check that the L2 now holds the page
+        if mapped:
+            hits = bench.hits
+            bench.send_miss(CTX_A, vpn)
+            await bench.drain()
+            assert bench.hits == hits + 1 and bench.walker.walked.count(vpn) == walks, \
+                f"{name}: {vpn:#x} missed in the L2 after its answers"
 
         for other_page in small + ([page] if page else []):
             bench.unmap(other_page)
@@ -984,6 +995,78 @@ async def test_fill_fence_race(dut):
             bench.send_miss(CTX_A, page.vpn)
             await bench.drain()
     bench.finish("fill and fence race")
+
+
+async def watch_fill_register(bench, meetings):
+    """Record every cycle in which a fence finishes while the MSHR shows a fill to the L2."""
+    dut = bench.dut
+    while not bench.stopped:
+        await FallingEdge(dut.clk)
+        if value(dut.rst_n) and value(dut.mshr_fill_valid) and value(dut.sf_finish_valid):
+            fill = FILL.unpack(value(dut.mshr_fill_msg))
+            fence = FMSG.unpack(value(dut.sf_msg))
+            meetings.append(dict(cycle=bench.cycle, ppn=fill["ppn"], seq=fence["seq"]))
+
+
+@cocotb.test()
+async def test_fence_in_fill_register(dut):
+    """A covering fence finishes while the old translation waits in the MSHR's fill register. The L2 must not
+    install it, and the next miss to the page must get the new translation."""
+    bench = SliceBench(dut, 36)
+    await bench.start()
+    bench.walker.nocache_rate = 0.0
+    bench.walker.count = 4
+    bench.walker.judge_presented = False
+    meetings = []
+    cocotb.start_soon(watch_fill_register(bench, meetings))
+    forms = dict(by_address=lambda vpn: dict(use_addr=1, vpn=vpn), all=lambda vpn: dict(),
+                 asid=lambda vpn: dict(use_asid=1, asid=CTX_A.fields["asid"]))
+    met = {form: [] for form in forms}
+    round_index = 0
+    for form, fence_fields in forms.items():
+        for release in range(12):
+            small = [bench.map_page(CTX_A, 0x700000 + 0x80 * round_index + 0x20 * k, SIZE_4K,
+                                    0x3F00000 + 0x10 * round_index + k) for k in range(3)]
+            vpn = 0x780000 + 0x100 * round_index + 2
+            page = bench.map_page(CTX_A, vpn, SIZE_4K, 0x3F80000 + round_index)
+            round_index += 1
+
+            # Hold the answers so that the page's walk result waits to be taken, as in the join case
+            bench.fill_ready_rate = 0.0
+            bench.walker.fixed = {small[0].vpn: 3, small[1].vpn: 4, small[2].vpn: 5, vpn: 14}
+            for other_page in small:
+                bench.send_miss(CTX_A, other_page.vpn)
+            bench.send_miss(CTX_A, vpn)
+            await bench.cycles(30)
+            waiting = bench.walker.results[0] if bench.walker.results else None
+            assert waiting is not None and waiting["req"]["vpn"] == vpn, \
+                f"{form}, release {release}: the walk result of {vpn:#x} is not waiting to be taken"
+
+            # Remap the page, fence it, and let the answers drain from a swept cycle on
+            old_ppn = page.fill_fields(vpn)["ppn"]
+            page = bench.remap(page)
+            fence_seq = (bench.next_seq + len(bench.fences)) % sm.SEQ_MOD
+            bench.send_fence(**fence_fields(vpn))
+            await bench.cycles(release)
+            bench.fill_ready_rate = 1.0
+            await bench.drain()
+            bench.walker.fixed = {}
+            hit = [m["cycle"] for m in meetings if m["seq"] == fence_seq and m["ppn"] == old_ppn]
+            met[form] += hit
+            bench.log.info(f"{form} fence {fence_seq}, answers released after {release} cycles: "
+                           f"{f'finished over the old fill in cycle {hit[0]}' if hit else 'no meeting'}")
+
+            # Look the page up again, which the scoreboard checks against the new mapping
+            bench.send_miss(CTX_A, vpn)
+            await bench.drain()
+            for other_page in small + [page]:
+                bench.unmap(other_page)
+            bench.send_fence()
+            await bench.drain()
+    counts = {form: len(cycles) for form, cycles in met.items()}
+    bench.log.info(f"fences finished over an old fill in the register: {counts}")
+    assert all(counts.values()), f"some fence form never finished over an old fill in the register: {counts}"
+    bench.finish("fence in the fill register")
 
 
 @cocotb.test()
