@@ -83,9 +83,10 @@ L2 macros count as registers. The figures below are after synthesis at the
 slow corner, with an ideal clock and no wire delay. Every unit was taken at
 its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
 that of commit 85bb98c, except ``bsw_mshr`` and ``bsw_walk``, which were
-timed on commits ae95a63 and e80d315 with the boundary registers of the MSHR
-lookup and of the slice fence events (``make synth SYN_TOP=bsw_mshr``, ``make
-synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK 4"`` and ``make sta`` of each).
+timed on commits 2e9111b and e80d315 with the boundary registers of the MSHR
+lookup, of the MSHR fill to the L2 and of the slice fence events (``make
+synth SYN_TOP=bsw_mshr``, ``make synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK
+4"`` and ``make sta`` of each).
 The walk unit has not changed since commit e80d315. The L2 changed after
 commit 85bb98c only in presenting its lookup to the MSHR from P1, a flop,
 and was not timed again.
@@ -100,30 +101,12 @@ and was not timed again.
      - Levels
      - Slack (ps)
      - RTL
-   * - ``bsw_mshr``
-     - ``walk_rsp_msg``
-     - ``mshr_fill_miss``
-     - 11
-     - +133.5
-     - ae95a63
    * - ``bsw_l2``
      - ``mshr_free_count``
      - ``miss_ready``
      - 9
      - +268.8
      - 85bb98c
-   * - ``bsw_mshr``
-     - ``walk_rsp_valid``
-     - ``mshr_fill_valid``
-     - 7
-     - +316.5
-     - ae95a63
-   * - ``bsw_mshr``
-     - ``mshr_fill_ready``
-     - ``mshr_fill_valid``
-     - 7
-     - +334.2
-     - ae95a63
    * - ``bsw_mem``
      - ``mem_req_valid``
      - ``mem_req_ready``
@@ -142,12 +125,6 @@ and was not timed again.
      - 6
      - +385.8
      - 85bb98c
-   * - ``bsw_mshr``
-     - ``walk_rsp_msg``
-     - ``mshr_fill_valid``
-     - 2
-     - +552.7
-     - ae95a63
    * - ``bsw_l2``
      - ``mshr_alloc_ready``
      - ``mshr_alloc_valid``
@@ -158,8 +135,8 @@ and was not timed again.
      - ``mshr_fill_ready``
      - ``walk_rsp_ready``
      - 1
-     - +590.3
-     - ae95a63
+     - +591.7
+     - 2e9111b
    * - ``bsw_mem``
      - ``m_axi_arready``
      - ``cnt_walk_read``
@@ -172,17 +149,10 @@ and was not timed again.
      - 1
      - +594.7
      - 85bb98c
-   * - ``bsw_mshr``
-     - ``walk_rsp_msg``
-     - ``mshr_fill_msg``
-     - 1
-     - +595.4
-     - ae95a63
 
 ``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net``, ``bsw_walk`` and
 ``bsw_l1`` at both sizes have no path from an input to an output. The paths
 that remain are ready and valid handshakes between the slice's own units, the
-MSHR's selection of the waiting miss by the index in the walk result, the
 L2's check of the free MSHR count before it takes a miss, and the memory
 port's counter pulses on the AR and AW handshakes. No path misses setup or
 comes within 50 ps of it. Note that on the RTL of commit 85bb98c, before the
@@ -190,14 +160,19 @@ walk result was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12
 levels from ``sf_msg`` through an engine's cover compare to ``walk_rsp_msg``
 and +58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk
 path reached -113.7 ps after global route, so wires can take about 120 ps
-from a long path. The MSHR path from ``walk_rsp_msg`` to ``mshr_fill_miss``
-missed setup by 34.5 ps after detailed route on the RTL before the boundary
-registers, and it is the one path of these tables that is expected to fail
-again (see "L2 TLB, MSHR and slice fence sequencing", Timing). The MSHR path
-from ``walk_rsp_valid`` to ``mshr_fill_valid`` had +379.2 ps after synthesis
-and +22.8 ps after that route. Synthesis now puts the output behind three
-buffers of the fanout tree of the result take, so it must be checked after
-the next route as well.
+from a long path.
+
+The MSHR shows its fill to the L2 from a register (see "L2 TLB, MSHR and
+slice fence sequencing", Fills). Before that, its path from ``walk_rsp_msg``
+through the miss select to ``mshr_fill_miss`` had +133.5 ps in 11 levels
+after synthesis and missed setup by 34.5 ps after detailed route, and the
+path from ``walk_rsp_valid`` to ``mshr_fill_valid`` had +22.8 ps after that
+route. The only path through ``bsw_mshr`` now is the one from
+``mshr_fill_ready`` to ``walk_rsp_ready``. The miss select ends at the fill
+register with +503.5 ps. The worst path that starts at an MSHR input runs
+from the index bits of ``walk_rsp_msg`` through the waiter mask and the next
+free pointer into ``free_ptr``, with +428.3 ps in 15 levels. It is the worst
+setup path of the unit and must be checked after the next route.
 
 .. list-table:: Cells and worst register-to-register path, slow corner
    :header-rows: 1
@@ -229,10 +204,10 @@ the next route as well.
      - 14
      - e80d315
    * - ``bsw_mshr``
-     - 32,580
-     - +483.5
-     - 21
-     - ae95a63
+     - 32,915
+     - +451.2
+     - 24
+     - 2e9111b
    * - ``bsw_l1`` (``ENTRIES 32``)
      - 46,839
      - +495.4

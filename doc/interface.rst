@@ -485,9 +485,11 @@ the walk unit's output register. The register shows the result to the MSHR
 from the next cycle and holds it unchanged until the MSHR takes it, so only a
 result in that register can fall behind. The places that do not report are
 pipeline registers that hold a number for at most four cycles after a
-reporting place, and the L2 fill queue. A walk result in the fill queue keeps the number it had when it
-was first presented to the slice's MSHR, and reaches the L2 pipeline at most
-18 cycles after the MSHR takes it.
+reporting place, and the L2 fill queue. The MSHR's fill register is such a
+pipeline register, because it holds a walk result only in the cycle after
+the MSHR takes it. A walk result keeps the number it had when it was first
+presented to the slice's MSHR through the fill register and the fill queue,
+and reaches the L2 pipeline at most 18 cycles after the MSHR takes it.
 
 The worst case follows from three facts. A unit's count is never more than
 four fences behind the last number broadcast, because at most four fences

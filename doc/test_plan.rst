@@ -225,7 +225,9 @@ Test files
        stamp, which the L1 model uses or drops by rule 1, a miss stamped with
        a fence of its context that finished while the walk result waited,
        which must lead its own walk, fill races on one
-       row, global overlap, the fill and fence race, NAPOT installs, CAM
+       row, global overlap, the fill and fence race, a covering fence that
+       finishes while the old result waits in the MSHR's fill register,
+       NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR, the order in which
        two parked misses and a new one take MSHR entries when one entry
        frees, and reset under traffic. An answer stamped before its miss's

@@ -296,9 +296,14 @@ Fills
 -----
 
 ``bsw_mshr`` sends every walk result of kind FILL_ENTRY without NOCACHE to
-the two-entry fill queue, together with the miss of the walk. It takes a walk
-result only while the queue has room (``mshr_fill_ready``), so no result is
-lost to a full queue.
+the two-entry fill queue, together with the miss of the walk, through its
+fill register (``fill_valid_q``, ``fill_msg_q`` and ``fill_miss_q``). It takes
+a walk result only while the queue has room (``mshr_fill_ready``), and only
+the fill register pushes into the queue, so the queue still has room in the
+next cycle. The register therefore shows each fill for exactly the cycle
+after the take, and no result is lost to a full queue. The register holds
+its fill while ``mshr_fill_ready`` is low, although that never happens, so
+the handshake does not rest on the L2.
 
 Each fill first looks up its own VA and removes every entry that overlaps it.
 Two entries overlap when their pages intersect and they have the same V,
@@ -330,8 +335,12 @@ writes a row it reads, so it waits for that fill to leave P3 (3 cycles), then
 for one probe and one slot held by ``look_due``. Probes come at most one in
 five cycles, because a fence finishes when its probe is in P3 and the next
 fence starts after that. A CAM fill waits the same 3 cycles for the CAM fill
-ahead of it. A walk result taken by ``bsw_mshr`` in cycle *t* has at most one
-fill ahead of it, so it issues by *t* + 2 * 8 + 1 and is in P3 by *t* + 20.
+ahead of it. A walk result taken by ``bsw_mshr`` in cycle *t* enters the queue in
+cycle *t* + 2. At most one fill is ahead of it, which was already at the head
+in cycle *t* and issues by *t* + 8, so the result issues by *t* + 2 * 8 + 1
+and is in P3 by *t* + 20. The fill register delays a fill only when no fill is
+still waiting ahead of it, so the bound is the same as with a push in the
+take cycle.
 The MSHR answers the walking miss after *t*, so the interface document states
 the bound at the ports as 24 cycles from that answer.
 
@@ -460,7 +469,10 @@ number. The L1 checks such a fill against more fences, or drops it and sends
 the miss again when it is more than 8 fences behind.
 
 ``bsw_mshr`` accepts one walk result at a time, only while the fill queue has
-room, and answers its waiters one per cycle, freeing each entry. The leader
+room, and answers its waiters one per cycle, freeing each entry. An
+installable result goes to the L2 from the fill register in the next cycle
+(see `Fills <l2-fills_>`_), so no path runs from ``walk_rsp_*`` to an output
+through logic. The leader
 receives the result as it is. A joined miss is checked against its own access
 with ``bsw_chk``. ``mshr_aged`` is a flop that is set in the cycle after the
 result being answered or the answer register carries a number 64 or more
@@ -569,8 +581,8 @@ leave the result joinable.
 The mark is set in the cycle after the judgement from ``shown_finish_q`` and
 ``shown_index_q``, which hold the judgement, the context compare and the
 index of the shown result. Setting it from ``walk_rsp_msg`` in the judgement
-cycle would load the index bits that select ``mshr_fill_miss``, the MSHR's
-worst path, and cost about 40 ps after synthesis. A miss stamped with the
+cycle would load the index bits that select the miss of the fill register,
+which was the MSHR's worst path before that register was added. A miss stamped with the
 fence enters P1 in the judgement cycle at the earliest, because the L2 takes
 it only once ``sf_seq`` holds the fence, so it reaches P3 two cycles later,
 when the mark is in the entry state. P3 checks that the leader still walks,
@@ -636,6 +648,11 @@ Checkers
        results name an entry with a walk, the free pointer names one free
        entry. The checker is bound to the MSHR's registered copies of
        ``sf_finish_valid`` and ``sf_msg``, so its finish is the judgement
+   * - Fill register
+     - Each installable walk result is shown to the L2 in exactly the cycle
+       after its take, with the result and the leader's miss
+       (``a_fill_register``), and a fill held by ``mshr_fill_ready`` low
+       stays unchanged (``a_fill_stable``)
    * - Held result and fence
      - An entry whose shown result waited through the judgement of a fence
        of its context is out of WALK from the second cycle after it
@@ -736,7 +753,7 @@ rest.
        ``mshr_fill_miss``
      - 40
      - -34.5
-     - Unchanged, an input-to-output path
+     - Ends at ``fill_miss_q`` (see `Fills <l2-fills_>`_)
    * - ``mshr_alloc_valid`` to the write enables of ``ent_miss``
      - 29
      - -20.0
@@ -754,11 +771,9 @@ rest.
      - -7.2
      - Unchanged. The input now drives far fewer flops
 
-The path from ``walk_rsp_msg`` to ``mshr_fill_miss`` will therefore fail
-again unless the layout finds the 35 ps. Registering the fill at the MSHR
-output would end it at a flop, but it delays every install by a cycle, and
-the fill-age bound of the interface specification (Sequence-number limit)
-would grow from 77 to 78 fences, so it was not done here.
+After synthesis of the RTL with the fill register, the miss select has
++503.5 ps to ``fill_miss_q``, and no path runs from ``walk_rsp_*`` to an
+output (see "Timing at the unit boundaries" for the paths that remain).
 
 The hold figure is for information only. The worst hold failure is smaller
 than the 50 ps clock uncertainty, which is charged to hold checks too, and hold
@@ -818,7 +833,10 @@ fixed seed, and every case passes.
        join is read from the MSHR entry states and must occur. The joined
        answer must carry the leader's FILL_SEQ, and the L1 model must use it
        after 1 or 8 fences and drop it after 9 or after the covering fence.
-       A fifth round joins a fault result after 3 fences.
+       A fifth round joins a fault result after 3 fences. Every mapped page
+       must then hit in the L2. The miss resent after the nine fences may
+       walk a second time, because it can reach P1 before the old result is
+       installed.
    * - no join after fence
      - A new leaf is stored and a fence finishes while the page's walk result
        waits to be taken: SFENCE.VMA by address with and without ASID,
@@ -836,6 +854,12 @@ fixed seed, and every case passes.
        global fill over two 2 MiB entries
    * - fill and fence race
      - A walk result and a covering fence swept over nine relative cycles
+   * - fence in the fill register
+     - A remapped page's old walk result held as shown, then its covering
+       fence (by address, rs1=x0 and ASID) with the answers released 0 to
+       11 cycles later. The fence must finish while the old result is in
+       the MSHR's fill register at least once for each form, and the next
+       miss to the page must get the new translation
    * - NAPOT scrub, NAPOT scrub race
      - NAPOT fills over fenced 4 KiB entries, and global 4 KiB fills of the
        range racing the NAPOT install
@@ -880,8 +904,12 @@ hashed context fails on its round with the matching fences among the last 8.
 The same case fails on its by-address rounds when the short-form fill check
 counts only rs1=x0 forms, and on its V=0 round when it compares the VMID hash
 of V=0 fills.
-A joined miss answered with a FILL_SEQ one fence older than its walk
-result's fails the join waiting result case on its first round. An L1 model
+A fill register that takes the number of a fence finishing while it shows
+its fill, without judging it, fails the fence in the fill register case on
+the scoreboard, once for each fence form, with the checker
+``a_fill_register`` taken out of the copy. A joined miss answered with a
+FILL_SEQ one fence older than its walk result's fails the join waiting
+result case on its first round. An L1 model
 that uses every joined answer fails the same case on its round with nine
 fences, by the case's own check of the verdict. Without that check it fails
 on the round with the covering fence, where the scoreboard finds the old

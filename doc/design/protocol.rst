@@ -78,7 +78,10 @@ after ``sf_finish_valid``, in which its finished count takes the fence's
 number. A covered one is abandoned, its outstanding read is
 orphaned, and each waiter receives RETRY. The others are restamped. A walk
 result in the output register is neither, and rules 1 and 2 judge it by its
-stamp. After a fence of its context has finished, in any form, the MSHR lets
+stamp. The same holds for the copy that the MSHR keeps in its fill register
+in the cycle after it takes the result, and for the fill queue behind it. A
+fence that finishes while the copy waits there is judged only by rule 2 in
+P1, and the waiters get the held stamp. After a fence of its context has finished, in any form, the MSHR lets
 no further miss join that result, so a miss stamped with the fence leads a
 walk of its own (L2 TLB, MSHR and slice fence sequencing, section Fence
 sequencing). A slice may instead treat as covered every walk with a read
@@ -264,7 +267,9 @@ competing fill, memory progress) as rule parameters.
        (abandon or restamp), as the walk unit's boundary registers have it,
        with dispatch held in that judgement cycle, and the walk unit's output
        register, loaded in any cycle and held for any number of cycles
-       without a judgement until its fill issues
+       without a judgement until its fill issues. This register also stands
+       for the MSHR's fill register and the L2 fill queue, which neither
+       judge nor restamp a fill
    * - Software
      - One store and two fences (by address with a probe, or rs1 = x0 with a
        flash clear)
