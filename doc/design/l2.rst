@@ -335,12 +335,12 @@ writes a row it reads, so it waits for that fill to leave P3 (3 cycles), then
 for one probe and one slot held by ``look_due``. Probes come at most one in
 five cycles, because a fence finishes when its probe is in P3 and the next
 fence starts after that. A CAM fill waits the same 3 cycles for the CAM fill
-ahead of it. A walk result taken by ``bsw_mshr`` in cycle *t* enters the queue in
-cycle *t* + 2. At most one fill is ahead of it, which was already at the head
-in cycle *t* and issues by *t* + 8, so the result issues by *t* + 2 * 8 + 1
-and is in P3 by *t* + 20. The fill register delays a fill only when no fill is
-still waiting ahead of it, so the bound is the same as with a push in the
-take cycle.
+ahead of it. A walk result taken by ``bsw_mshr`` in cycle *t* is pushed into
+the queue in cycle *t* + 1. At most one fill is ahead of it, which was
+already at the head in cycle *t* and issues by *t* + 8, so the result issues
+by *t* + 2 * 8 + 1 and is in P3 by *t* + 20. The fill register delays a fill
+only when no fill is still waiting ahead of it, so the bound is the same as
+with a push in the take cycle.
 The MSHR answers the walking miss after *t*, so the interface document states
 the bound at the ports as 24 cycles from that answer.
 
@@ -472,8 +472,7 @@ the miss again when it is more than 8 fences behind.
 room, and answers its waiters one per cycle, freeing each entry. An
 installable result goes to the L2 from the fill register in the next cycle
 (see `Fills <l2-fills_>`_), so no path runs from ``walk_rsp_*`` to an output
-through logic. The leader
-receives the result as it is. A joined miss is checked against its own access
+through logic. The leader receives the result as it is. A joined miss is checked against its own access
 with ``bsw_chk``. ``mshr_aged`` is a flop that is set in the cycle after the
 result being answered or the answer register carries a number 64 or more
 fences behind ``sf_seq``.
@@ -582,8 +581,8 @@ The mark is set in the cycle after the judgement from ``shown_finish_q`` and
 ``shown_index_q``, which hold the judgement, the context compare and the
 index of the shown result. Setting it from ``walk_rsp_msg`` in the judgement
 cycle would load the index bits that select the miss of the fill register,
-which was the MSHR's worst path before that register was added. A miss stamped with the
-fence enters P1 in the judgement cycle at the earliest, because the L2 takes
+which was the MSHR's worst path before that register was added. A miss
+stamped with the fence enters P1 in the judgement cycle at the earliest, because the L2 takes
 it only once ``sf_seq`` holds the fence, so it reaches P3 two cycles later,
 when the mark is in the entry state. P3 checks that the leader still walks,
 so the late mark is in time. The fence address is not compared, because that
@@ -771,8 +770,8 @@ rest.
      - -7.2
      - Unchanged. The input now drives far fewer flops
 
-After synthesis of the RTL with the fill register, the miss select has
-+503.5 ps to ``fill_miss_q``, and no path runs from ``walk_rsp_*`` to an
+After synthesis of the RTL with the fill register, the miss select ends at
+``fill_miss_q`` with +503.5 ps, and no path runs from ``walk_rsp_*`` to an
 output (see "Timing at the unit boundaries" for the paths that remain).
 
 The hold figure is for information only. The worst hold failure is smaller
