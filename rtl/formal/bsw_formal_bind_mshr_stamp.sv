@@ -11,6 +11,7 @@ bind bsw_mshr bsw_formal_mshr_stamp u_formal_mshr_stamp (
     .mshr_rsp_ready (mshr_rsp_ready),
     .mshr_rsp_msg   (mshr_rsp_msg),
     .mshr_fill_valid(mshr_fill_valid),
+    .mshr_fill_ready(mshr_fill_ready),
     .mshr_fill_msg  (mshr_fill_msg),
     .sf_seq         (sf_seq),
     .eng_busy       (eng_busy),

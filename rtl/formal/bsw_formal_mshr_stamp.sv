@@ -11,6 +11,7 @@ module bsw_formal_mshr_stamp (
     input wire                  mshr_rsp_ready,
     input wire [BSW_FILL_W-1:0] mshr_rsp_msg,
     input wire                  mshr_fill_valid,
+    input wire                  mshr_fill_ready,
     input wire [BSW_FILL_W-1:0] mshr_fill_msg,
     input wire [ BSW_SEQ_W-1:0] sf_seq,
     input wire                  eng_busy,
@@ -34,6 +35,7 @@ module bsw_formal_mshr_stamp (
   reg  [BSW_SEQ_W-1:0] taken_seq_q;
   reg  [BSW_SEQ_W-1:0] last_seq_q;
   reg                  held_q;
+  reg                  took_q;
 
   wire [BSW_SEQ_W-1:0] walk_seq = walk_rsp_msg[WALK_SEQ_LSB+:BSW_SEQ_W];
   wire [BSW_SEQ_W-1:0] answer_seq = mshr_rsp_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
@@ -44,7 +46,9 @@ module bsw_formal_mshr_stamp (
       taken_seq_q <= {BSW_SEQ_W{1'b0}};
       last_seq_q  <= {BSW_SEQ_W{1'b0}};
       held_q      <= 1'b0;
+      took_q      <= 1'b0;
     end else begin
+      took_q <= (walk_rsp_valid && walk_rsp_ready) || (mshr_fill_valid && !mshr_fill_ready);
       if (walk_rsp_valid && walk_rsp_ready) taken_seq_q <= walk_seq;
       last_seq_q <= sf_seq;
       held_q     <= mshr_rsp_valid && !mshr_rsp_ready;
@@ -62,8 +66,8 @@ module bsw_formal_mshr_stamp (
                 ((answer_kind == BSW_FILL_RETRY) && (answer_seq == last_seq_q)));
       end
       if (mshr_fill_valid) begin
-        p_install_taken : assert (walk_rsp_valid && walk_rsp_ready);
-        p_install_stamp : assert (mshr_fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] == walk_seq);
+        p_install_taken : assert (took_q);
+        p_install_stamp : assert (mshr_fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] == taken_seq_q);
       end
     end
   end

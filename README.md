@@ -108,6 +108,17 @@ configuration is named.
   again (`test_no_join_after_fence` in `dv/unit/slice/test_slice.py`).
 - Global translations shared by the harts of one SPACE, checked against a
   reference model that shares them.
+- The walk unit and the MSHR judge each slice fence event from registers at
+  their boundaries, in the cycle after it, and the MSHR presents its fills to
+  the L2 from a register. A covering start still taints a walk from the edge
+  after the start (`dv/top/test_top_taint.py`), and a covering fence that
+  finishes while a fill waits in the register is judged by rule 2 at the L2
+  (`test_fence_in_fill_register` in `dv/unit/slice/test_slice.py`).
+- Contract checkers at every unit boundary that the invariants cross (L1 and
+  network, network and slice, shootdown unit and each fence target,
+  shootdown unit and network, slice and memory) run with both sides asserted
+  in every top-level test, and are the assumptions and obligations of the
+  unit proofs of `make formal`.
 - The fence and fill cases found by the Murphi message model.
 - Coalesced misses, hits under four misses, and random traffic with
   backpressure, faults, denials, context switches and A/D updates.
@@ -191,7 +202,7 @@ of up to 16 cycles.
 | Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,084 reads for 1,500 misses) | `make test` |
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
-| Formal proofs | the three invariants | 15 tasks: the 11 unit proofs on the L1, the L2 CAM and the walk caches, single match by k-induction on the formal top for both L1 arrays, the CAM and the walk caches together with the port rules of the L2 banks, the row lemmas of the L2 banks by k-induction on `bsw_l2_sa`, single match in the L2 banks bounded to 7 cycles on `bsw_l2`, and the fence and exactly-once checks on the formal top bounded to 14 cycles (see known issues) | `make formal` |
+| Formal proofs | the three invariants | 37 tasks, every one k-induction or pdr except the bounded `l1 bound`, `l2_sa match` and `top ci` and the two cover tasks of the shootdown unit. Single match: the L1 array, the L2 CAM and the walk caches alone and together on the formal top with their port rules, and the L2 banks on one watched row per bank (`l2_sa row`). Exactly once and the fence invariant: unit proofs of the L1 (7 tasks), the network (4), the shootdown unit (3 proofs and 2 cover tasks), the slice exactly-once tasks (5, whole slice included) and the slice fence tasks (6), joined through the L1, slice, fence, count and memory contracts (see the test plan, Composition of the invariants, and the known issues for the open steps) | `make formal` |
 | Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: every net routed, no DRC violation, setup -55.0 ps at the slow corner, hold +7.9 ps at the fast corner. `bsw_walk`: every net routed, no DRC violation, setup -6.8 ps at the slow corner, hold +3.9 ps at the fast corner. The other units have no finished run (see Layout and known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
@@ -431,13 +442,13 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem` and `bsw_shoot` pass. `bsw_mshr` and `bsw_walk` finished their third runs and missed setup at the slow corner by 55.0 ps and 6.8 ps, and `bsw_l1`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run (see the rows below). The joined full-size netlist was not built again on the current RTL, and the invariants are not yet proved unit by unit (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem` and `bsw_shoot` pass. `bsw_mshr` and `bsw_walk` missed setup in their third runs, and their RTL has since been given the one fix that each is allowed (boundary registers, see the row below) but has not been laid out again. `bsw_l1`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run. The joined full-size netlist was not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 cells holds about 12 GB, so only one can run at a time on a 23 GB machine, and each takes over an hour and a half. In the third run, two side by side ran out of memory and the detailed route of `bsw_l1` (`ENTRIES 16`) was killed (+1.4 ps after global route). `bsw_mshr` finished and missed setup. `bsw_walk` finished on the RTL with its output register and missed setup by 6.8 ps. `bsw_net` (`NUM_L1 8`, +0.02 ps after clock tree synthesis), `bsw_pwc` (`PWC_ENTRIES 16`, +0.01 ps after clock tree synthesis) and the whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` were not started in the third run. The bank array `bsw_l2_sa` reached -305.7 ps after placement in the second run. |
-| Failing paths in layout | `bsw_mshr` misses setup by 55.0 ps after detailed route at the slow corner, from the input `mshr_look_msg` through the page compare to the `p3_match` register, eight levels with about 540 ps of hold buffers that hold repair put on the input paths of the unit run. The RTL fix allowed after this run (a pipeline stage in the compare or a boundary register) and its second run have not been done. The layout is of the RTL before the held-result mark, which adds 536 cells after synthesis and does not change the worst path there. `bsw_walk` misses setup by 6.8 ps after detailed route on an input-to-flop path, from `sf_msg` through an engine's cover compare into its taint flop, padded by hold buffers too. Its RTL fix and second run have not been done, and no path from an input to an output is left in the unit but `sf_finish_valid` to `mem_req_abandon` and the fence cycles to `walk_req_ready` (+290.0 and +544.1 ps after synthesis). |
+| Failing paths in layout | `bsw_mshr` missed setup by 55.0 ps after detailed route at the slow corner, and `bsw_walk` by 6.8 ps, on paths from inputs padded with hold buffers. A timing run of the routed `bsw_mshr` netlist found 83 failing endpoints (-1,290.8 ps in all). The RTL now registers the MSHR lookup, the slice fence events of the MSHR and the walk unit, the walk request select and the MSHR's fill output to the L2, so the lookup compare, the abandon compare, the miss write enables, `sf_msg` to `eng_taint`, `sf_finish_valid` to `mem_req_abandon` and `walk_rsp_msg` to `mshr_fill_miss` start or end at flops. `bsw_walk` has no path from an input to an output, and `bsw_mshr` only `mshr_fill_ready` to `walk_rsp_ready` (one level, +591.7 ps after synthesis). `mshr_alloc_valid` to `ent_state` (-7.2 ps after the last route) remains. None of this is laid out yet, so whether the next runs meet is not known. |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
 | The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
-| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). The least slack among them is in `bsw_mshr`, from `walk_rsp_msg` to `mshr_fill_miss` (+127.4 ps in 11 levels at full size, `make sta`). The slice's `miss_ready` has the least setup slack after synthesis: +143.7 ps in 17 levels in the slice alone on the current RTL, and +319 ps in 27 levels from the L2 fence queue into the network's request buffer in the full top of commit f4de4eb. The memory unit's path from the fence message through `mem_req_abandon` into the AW and W registers (+393 ps) was timed against the port budgets of that unit alone, and the unit met setup after layout (+51.8 ps). |
+| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the last route. In `bsw_walk` (28,789 cells), `eng_state` to `pwc_glookup_key` had +8.0 ps after the last route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone before these changes, and the slice was not synthesized again after them. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks the entry of a result waiting in the walk unit's output register one cycle after any fence of its V, VMID and ASID finishes, whatever the fence's address, so a later miss to that page walks again even when the fence named another page. A walk still running in an engine when a covering by-address fence finishes is abandoned but not marked, so a miss stamped with that fence can join it and be retried, which the interface allows. Each costs only a walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
@@ -448,8 +459,12 @@ with 4 threads (4.3 GB peak).
 | Rule 3 for V=0 lookups against another VMID has no slice case | `AsidReuseOtherVmid` in `dv/top/test_top_fences.py` checks V=0 requests against V=0 fences of another VMID end to end, and fails with rule 3 removed from a copy of the RTL. The L1 and `bsw_shoot` send VMID 0 in every V=0 miss and fence, so a slice that compared the VMID for V=0 lookups would also pass it. The slice cases cover this for fills only. |
 | Few direct checks of the broad guest fences | Only `GvmaRemovesGuestEntries` in `dv/top/test_top_hyper.py` and `GvmaCoversVsPointer` in `dv/top/test_top_review.py` fence VS-stage changes with HFENCE.GVMA alone, and the rule that faults are never cached is checked only by directed cases. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` has not been run since the model's fence judgement was made exact. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py`, seed 7, 4,006 at seed 1), far inside the answer bound. The miss tracer (`BSW_MISS_TRACE=1`, see the test plan) breaks it down into waits for an L1 miss slot (384 cycles), the network while the park buffer was full (870), the park buffer (1,043), the MSHR for one of the two walk engines (1,462), six memory reads (396) and the walk itself, after a first walk was abandoned by a by-address HFENCE.GVMA of its VMID, which the interface allows. Every wait is queueing for the two walk engines of a reduced slice or memory latency. |
-| The fence and exactly-once invariants are checked on `bsw_top_formal` only to a small depth, short of a fence with a nested walk | `make formal` checks the formal top (one hart with its two L1s, two slices, one walk engine) for 14 cycles after reset. Outside CI, with every ready high and memory and PMA/PMP answering in every cycle, the deepest runs reached 17 cycles with free stimulus (`top deep`) and 24 cycles with only one request, one fence and nested Sv39 contexts (`top nest`), with steps past 20 taking several minutes each. No run with a fence, a complete nested walk with its A/D update and a fill was found in the first 63 cycles even with the stimulus at its earliest (`top timed`), and none has been found at any depth. No check therefore reaches the depth that the requirements ask for, and the slice side of the fence invariant and exactly-once answers through the network and the MSHR still rest on simulation and on the L1 proofs. The black-box fence check also misses a stale non-leaf PTE whose leaf was not read before the store, a stale VS-stage leaf under an active G-stage, and staleness that only changes whether the response faults. |
-| Single match in the L2 banks is not proved | `make formal` checks the banks only bounded, for 7 cycles on `bsw_l2` with free inputs, which reaches one valid entry and not two. Single match is proved by k-induction on the formal top for both L1 arrays, the CAM and the three walk caches. For the banks, the lemmas that would make the check inductive are written, and their twins run in every top-level test. The port rules of the banks are proved on the formal top (`top_match match`) and the row lemmas on `bsw_l2_sa` (`l2_sa lemmas`). The induction step with the entry lemmas and the pair check (`l2_sa ind`, run by hand) was stopped unfinished after 21 minutes of CPU time, and `abc pdr` did not converge with or without lemmas. No counterexample to induction was found. |
+| The fence and exactly-once invariants are proved unit by unit with open steps | The test plan (Composition of the invariants) pairs every contract assumption with the proof that asserts it. Open: the slice side `p_fill_count` of the slice contract (the fill's count window), which the network and L1 proofs assume; `slice_once contracts` fails by induction there, outside `make formal`, because the slice checker has no lemmas that bound the numbers held in the L2 pipeline, queues, MSHR and walk engine, and `slice_fence slice` checks it bounded to 17 cycles only. In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, response queue and park buffer, and the MSHR's held-result mark are not proved. That answers come at all, and within the bound, is not proved for the whole cluster; only the fixed waits of the L1 (`l1 answer`), the network (`net bound`) and the shootdown unit are. The bounded cluster checks on `bsw_top_formal` still reach 14 cycles in `make formal`, short of a fence with a nested walk. |
+| Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it by k-induction at 16 rows of 2 ways with one watched row per bank and a RAM stand-in that keeps that row, with the bank port rules from `top_match match`. At the full size (64 rows, 8 ways) its induction step did not finish in 13 minutes. |
+| The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` proves that a fill arriving with the fence queue empty is answered by cycle *f* + 3 + *c* while no fence arrives and `trsp_ready` is high, where *c* counts the fills of lower-numbered slots that take the compare port first. No proof bounds *c*, and the cycle count of one attempt in the interface specification (Answer bound) takes *c* as 0, with 3 cycles of margin at full size. |
+| No top-level test produces a fill whose count trails its miss's stamp | Such a fill comes from a miss that joins a walk result held in the walk unit's output register after fences of another context. The slice unit test `test_join_waiting_result` makes it, but that bench binds no contract, so the widened fill window of the L1 and slice contracts is checked only by the proofs. |
+| Two proof checks read the design's own view | The simulation checker `a_fence_clears` takes a fence's scope from the L1's `fq_applied`, where the L1 proofs now decide it from the message. `shoot msg` (broadcast operands) has no simulation twin. The slice proofs state the network rules, and the walk proof the sequencer rules, in their checkers' own words rather than through the contract text. |
+| `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss of the nine-fence round reaches P1 one cycle before the install and walks again, which the interface allows. The round now accepts one or two walks and then requires every mapped page to hit in the L2. |
 | The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of one fixed seed each and do not have that hold. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
