@@ -3913,13 +3913,8 @@ Limitations
   latencies, and ``top nest`` 24 cycles with one request, one fence and
   nested Sv39 contexts only (see `Results`_). A run with a fence, a nested
   walk with its A/D update and a fill needs more than 63 cycles even
-  with the stimulus at its earliest, so none of them reaches it, and the
-  slice side of the fence invariant
-  (L2 entries, walk caches and the kill of walks that began before the
-  fence) and exactly-once answers through the network and the MSHR are still
-  covered mainly by simulation.
-* The cluster answer bound (1,060,400 cycles) is never at stake within these
-  depths. Only the bound of requests that need no walk (18 cycles) is.
+  with the stimulus at its earliest, so none of them reaches it. The unit
+  proofs take their place (see `Composition of the invariants`_).
 * The cluster fence check is black-box and sees only the PTE whose PPN
   reaches the PA. It misses a stale non-leaf PTE unless the leaf under it was
   also read before the store, a stale VS-stage leaf under an active G-stage,
@@ -3928,8 +3923,18 @@ Limitations
   HFENCE.VVMA forms are checked with ``hgatp`` Bare only, and HFENCE.GVMA by
   address with ``vsatp`` Bare only.
 * The formal top has one hart with APB idle, so the broadcast scope, other
-  harts' L1s and the SPACE register are not in the cluster checks.
-* The fence invariant is proved without a bound in the L1 only.
+  harts' L1s and the SPACE register are not in the cluster checks. The
+  shootdown proofs run at one and two harts.
+* The slice side of the fill count window (``p_fill_count``) is not proved,
+  and the slice fence proofs leave out the by-address forms for walks and
+  bank entries, the ASID and single-VMID forms for bank entries, the numbers
+  in the fill queue, response queue and park buffer, and the MSHR's
+  held-result mark. The open steps are listed in `Composition of the
+  invariants`_.
+* That every request is answered, and within the bound, is proved only for
+  the fixed waits of the L1, the network and the shootdown unit. The whole
+  bound is checked in simulation by ``a_answer_bound`` and the cluster
+  twins.
 * The single-match invariant of the L2 set-associative banks is proved at
   the formal size only (16 rows of 2 ways), on ``bsw_l2_sa`` with its port
   rules assumed from ``top_match match``. The proof uses a RAM stand-in that
@@ -3940,20 +3945,10 @@ Limitations
   simulation the invariant is checked at every size by ``a_sa_single`` on
   every lookup, by ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank
   write, and by the twins of every lemma in every cycle.
-* Exactly-once answers are proved without a bound in the L1 only, not in
-  the MSHR or the network.
-* The single-match invariant of the L2 set-associative banks is checked
-  only to depth 7 on ``bsw_l2`` with free inputs (see `Single match on the
-  formal top`_). The lemmas that make it inductive are written, and the port
-  rules and row lemmas among them are proved, but the induction step with
-  the entry lemmas and the pair check does not finish. In simulation the
-  invariant is checked by ``a_sa_single`` on every lookup, by
-  ``a_sa_overlap`` and ``a_sa_no_overlap`` after every bank write, and by
-  the twins of every lemma in every cycle.
-* Exactly-once answers are proved without a bound in the L1 and in the
-  slice (see `Slice exactly-once proofs`_), not in the network.
-* The L1 answer bound is bounded and holds in the restricted environment
-  above.
+* The L1 answer bound as a whole is bounded and holds in the restricted
+  environment above. ``l1 answer`` proves the fill-to-response part up to
+  the fills of other slots that take the compare port first, which no proof
+  bounds.
 
 Planned
 -------
