@@ -1373,15 +1373,18 @@ Formal proofs
 -------------
 
 The three invariants of the requirements are proved with SymbiYosys on the
-units that hold the state they are about, and the fence invariant and
-exactly-once answers are also checked, bounded, on the formal top (see
-`Cluster proofs`_). Each unit proof reads the sources of one
+units that hold the state they are about, joined through contracts at the
+unit boundaries (see `Composition of the invariants`_), and the fence
+invariant and exactly-once answers are also checked, bounded, on the formal
+top (see `Cluster proofs`_). Each unit proof reads the sources of one
 unit and binds a checker from ``rtl/formal`` to it, so every other unit is
 replaced by free inputs that the checker constrains with assumptions. A
 checker states each property as an immediate assertion of one expression over
-registered state, using small monitor flops of its own. The checkers are read
-only by SymbiYosys and are in no file list, so synthesis and the simulation
-builds never see them. One request ID and one fence sequence number are
+registered state, using small monitor flops of its own. The unit checkers are
+read only by SymbiYosys and are in no file list, so synthesis and the
+simulation builds never see them. The contracts in ``rtl/sva`` are read by
+both SymbiYosys and Verilator, and ``rtl/bsw_sva.f`` binds them in every
+top-level simulation. One request ID and one fence sequence number are
 watched in the L1 proofs. Both are free constants chosen by the prover, so a
 proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
