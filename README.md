@@ -367,7 +367,7 @@ laid-out counts from the runs below.
 | `bsw_net` | 55,323 | `NUM_L1 8` | 30,729 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
 | `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
 | `bsw_l2` | 204,089 | its bank array `bsw_l2_sa` at `L2_WAYS 2` | 33,627 | The smallest legal `bsw_l2` with its `fakeram7_64x256` macros (`L2_WAYS 2 L2_CAM 4`) has 63,580 cells, and `L2_ROWS` must stay 64 for the macros. The bank array alone keeps the four macros, the row interlock, the range clear and the tag compare of two ways |
-| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,555, 31,245, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
+| `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,915, 28,789, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
 
 Inputs that go straight to a flop need about 150 ps of padding at the slow
 corner once the clock tree is in, because the external delay is taken from the
@@ -415,11 +415,15 @@ because the external delay is taken from the ideal clock edge while the
 flops see the clock tree's insertion delay, and here the padding landed on
 the shared part of the compare. In the slice the input comes from a flop of
 the L2 pipeline on the same clock tree. The fix that the flow rules allow is
-a pipeline stage or a boundary register in the RTL and one more run, which
-has not been done. In `bsw_walk` the output register removed the path from
-`sf_msg` to `walk_rsp_msg`, and its worst path after detailed route
-(-6.8 ps) now runs from the input `sf_msg` through an engine's cover compare
-into its taint flop, with hold buffers on it as well. In `bsw_shoot`
+a pipeline stage or a boundary register in the RTL and one more run. In
+`bsw_walk` the output register removed the path from `sf_msg` to
+`walk_rsp_msg`, and its worst path after detailed route (-6.8 ps) ran from
+the input `sf_msg` through an engine's cover compare into its taint flop,
+with hold buffers on it as well. Both units have since had their RTL fix
+(the MSHR lookup, fence events and fill output registered at the MSHR's
+boundary, the fence events registered at the walk unit's, see the design
+document, Timing at the unit boundaries), and their second run on that RTL
+has not been made. In `bsw_shoot`
 the path from `fence_valid` into a hart's fence queue had -15.0 ps after
 global route and was repaired in detailed route. In `bsw_l2_sa` the worst path
 after placement runs from the P2 VPN input through the tag compare to the
