@@ -137,10 +137,10 @@ when it is not set, so CI always runs seed 1. ``make sweep`` runs chosen
 top-level files over a range of seeds on the reduced build, ``BSW_JOBS``
 runs at a time, and is not part of CI. Each run gets its own run folder
 (``top_small_<file>_seed<N>``) and log under ``sweep`` in the build folder,
-and one line per file and seed is appended to ``sweep/results.tsv`` with
-the verdict, the run time, the number of cases and the first failing case
-or error line. Runs already in that table are skipped, so you can stop a
-sweep and start it again.
+and one line per file, seed and initial state is appended to
+``sweep/results.tsv`` with the verdict, the run time, the number of cases
+and the first failing case or error line. Runs already in that table are
+skipped, so you can stop a sweep and start it again.
 
 .. code-block:: sh
 
@@ -155,7 +155,11 @@ You can run one file at one seed with pytest as well:
 ``BSW_SEED`` sets both the stimulus and the random initial state of the
 model (``+verilator+seed``). Set ``BSW_VERILATOR_SEED`` as well to keep the
 initial state of one seed while the stimulus changes, for example
-``BSW_VERILATOR_SEED=1``, which is the state that CI runs from.
+``BSW_VERILATOR_SEED=1``, which is the state that CI runs from. A sweep
+with ``BSW_VERILATOR_SEED`` set names its run folders and logs with the
+state as well (``top_small_<file>_seed<N>_state<S>``) and records the state
+in its own column of the table ("own" when it is not set), so the runs of
+both states can share one build folder.
 
 The last sweep ran on the reduced build, one run of each kind at a time on a
 machine shared with other builds. The table counts one run per file and

@@ -27,10 +27,20 @@ def parse_seeds(text):
     return seeds
 
 
-def case_results(build, name, seed):
+def initial_state():
+    """Return the initial-state seed that BSW_VERILATOR_SEED sets, or "own" when each run uses its own seed."""
+    return os.environ.get("BSW_VERILATOR_SEED") or "own"
+
+
+def run_label(seed, state):
+    """Return the suffix of a run's folder and log, which names the initial state unless it is the seed's own."""
+    return f"seed{seed}" if state == "own" else f"seed{seed}_state{state}"
+
+
+def case_results(build, name, seed, state):
     """Return (case, passed, first message) for every cocotb case of one file at one seed."""
     rows = []
-    for folder in sorted(build.glob(f"top_small_test_top_{name}*_seed{seed}")):
+    for folder in sorted(build.glob(f"top_small_test_top_{name}*_{run_label(seed, state)}")):
         for results in folder.glob("*.result.xml"):
             rows += cases_of(results)
     return rows
@@ -56,14 +66,14 @@ def first_error(log_text):
     return ""
 
 
-def run_one(build, logs, name, seed):
+def run_one(build, logs, name, seed, state):
     """Run one test file at one seed and return its summary row."""
     path = REPO / "dv" / "top" / f"test_top_{name}.py"
-    log = logs / f"{name}_seed{seed}.log"
+    log = logs / f"{name}_{run_label(seed, state)}.log"
     env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build))
 
     # Remove the results of an earlier run, so a crash is never read as a pass
-    for folder in build.glob(f"top_small_test_top_{name}*_seed{seed}"):
+    for folder in build.glob(f"top_small_test_top_{name}*_{run_label(seed, state)}"):
         for stale in folder.glob("*.result.xml"):
             stale.unlink()
     start = time.time()
@@ -72,13 +82,13 @@ def run_one(build, logs, name, seed):
                                cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT)
     seconds = time.time() - start
     text = log.read_text(errors="replace")
-    cases = case_results(build, name, seed)
+    cases = case_results(build, name, seed, state)
     failed = [case for case in cases if not case[1]]
     verdict = "pass" if code == 0 and not failed else "FAIL"
     detail = "; ".join(f"{case}: {message}" for case, _, message in failed)
     if verdict == "FAIL":
         detail = (detail + " | " if detail else "") + first_error(text)
-    return name, seed, verdict, round(seconds), len(cases), detail
+    return name, seed, state, verdict, round(seconds), len(cases), detail
 
 
 def main():
@@ -95,27 +105,30 @@ def main():
     results = Path(args.results) if args.results else logs / "results.tsv"
 
     # Skip runs that an earlier sweep already recorded
+    state = initial_state()
     done = set()
     if results.is_file():
         for line in results.read_text().splitlines()[1:]:
             fields = line.split("\t")
-            if len(fields) > 2:
-                done.add((fields[0], int(fields[1])))
+            if len(fields) > 3:
+                done.add((fields[0], int(fields[1]), fields[2]))
     else:
-        results.write_text("file\tseed\tverdict\tseconds\tcases\tfirst failure\n")
+        results.write_text("file\tseed\tstate\tverdict\tseconds\tcases\tfirst failure\n")
 
-    runs = [(name, seed) for seed in parse_seeds(args.seeds) for name in args.files.split()
-            if (name, seed) not in done]
-    print(f"sweep: {len(runs)} runs, {args.jobs} at a time, logs in {logs}", flush=True)
+    runs = [(name, seed, state) for seed in parse_seeds(args.seeds) for name in args.files.split()
+            if (name, seed, state) not in done]
+    print(f"sweep: {len(runs)} runs from initial state {state}, {args.jobs} at a time, logs in {logs}",
+          flush=True)
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, build, logs, *run) for run in runs]
         for future in as_completed(futures):
             row = future.result()
-            failures += row[2] != "pass"
+            failures += row[3] != "pass"
             with results.open("a") as handle:
                 handle.write("\t".join(str(field) for field in row) + "\n")
-            print(f"sweep: {row[0]} seed {row[1]}: {row[2]} in {row[3]} s, {row[4]} cases {row[5]}", flush=True)
+            print(f"sweep: {row[0]} seed {row[1]} state {row[2]}: {row[3]} in {row[4]} s, {row[5]} cases {row[6]}",
+                  flush=True)
     print(f"sweep: {len(runs)} runs, {failures} failed", flush=True)
     return 1 if failures else 0
 

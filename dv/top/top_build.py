@@ -52,11 +52,14 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_na
     """Build the small or the full top with its checkers and run the cocotb tests of one file.
 
     Two runs of one file need their own run_name, because each run folder keeps one run's coverage.
-    A sweep seed replaces the seed and gets a run folder of its own.
+    A sweep seed replaces the seed and gets a run folder of its own, named with the initial state as well
+    when BSW_VERILATOR_SEED sets it.
     """
     if sweep_seed() is not None:
         seed = sweep_seed()
         run_name = f"{run_name or Path(test_file).stem}_seed{seed}"
+        if os.environ.get("BSW_VERILATOR_SEED"):
+            run_name += f"_state{verilator_seed(seed)}"
     sizes = FULL_SIZE if size == "full" else SMALL_SIZE
     module = Path(test_file).stem
     build_dir = build_root() / f"top_{size}"
