@@ -37,10 +37,18 @@ def run_label(seed, state):
     return f"seed{seed}" if state == "own" else f"seed{seed}_state{state}"
 
 
+def run_folders(build, name, seed, state):
+    """Return the run folders of one file at one seed, test_top_<file>_<label> and test_top_<file>_<run>_<label>."""
+    label = run_label(seed, state)
+    folders = set(build.glob(f"top_small_test_top_{name}_{label}"))
+    folders |= set(build.glob(f"top_small_test_top_{name}_*_{label}"))
+    return sorted(folder for folder in folders if folder.is_dir())
+
+
 def case_results(build, name, seed, state):
     """Return (case, passed, first message) for every cocotb case of one file at one seed."""
     rows = []
-    for folder in sorted(build.glob(f"top_small_test_top_{name}*_{run_label(seed, state)}")):
+    for folder in run_folders(build, name, seed, state):
         for results in folder.glob("*.result.xml"):
             rows += cases_of(results)
     return rows
@@ -73,7 +81,7 @@ def run_one(build, logs, name, seed, state):
     env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build))
 
     # Remove the results of an earlier run, so a crash is never read as a pass
-    for folder in build.glob(f"top_small_test_top_{name}*_{run_label(seed, state)}"):
+    for folder in run_folders(build, name, seed, state):
         for stale in folder.glob("*.result.xml"):
             stale.unlink()
     start = time.time()
@@ -84,8 +92,10 @@ def run_one(build, logs, name, seed, state):
     text = log.read_text(errors="replace")
     cases = case_results(build, name, seed, state)
     failed = [case for case in cases if not case[1]]
-    verdict = "pass" if code == 0 and not failed else "FAIL"
+    verdict = "pass" if code == 0 and cases and not failed else "FAIL"
     detail = "; ".join(f"{case}: {message}" for case, _, message in failed)
+    if not cases:
+        detail = "no case results found in the run folders"
     if verdict == "FAIL":
         detail = (detail + " | " if detail else "") + first_error(text)
     return name, seed, state, verdict, round(seconds), len(cases), detail
