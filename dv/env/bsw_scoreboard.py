@@ -173,7 +173,8 @@ class BswScoreboard(uvm_scoreboard):
         """Return an error for every AtomicCompare that landed without a request that needed it.
 
         Each landed update must be one that the model makes for a request in flight at the
-        time, walked over memory as it was just before the update or at the request's acceptance.
+        time, walked over memory as it was just before the update or at the request's acceptance,
+        or over any PTE versions that the model would let a response at the update use.
         """
         errors = []
         for atomic in atomics:
@@ -201,4 +202,7 @@ class BswScoreboard(uvm_scoreboard):
             for context in history.between(record["accept_edge"], atomic.land_edge):
                 if wanted in translate(request, context, read, self.platform.deny).updates:
                     return True
-        return False
+
+        # Try every legal walk at the update, because a cached PTE can predate the store that replaced it
+        walks = self.model.walks(record["port"] // 2, request, record["accept_edge"], atomic.land_edge)
+        return any(wanted in walk.updates for walk in walks)

@@ -17,7 +17,7 @@ from env.bsw_scoreboard import BswScoreboard  # noqa: E402
 from model.memory import BEFORE_TIME, Memory  # noqa: E402
 from model.pagetable import make_pte  # noqa: E402
 from model.refmodel import (  # noqa: E402
-    CTX_HGATP, CTX_SATP, CTX_VSATP, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA, FENCE_HINVAL_GVMA, FENCE_HINVAL_VVMA,
+    CTX_HENVCFG, CTX_HGATP, CTX_MENVCFG, CTX_SATP, CTX_VSATP, ENVCFG_ADUE, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA, FENCE_HINVAL_GVMA, FENCE_HINVAL_VVMA,
     FENCE_SFENCE_VMA, PRIV_S, PRIV_U, Outcome,
 )
 
@@ -295,7 +295,6 @@ def test_gvma_rules_out_an_old_vs_root():
     assert respond(scoreboard, 145, 151, new_pa)
 
 
-
 def test_explain_names_the_fence_that_ended_an_old_root():
     memory = nested_memory()
     scoreboard = guest_scoreboard(memory)
@@ -307,3 +306,51 @@ def test_explain_names_the_fence_that_ended_an_old_root():
     lines = scoreboard.model.explain(0, scoreboard.request_of(record), 145, 151, Outcome.ok(OLD_PA))
     log.info("\n".join(lines))
     assert any("s1 root" in line and "ruled out by fence type 1" in line for line in lines)
+
+
+# A/D updates made from a PTE version that ended before the update
+
+VS_LEAF = 0x2_1000_2018
+TABLE_GSTAGE_LEAF = 0xA000_0000
+
+
+def update_after_table_protect(land):
+    """Open and protect again the guest page of the VS tables around a read of VA, then land its A update.
+
+    The G-stage leaf of the table page is read-only at the request's acceptance and just before
+    the update, and writable only from edge 200 to 300. A by-address HFENCE.GVMA of the table
+    page is accepted at edge 400 and done at 410. Return the errors of the AtomicCompare check.
+    """
+    memory = nested_memory()
+    memory.write(VS_LEAF, leaf(0x40345, a=0, d=0), BEFORE_TIME)
+    memory.write(TABLE_GSTAGE_LEAF, make_pte(0x200000, r=1, x=1, u=1), BEFORE_TIME)
+    scoreboard = guest_scoreboard(memory)
+    write_context(scoreboard, 0, CTX_MENVCFG, ENVCFG_ADUE)
+    write_context(scoreboard, 0, CTX_HENVCFG, ENVCFG_ADUE)
+    scoreboard.on_request({"port": 1, "va": VA, "priv": PRIV_U, "acc": 0, "virt": 1, "sum": 0, "mxr": 0,
+                           "vsum": 0, "vmxr": 0, "hlv": 0, "hlvx": 0, "accept_edge": 100})
+
+    # Open the table page, then protect it again
+    memory.write(TABLE_GSTAGE_LEAF, make_pte(0x200000, r=1, w=1, x=1, u=1), 200)
+    fence(scoreboard, 201, 205, FENCE_HFENCE_GVMA, rs1=0x1000_2000 >> 2, rs1_x0=0)
+    memory.write(TABLE_GSTAGE_LEAF, make_pte(0x200000, r=1, x=1, u=1), 300)
+    fence(scoreboard, 400, 410, FENCE_HFENCE_GVMA, rs1=0x1000_2000 >> 2, rs1_x0=0)
+
+    # Land the A update of the VS-stage leaf
+    compare = leaf(0x40345, a=0, d=0)
+    swap = leaf(0x40345, a=1, d=0)
+    memory.write(VS_LEAF, swap, land)
+    atomic = SimpleNamespace(pa=VS_LEAF, compare=compare, swap=swap, landed=True, land_edge=land)
+    return scoreboard.check_atomics([atomic])
+
+
+def test_update_from_a_cached_table_permission_before_its_fence():
+    errors = update_after_table_protect(350)
+    log.info("update at edge 350 from the writable table page: %s", errors or "accepted")
+    assert not errors
+
+
+def test_update_from_a_table_permission_ended_by_a_done_fence():
+    errors = update_after_table_protect(450)
+    log.info("update at edge 450 after the fence's done: %s", errors or "accepted")
+    assert len(errors) == 1
