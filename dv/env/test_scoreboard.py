@@ -17,8 +17,8 @@ from env.bsw_scoreboard import BswScoreboard  # noqa: E402
 from model.memory import BEFORE_TIME, Memory  # noqa: E402
 from model.pagetable import make_pte  # noqa: E402
 from model.refmodel import (  # noqa: E402
-    CTX_HENVCFG, CTX_HGATP, CTX_MENVCFG, CTX_SATP, CTX_VSATP, ENVCFG_ADUE, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA, FENCE_HINVAL_GVMA, FENCE_HINVAL_VVMA,
-    FENCE_SFENCE_VMA, PRIV_S, PRIV_U, Outcome,
+    CTX_HENVCFG, CTX_HGATP, CTX_MENVCFG, CTX_SATP, CTX_VSATP, ENVCFG_ADUE, FENCE_HFENCE_GVMA, FENCE_HFENCE_VVMA,
+    FENCE_HINVAL_GVMA, FENCE_HINVAL_VVMA, FENCE_SFENCE_VMA, PRIV_S, PRIV_U, Outcome,
 )
 
 log = logging.getLogger("test_scoreboard")
