@@ -161,46 +161,55 @@ state as well (``top_small_<file>_seed<N>_state<S>``) and records the state
 in its own column of the table ("own" when it is not set), so the runs of
 both states can share one build folder.
 
-The last sweep ran on the reduced build, one run of each kind at a time on a
-machine shared with other builds. The table counts one run per file and
-seed. "Own state" means the initial state of the run's seed, "state 1" means
-``BSW_VERILATOR_SEED=1``.
+The last sweep ran on the reduced build after the reference model's fence
+judgement was made exact to the interface specification, with one run from
+each initial state at a time on a machine shared with other builds. The table
+counts one run per file, seed and initial state. "Own state" means the initial
+state of the run's seed, and "state 1" means ``BSW_VERILATOR_SEED=1``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 38 40
+   :widths: 30 30 40
 
    * - File
      - Seeds run
      - Result
-   * - ``traffic``
-     - 2 to 7 (own state), 6 and 8 to 10 (state 1)
-     - All pass except seed 6 with its own state
-   * - ``fences``, ``spaces``
-     - 2 to 7 (own state), 6, 8 and 9 (state 1)
-     - All pass except seed 6 with its own state
-   * - ``modes``, ``corners``
-     - 2 to 6 (own state), 6, 8 and 9 (state 1)
-     - All pass except seed 6 with its own state
-   * - ``ad``
-     - 2 to 4 (own state)
+   * - ``traffic``, ``fences``, ``spaces``, ``modes``, ``corners``
+     - 2 to 11, own state and state 1
      - All pass
-   * - ``hyper``, ``reuse``
-     - 2 to 7 (own state), 3, 6 and 7 (state 1)
-     - All pass at state 1. With their own state, seed 6 fails, seed 3
-       of ``reuse`` failed on a fault of the case itself and seed 7 of
-       ``hyper`` on a fault of the memory model, both since fixed. Seeds 2
-       to 4 ran earlier versions of these files with fewer cases.
+   * - ``ad``
+     - 2 to 11, own state and state 1
+     - All pass with the AtomicCompare check fixed. Seed 6 failed from both
+       states before the fix.
+   * - ``hyper``, ``reuse``, ``age``
+     - 2 to 7, own state and state 1
+     - All pass
 
-Every failure with its own state at seed 6 was a checker firing at time 0,
-before any reset. The simulator starts ``clk`` from a random value and took
-it as a rising edge, so the bound checkers sampled random flop state. The
-testbench now holds the block's clock low until reset has been asserted, and
-``RegisterMap`` passes from the initial state of seeds 6, 11, 12, 16 and 20.
-The fault of the memory model was that cocotbext-axi keeps queued R and B beats across
-its reset, so a read made before a reset was answered after it. The model
-now clears those queues at reset. No run showed a wrong translation, a wrong
-fault or a hang of the design.
+At seed 6, ``RandomAdue`` in ``dv/top/test_top_ad.py`` failed from both
+initial states at the same edge, because the check of landed AtomicCompares
+found one that no request in flight needed. It set A on a VS-stage leaf for a
+guest load that was accepted while the guest page holding that leaf was
+read-only in the G-stage. The page was then made writable and fenced, and
+made read-only again about 80 cycles before the update, and the HFENCE.GVMA
+of that change was accepted about 110 cycles after the update. The walk could therefore use the writable
+G-stage leaf, as the interface specification allows until that fence is done.
+The check walked memory only as it was at the request's acceptance and just
+before the update, so it missed the version in between. It now also accepts
+an update made by any walk that the model would accept for a response at the
+update, and ``test_update_from_a_cached_table_permission_before_its_fence``
+in ``dv/env/test_scoreboard.py`` covers the case. Both runs pass with the
+fix. No run showed a wrong translation, a wrong fault, a stray A/D update or
+a hang of the design.
+
+Before this sweep, the run folders of ``dv/top/test_top_age.py`` did not
+carry the file name, so the sweep found no case results for them and
+recorded a pass. They now do, and a run that leaves no case results fails.
+Earlier sweeps found two faults of the testbench, both fixed. The simulator
+could take the random start value of ``clk`` as a rising edge at time 0, so
+the testbench holds the block's clock low until reset has been asserted. The
+AXI memory model cleared none of the R and B beats that cocotbext-axi queues
+across a reset, so a read made before a reset was answered after it, and the
+model now clears them at reset.
 
 Test files
 ----------
