@@ -191,8 +191,9 @@ found one that no request in flight needed. It set A on a VS-stage leaf for a
 guest load that was accepted while the guest page holding that leaf was
 read-only in the G-stage. The page was then made writable and fenced, and
 made read-only again about 80 cycles before the update, and the HFENCE.GVMA
-of that change was accepted about 110 cycles after the update. The walk could therefore use the writable
-G-stage leaf, as the interface specification allows until that fence is done.
+of that change was accepted about 110 cycles after the update. The walk
+could therefore use the writable G-stage leaf, as the interface
+specification allows until that fence is done.
 The check walked memory only as it was at the request's acceptance and just
 before the update, so it missed the version in between. It now also accepts
 an update made by any walk that the model would accept for a response at the
