@@ -83,7 +83,7 @@ L2 macros count as registers. The figures below are after synthesis at the
 slow corner, with an ideal clock and no wire delay. Every unit was taken at
 its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
 that of commit 85bb98c, except ``bsw_mshr`` and ``bsw_walk``, which were
-timed on commits 2e9111b and e80d315 with the boundary registers of the MSHR
+timed on commits 1325934 and e80d315 with the boundary registers of the MSHR
 lookup, of the MSHR fill to the L2 and of the slice fence events (``make
 synth SYN_TOP=bsw_mshr``, ``make synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK
 4"`` and ``make sta`` of each).
@@ -136,7 +136,7 @@ and was not timed again.
      - ``walk_rsp_ready``
      - 1
      - +591.7
-     - 2e9111b
+     - 1325934
    * - ``bsw_mem``
      - ``m_axi_arready``
      - ``cnt_walk_read``
@@ -207,7 +207,7 @@ setup path of the unit and must be checked after the next route.
      - 32,915
      - +451.2
      - 24
-     - 2e9111b
+     - 1325934
    * - ``bsw_l1`` (``ENTRIES 32``)
      - 46,839
      - +495.4
