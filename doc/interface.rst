@@ -37,11 +37,13 @@ one.
    * - ``NUM_HARTS``
      - 8
      - 1
-     - Harts. The block has ``NUM_L1 = 2 * NUM_HARTS`` translation ports.
+     - Harts, at most 8. The block has ``NUM_L1 = 2 * NUM_HARTS``
+       translation ports.
    * - ``NUM_SLICES``
      - 4
      - 2
-     - L2 slices, each with one AXI5 manager and one PMA/PMP check port
+     - L2 slices (a power of two, at most 8), each with one AXI5 manager and
+       one PMA/PMP check port
    * - ``NUM_WALK``
      - 4
      - 1
@@ -58,7 +60,7 @@ one.
    * - ``MSHR_ENTRIES``
      - 16
      - 2
-     - Misses in flight per slice
+     - Misses in flight per slice, at most 16
    * - ``PWC_ENTRIES``
      - 32
      - 2
@@ -240,8 +242,8 @@ any page of its range, under the same context and SPACE, that is accepted at
 any L1 port in cycle *a* + 24 or later and misses in its L1, is answered
 without a page-table read. The exceptions are these:
 
-* A fence that covers the translation is accepted between R's acceptance and
-  cycle *a* + 24, or was accepted before R and was not yet done.
+* A fence that covers the translation is accepted after R's acceptance and
+  before the later request, or was accepted before R and was not yet done.
 * More than 8 fences are accepted between R's acceptance and cycle *a* + 24,
   counting those accepted earlier and not yet done, and one of them that is
   not among the last 8 has the translation's V, for V=1 its VMID or all
@@ -250,6 +252,13 @@ without a page-table read. The exceptions are these:
   counts here, by-address forms included. R can also join a miss whose walk
   ended before R was accepted, and the fences are then counted from the end
   of that walk.
+* A fence accepted after R's acceptance removed the entry without covering
+  it. Every rs1 = x0 form and every HFENCE.GVMA clears the 4 KiB and NAPOT
+  entries of its V whose VMID for V=1 (unless the fence is for all VMIDs)
+  and ASID (when the fence names one and the entry is not global) have the
+  same 4-bit hashes as the fence's. A by-address fence with V 1 also clears,
+  by the same hashes, every entry that is smaller than its VS-stage leaf,
+  whatever its address.
 * A later walk result of the slice replaced the entry, as the victim of its
   row or as an overlapping translation, or a NAPOT install removed it (see
   below).
@@ -306,10 +315,11 @@ The VS-stage enables are the AND of the ``henvcfg`` bit and the ``menvcfg``
 bit, as the architecture makes the ``henvcfg`` bit read as zero while the
 ``menvcfg`` bit is clear.
 
-``ctx_ready`` is high in every cycle outside reset. A write accepted in cycle
-*t* takes effect for requests accepted from cycle *t* + 2. A request accepted
-in cycle *t* itself is translated under the old context, and neither L1 of the
-hart accepts a request in cycle *t* + 1.
+``ctx_ready`` is high in every cycle from the second cycle after reset (see
+`Reset`_). A write accepted in cycle *t* takes effect for requests accepted
+from cycle *t* + 2. A request accepted in cycle *t* itself is translated under
+the old context, and neither L1 of the hart accepts a request in cycle
+*t* + 1.
 
 Every request keeps the context of its acceptance cycle, except a request that
 a fence makes the block retry (see `Where requests meet`_). Entries made under
@@ -413,8 +423,10 @@ low while any of the following holds:
 * the hart's queue is full,
 * the starvation guard is closed (see `Starvation guard`_), from the cycle
   after it closes,
-* A/D updates are being issued, or an AtomicCompare was outstanding in the
-  previous cycle (see `A/D updates and fences`_),
+* an A/D update waits for its turn (unless a fence presented when the last
+  turn ended is still owed its acceptance) or is being issued, or an
+  AtomicCompare was outstanding in the previous cycle (see `A/D updates and
+  fences`_),
 * the aged hold is raised (see `Sequence-number limit`_).
 
 Before you present a fence, every store that the hart made to a page table
@@ -430,10 +442,11 @@ Sequence-number limit
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every miss carries the number of fences its L1 had applied when the request
-was accepted, and every fill and walk result carries the count at which its
-data is known to be current. These numbers are ``BSW_SEQ_W`` (8) bits wide
-and are compared modulo 256, which is exact only while fewer than 128 fences
-separate the two. The block keeps every compared distance at most 77.
+was accepted, or when the L1 last sent it again, and every fill and walk
+result carries the count at which its data is known to be current. These
+numbers are ``BSW_SEQ_W`` (8) bits wide and are compared modulo 256, which
+is exact only while fewer than 128 fences separate the two. The block keeps
+every compared distance at most 77.
 
 Every place where a miss, a fill or a walk result can wait for a time that
 depends on other traffic compares the number it holds with its own unit's
@@ -462,7 +475,7 @@ broadcasts nor accepts fences.
    * - Slice park buffer
      - The miss's number
      - The slice's finished count
-   * - L2 response queue and its output register
+   * - Head of the L2 response queue, and its output register
      - The result's number
      - The slice's finished count
    * - MSHR result being answered and its answer register
@@ -506,11 +519,15 @@ One more fence can have started when it is taken, and a slice starts at most
 one fence in three cycles, so at most six more start in the 18 cycles to the
 L2 pipeline. A fill is therefore at
 most 70 + 1 + 6 = 77 behind the slice's started count when it is compared.
-The bound checkers assert at every reporting place
-and at the arrival of every fill at an L1 that a number is less than 96
-fences behind the count it meets and at most eight fences ahead of it. Since a
-count moves by one fence at a time, a number that wrapped would have to pass
-through that window first.
+
+The bound checkers assert at the arrival of every fill at an L1, and at every
+reporting place except the L2 response queue and its output register, that a
+number is less than 96 fences behind the count it meets and at most eight
+fences ahead of it. In the park buffer and the network slice buffers they
+check the head entry only. The output register of the L2 response queue is
+checked instead where the slice presents its fill to the network, against the
+last number broadcast. Since a count moves by one fence at a time, a number
+that wrapped would have to pass through that window first.
 
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
@@ -540,6 +557,13 @@ AXI5 manager
 Each slice has one AXI5 manager with a 64-bit data bus and 56-bit addresses.
 It reads page-table entries and, when hardware A/D update is on, updates them
 with AtomicCompare. It never issues any other write.
+
+Every miss is walked by its home slice, so the PTE reads, AtomicCompares and
+PMA/PMP checks of its walk appear on that slice's ports, and the miss counts
+in that slice's L2_HITS or L2_MISSES. The home slice is the XOR fold of bits
+49 to 21 of ``treq_va``, taken in groups of log2(``NUM_SLICES``) bits from bit
+21 up, with the top group padded with zeros. With one slice every miss goes
+to slice 0.
 
 .. list-table:: AXI5 manager signals (per slice)
    :header-rows: 1
@@ -576,7 +600,9 @@ R beat of a read, and both the B response and the R beat of an
 AtomicCompare. No two outstanding transactions share an ID, which also meets
 the AXI rule that an atomic transaction's ID is unique among the outstanding
 reads and writes. Responses of different IDs can return in any order. The
-manager can issue a read on every cycle while IDs are free.
+manager can issue a read on every cycle while IDs are free, except while the
+result of a finished AtomicCompare whose B response came last waits to be
+passed to its walk.
 
 ``m_axi_rready`` and ``m_axi_bready`` are low in reset and in the first cycle
 after it, and high in every later cycle. R and B are never backpressured.
@@ -848,8 +874,12 @@ have, are not in the map. The C register header is
 ``sw/bsw_regs.h``.
 
 The five event counters are 32 bits and wrap. A write of any value clears a
-counter whatever its strobes, ``pstrb`` 0 included, and an event in the cycle
-of the clearing write is counted, so the counter then reads 1. Each miss
+counter whatever its strobes, ``pstrb`` 0 included. A counter sees each event
+one cycle after it happens (for WALK_READS and AC_ISSUED, one cycle after the
+AR or AW transfer), so a clearing write drops the events up to two cycles
+before its access phase and keeps every later one. An event in the cycle
+before the access phase leaves the counter at 1, and an event in the cycle of
+the access phase is added in the cycle after it. Each miss
 message that a slice accepts from an L1 counts once, in L2_HITS or in
 L2_MISSES, including a resent miss. A write to SHOOT_MAX clears it in the same
 way, and a latency sampled in the same cycle becomes its new value. The
@@ -857,7 +887,9 @@ latency fields hold the low 16 bits of the cycle count.
 
 A write to BCAST_EN or SPACE takes effect in the cycle after its access phase.
 A fence accepted in the cycle of the access phase uses the old broadcast
-enable, and a miss sent to a slice in that cycle carries the old space.
+enable. An L1 takes the SPACE value one cycle before it presents a miss to
+the network, so a miss that it first presents in the cycle after the access
+phase still carries the old space.
 
 Translation rules
 -----------------
@@ -1218,9 +1250,10 @@ Fences from several harts
    relative order of different harts' done pulses is free.
 
 Fence and a presented response
-   An L1 in the scope does not acknowledge a fence while a response computed
-   before the fence's invalidation is presented or in its pipeline. Done
-   therefore waits until the core takes that response.
+   No L1 acknowledges a fence while a response computed before the fence's
+   invalidation at that L1 is presented or in its pipeline. This holds for
+   every L1, in the fence's scope or not, so the done of a local fence also
+   waits until the other harts' cores take such responses.
 
 Two misses to one page
    Misses from any L1s to the same 4 KiB page under the same context and
@@ -1254,7 +1287,8 @@ Out-of-order responses
    accepted after a miss can be answered before it.
 
 Counter write and event
-   See `APB4 registers`_. The event of the clearing cycle is counted.
+   See `APB4 registers`_. The events from the cycle before the access phase
+   of the clearing write on are counted.
 
 Broadcast enable or space write and traffic
    See `APB4 registers`_. The write applies from the next cycle.
@@ -1297,10 +1331,13 @@ Starvation guard
 ----------------
 
 A stream of fences could otherwise abandon the walk of one request again and
-again. Each L1 counts the retries of each of its miss slots. From the cycle
-after any slot has been retried ``BSW_RETRY_LIMIT`` (4) times, ``fence_ready``
-is low on every hart. Fences already accepted still complete. The guard opens again when that
-request has been answered.
+again. Each L1 counts the retries of each of its miss slots. A retry is any
+resend of the slot's miss for one of the reasons under `Answer bound`_, so a
+fill that needs an A/D update counts as well. The guard closes in the cycle
+after the retry that brings a slot's count to ``BSW_RETRY_LIMIT`` (4), and
+``fence_ready`` is low on every hart from the cycle after that. Fences already
+accepted still complete. The guard opens again when that request has been
+answered.
 
 Address spaces
 --------------
@@ -1314,11 +1351,11 @@ when they use one ASID and VMID numbering, for example under one operating
 system or hypervisor that allocates ASIDs for the whole cluster. The L1s are
 private to their hart and are not affected.
 
-You can change SPACE at any time. A miss carries the value in force when it is
-sent to its slice. Since SPACE only limits sharing, a change never makes a
-translation wrong as long as harts with equal values really share one
-numbering while the values are equal. Fences ignore SPACE, and every slice
-applies every fence to the entries of every space.
+You can change SPACE at any time. A miss carries the value in force one cycle
+before its L1 presents it to the network. Since SPACE only limits sharing, a
+change never makes a translation wrong as long as harts with equal values
+really share one numbering while the values are equal. Fences ignore SPACE,
+and every slice applies every fence to the entries of every space.
 
 Reset
 -----
@@ -1543,7 +1580,8 @@ Fence wait and recovery
 A fence is done within ``2 * D + 2`` cycles of its presentation, not counting
 cycles with the aged hold raised. The four older fences in its hart's queue
 are each done within ``D`` of their acceptance, and the port accepts again
-two cycles after the queue has room. The figure does not count cycles in
+in the cycle after the oldest of them leaves the queue for the broadcast
+pipeline, which comes before its done. The figure does not count cycles in
 which the starvation guard is closed or an A/D turn is running or due, which
 keep the port closed as well.
 
