@@ -118,7 +118,8 @@ First review
      - high
      - There are no sweeps. Valid, V, G, split and hash flops clear the L2 in
        a probe and one cycle. An L1 drops a fill only if a fence between the
-       two counts covers it, judged from a history of eight filters.
+       two counts covers it, judged from a history of eight filters, or if
+       more than eight fences lie between them.
      - ``dv/unit/slice/test_slice.py`` test_fence_storm, and the fence
        latency targets in ``dv/top/test_top_targets.py``
    * - 9
@@ -214,9 +215,11 @@ Second review
        the page being migrated.
      - high
      - Fixed in the design. ``bsw_shoot`` holds every slice's AtomicCompares
-       while a fence is presented or in flight, accepts a fence only when no
-       AtomicCompare is outstanding in any slice, and gives held
-       AtomicCompares a turn before the next fence is accepted.
+       from a fence's acceptance to its done, accepts a fence only when no
+       AtomicCompare is outstanding in any slice, and gives waiting
+       AtomicCompares a turn before it accepts the next fence. A hart that
+       presents a fence when a turn ends is owed its acceptance before the
+       next turn.
      - ``dv/top/test_top_ad.py`` GvmaProtectsTableInFlight and
        FenceStormWithUpdates, with the memory model checking that no
        AtomicCompare lands after the done of a fence that covers it, and
@@ -377,9 +380,10 @@ Park order and short-form review
        the walk when R joined a walk that had already ended. The design
        document states that a leader can be joined until its result is taken
        and that the joiner's answer then carries the older FILL_SEQ.
-     - None. The slice testbench rejects an answer stamped older than its
-       miss's number, so a joiner of a presented result needs that check
-       changed first (known issue)
+     - ``dv/unit/slice/test_slice.py`` test_join_waiting_result. Its
+       scoreboard accepts an answer stamped older than its miss only if a
+       walk result of the same key carried that stamp and was taken after
+       the miss was accepted
    * - 2
      - The interface said a walk result enters the fill queue with the
        finished count and is at most 16 fences behind at P1, while its stamp
@@ -390,7 +394,8 @@ Park order and short-form review
        takes it, one more fence started then and six in the 18 cycles to P1,
        so at most 77, below 128. No checker asserted 16.
      - ``u_age_engine_sva`` asserts less than 96 at the walk engine in every
-       top-level test. No checker measures the gap at P1 (known issue)
+       top-level test, and ``a_fill_age_p1`` in ``bsw_l2_sva`` asserts at
+       most 77 at P1 in every slice and top-level test
    * - 3
      - Two parked misses wake on one free MSHR entry, and a new miss reaches
        P3 between them. The second finds no entry and parks behind the new
@@ -476,10 +481,12 @@ Park order and short-form review
      - The two 128-entry short-form compares, in P1 and P2, have not been
        synthesized, and the slice's last figures had +180 ps of slack.
      - low
-     - The Timing section of the design document lists them, with the
-       park wake count, among the changes since the last synthesis. The
-       slice has not been synthesized again (known issue).
-     - None, ``make synth SYN_TOP=bsw_slice`` not run
+     - The slice was synthesized again with both compares and the park
+       wake count. The Timing section of the design document gives the
+       figures.
+     - ``make synth SYN_TOP=bsw_slice`` and ``make sta SYN_TOP=bsw_slice``
+       on the RTL of commit cc29fc4: +143.7 ps in 17 levels on the path from
+       the fence queue's read pointer to ``miss_ready``
 
 Walk output register
 --------------------
@@ -525,10 +532,10 @@ Walk output register
        page-table read. If hart 0's own miss joins, its L1 drops the answer
        and resends it, a retry that Answer bound does not allow.
      - medium
-     - The MSHR marks the entry of the shown result, one cycle after the
-       finish of any fence form of its context, so no miss stamped with the
-       fence joins it and such a miss leads its own walk. The interface
-       states when a miss stops joining.
+     - The MSHR marks the entry of the shown result one cycle after it
+       judges the finish of any fence form of its context, so no miss
+       stamped with the fence joins it and such a miss leads its own walk.
+       The interface states when a miss stops joining.
      - ``a_held_fenced_mark`` and ``a_held_fenced_join``.
        ``dv/unit/slice/test_slice.py`` test_no_join_after_fence
    * - 3
@@ -565,9 +572,12 @@ Walk output register
      - low
      - None in the RTL. The path has no compare and ends at a flop, and
        every input-to-flop path of ``bsw_walk`` had +511 ps or more after
-       synthesis. The walk document states the path.
-     - ``a_rsp_load_stamp``. No layout of ``bsw_walk`` has been run with the
-       register
+       synthesis. The walk document stated the path until the fence
+       boundary registers (last table) removed it. A judged walk now takes
+       its ``SEQ`` from ``sf_msg_q``.
+     - ``a_rsp_load_stamp``. The layout of ``bsw_walk`` with the register
+       finished and missed setup by 6.8 ps, on the start compare into
+       ``eng_taint`` rather than on this path
    * - 7
      - The L2 document said that a taken walk result waits at most 17 cycles
        to P1. Its own derivation and the interface give 18.

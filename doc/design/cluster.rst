@@ -148,8 +148,11 @@ The rule, the places that report and the worst case are given in the
 interface document (Sequence-number limit). Each unit compares the numbers it
 holds with its own count, marks an entry aged when it is 64
 (``BSW_AGE_LIMIT``) or more fences behind, and drives the OR of its aged
-entries from a flop. The compare is an 8-bit subtraction whose two top bits
-are ``01``, so numbers ahead of the count are never aged.
+entries from a flop. In the L1s and the slice units the compare is an 8-bit
+subtraction whose two top bits are ``01``, so numbers ahead of the count are
+never aged. The network subtracts each stamp from ``fence_next_seq`` and flags
+a difference above 64. No stamp there can be ahead of that number, so the
+top-bit check is not needed.
 
 .. list-table:: Aged flags
    :header-rows: 1
@@ -231,7 +234,8 @@ bit of that cycle and the 16-bit cycle stamp of its acceptance.
 
 USE_ADDR is set when rs1 is not x0 and USE_ASID when rs2 is not x0, for the
 forms that have those operands. Fields that a form does not use are zero, so
-two fences of the same meaning give the same message.
+two fences of the same form and operands from one hart give the same message.
+The message also carries the form itself, the hart and its broadcast bit.
 
 Broadcast
 ~~~~~~~~~
@@ -356,8 +360,10 @@ You get the figures below with these commands, and with the same two
    make sta SYN_TOP=bsw_net STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay, with
-the port budgets of ``syn/constraint.sdc``. None of the three units has been
-placed.
+the port budgets of ``syn/constraint.sdc``. They were taken on the RTL of
+commit 9c1efb0. The register block has not changed since. The network and the
+shootdown unit gained their aged flags afterwards, and the shootdown unit its
+check that a latency report belongs to a live fence.
 
 .. list-table:: Cluster unit timing after synthesis
    :header-rows: 1
@@ -388,6 +394,18 @@ Every worst path starts at an input. The worst register-to-register slacks are
 +721 ps (network), +808 ps (shootdown) and +998 ps (registers). The worst hold
 slacks at the fast corner (-13 ps, -17 ps and -12 ps) are smaller than the
 50 ps clock uncertainty, which is charged to hold checks too.
+
+On the RTL of commit f4de4eb, which has the aged flags, the unit runs of
+``make synth-top`` gave 55,323 cells and +322 ps in 17 levels for the
+network, 19,838 cells and +721 ps in 7 levels for the shootdown unit, and
+5,342 cells and +602 ps in 10 levels for the register block, with worst hold
+slacks of -13 ps, -13 ps and -12 ps. Their worst register-to-register paths
+on the current RTL are listed in "Timing at the unit boundaries".
+
+``bsw_shoot`` and ``bsw_regs`` have since been laid out at full size, with
+every net routed, no DRC violation, and setup and hold met at both corners.
+The layout of ``bsw_net`` was run at ``NUM_L1 8``. It reached +0.02 ps of
+setup slack after clock tree synthesis and was stopped in global route.
 
 Checkers
 --------

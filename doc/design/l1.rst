@@ -500,8 +500,8 @@ The two reset tests check ``req_ready`` and ``ctx_ready`` low in the first
 cycle after reset and high in the second, when the request is taken. All
 twelve tests pass at both sizes. From a clean build directory the run
 took 78 seconds on a machine with a load of 12 on 8 cores, of which about 20
-seconds are simulation and the rest the Verilator build. Two fence faults in the RTL were checked to make the
-test fail: entries not invalidated by a fence, a V=1 entry matched under its
+seconds are simulation and the rest the Verilator build. Three fence faults
+in the RTL were checked to make the test fail: entries not invalidated by a fence, a V=1 entry matched under its
 own size instead of its VS size, and HFENCE.GVMA applied only with ALL_VMID.
 Removing rule 1 or rule 2 from the fill judgement also makes it fail. Each of
 these was run with the checkers unbound, so the failure came from the
@@ -536,6 +536,8 @@ Known limitations
   into ``fb_r1_cover``. At 32 entries (``SYN_PARAMS="ENTRIES 32"``) it gives
   47,284 cells and 274 ps on the 18-level path into ``fb_r2_cover``. The
   flop that drives ``req_ready`` and ``ctx_ready`` after reset adds no level
-  to either path. The figures were taken before the aged flag and the aging
-  of busy slots were added. The README gives the later figures of the L1
-  netlists in the full-size top.
+  to either path. The figures were taken on the RTL of commit 9e0abcb, before
+  the aged flag and the aging of busy slots were added. The figures of the
+  current L1 RTL (commit 85bb98c) are given in "Timing at the unit
+  boundaries", and the README gives those of the L1 netlists in the
+  full-size top.

@@ -61,7 +61,7 @@ The entry layout, operation codes and queue depths are in
      - Rows per bank, a power of two from 16
    * - ``L2_WAYS``
      - 8
-     - Ways per row
+     - Ways per row, a power of two from 2
    * - ``L2_CAM``
      - 64
      - Entries of the superpage array
@@ -193,7 +193,8 @@ Fills and lookups share the slots as follows. A counter (``fill_run``) counts
 the fills that issue in a row while a lookup could issue, that is, while the
 response queue has room and either a new miss is presented with room in the
 park buffer or the parked head may wake. Once it reaches
-``BSW_L2_FILL_RUN`` (2), the flop ``look_due`` holds fills back for one slot.
+``BSW_L2_FILL_RUN`` (2), ``look_due``, decoded from that counter, holds fills
+back for one slot.
 The counter clears when a lookup issues and in any cycle in which no lookup
 could issue, so a slot held for a lookup that has gone is lost at most once
 after every two fills. A bank fill leaves idle the cycle two after its own,
@@ -207,9 +208,11 @@ slot.
 
 Two rules keep the read-modify-write of a row correct. P0 issues no fill or
 probe that reads a row which a fill in P1, P2 or P3 will write. P0
-issues nothing in the cycle in which a fill is in P2, because that fill writes
-its bank in the next cycle, when the newly issued operation would read it.
-Each fill therefore costs one cycle in which nothing issues.
+issues nothing that reads the banks in the cycle in which a bank fill is in
+P2, because that fill writes its bank in the next cycle, when the newly issued
+operation would read it. Only a CAM fill, which reads no bank, can issue in
+that cycle. Each bank fill therefore costs one cycle in which no lookup,
+probe or bank fill issues.
 
 A new miss issues only while the response queue (6 entries) has room for
 every lookup in P1 to P3 and for itself, and the park buffer (4 entries) has
@@ -688,38 +691,47 @@ figures below with these commands:
    make sta SYN_TOP=bsw_slice STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay.
-Placement and routing have not been run. They were taken before the aged flags
-of the L2, MSHR and walk engines, the NAPOT range clear (7 flops and one
-comparator per bank entry), ``look_due``, the short forms of old fences (1,664
-flops) with their two 128-entry compares in P1 and P2, the wake count of the
-park buffer, the split of the walk engine, the walk unit's output register
-and the MSHR's held-result mark were added. The slice netlist of
-the full-size top in the README had the aged flags of the MSHR and walk
-engines and none of the others, and the slice has not been synthesized since
-then. The port budgets are those of ``syn/constraint.sdc``, so a path that
-ends at an output has only 70 % of the period.
+Placement and routing of the whole slice have not been run. The port budgets
+are those of ``syn/constraint.sdc``, so a path that ends at an output has only
+70 % of the period. The first column was measured on the RTL of commit
+984833d, before the aged flags of the L2, MSHR and walk engines, the NAPOT
+range clear (7 flops and one comparator per bank entry), ``look_due``, the
+short forms of old fences (1,664 flops) with their two 128-entry compares in
+P1 and P2, the wake count of the park buffer and the split of the walk engine
+were added. The second column was measured on the RTL of commit cc29fc4,
+which has all of these. Its register-to-register slack was not recorded.
+Neither run has the walk unit's output register, the MSHR's held-result
+mark, the boundary registers of the MSHR lookup and the slice fence events,
+or the MSHR's fill register, and the slice has not been synthesized since
+them.
 
 .. list-table:: Slice timing after synthesis
    :header-rows: 1
-   :widths: 40 60
+   :widths: 36 32 32
 
    * - Figure
-     - Value
+     - Commit 984833d
+     - Commit cc29fc4
    * - Cells
      - 274,278
+     - 333,644
    * - Worst setup slack, slow corner
      - +180 ps, 19 levels
+     - +143.7 ps, 17 levels
    * - Worst path
      - Fence queue read pointer (``u_l2.u_fence``) to ``miss_ready``
+     - The same
    * - Worst register-to-register setup slack
      - +393 ps, 23 levels
+     - Not recorded
    * - Worst hold slack, fast corner
      - -49 ps, at the data inputs of the RAM macros
+     - -48.9 ps, at the write data of a RAM macro
 
 The worst path runs from the fence queue read pointer through the queue head,
 the slot choice (fence probe, fill and parked miss) and ``new_ok``
-to ``miss_ready``. The register-to-register path starts at the same pointer.
-The queue head is ``sf_msg`` while the fence unit is idle, so in that netlist
+to ``miss_ready``. On commit 984833d the register-to-register path starts at
+the same pointer. The queue head is ``sf_msg`` while the fence unit is idle, so in that netlist
 the path continued through the fence cover compare of a walk engine and
 ``mem_req_abandon`` into the AW and W registers of ``bsw_mem``. The walk unit
 now judges a finish from a registered copy of ``sf_msg``, so that part of the

@@ -378,9 +378,10 @@ stood or with one of the decisions above removed. Each becomes a test.
        at a finish without being judged. Its fill of data older than that
        fence then passes rule 2 and is installed.
      - A result in the output register keeps its stamp
-     - Planned: a covering fence that finishes in the cycle before the
-       load, in the load cycle, while the result waits and in the cycle it
-       is taken
+     - ``dv/top/test_top_walk_result.py`` FenceFinishBeforeResultLoad,
+       FenceFinishOnHeldResult and FenceFinishInResultTake, which judge a
+       covering finish in the load cycle (the cycle before the result is
+       shown), while the result waits and in the cycle it is taken
    * - M9
      - A miss stamped at or after a by-address fence joins a walk result
        stamped before it that waits in the output register. The L1 drops the

@@ -19,15 +19,15 @@ Dispatch
 ``walk_req_ready`` is high when an engine is idle, the unit is out of reset,
 and the engines are not judging a fence finish. A request is given to the
 lowest idle engine. The engines judge a fence start and a fence finish in the
-cycle after each (see `Fences`_), and the MSHR judges its waiting entries in
-the same cycle as the engines. Holding dispatch in the cycle in which a finish
+cycle after each (see `Fences <walk-fences_>`_), and the MSHR judges its
+waiting entries in the same cycle as the engines. Holding dispatch in the cycle in which a finish
 is judged means that no walk is between the MSHR and an engine then, so the
 MSHR and the engines each judge their own walks. A walk dispatched in the
 cycle of ``sf_start_valid`` or ``sf_finish_valid`` is in its engine when the
 event is judged. A finished walk can also wait in
 the output register (see `Results`_), which neither judges. Its result keeps
 the stamp it was loaded with, and the L2 and the L1 judge it by that stamp
-against every later fence (rules 2 and 1, see `Fences`_).
+against every later fence (rules 2 and 1, see `Fences <walk-fences_>`_).
 
 In the cycle after dispatch the engine's walk-cache key is sent to
 ``bsw_pwc``, and the lookup result reaches the engine one cycle later. A
@@ -290,6 +290,8 @@ later than when the engines drove the port.
 An access fault (cause 1, 5 or 7) is raised when the PMA/PMP check denies a
 PTE access or an AtomicCompare, or the AXI port returns SLVERR or DECERR for
 either, at either stage.
+
+.. _walk-fences:
 
 Fences
 ~~~~~~
@@ -888,11 +890,12 @@ You get the figures below with these commands (the same with ``bsw_mem``):
    make sta SYN_TOP=bsw_walk STA_CORNER=FF
 
 These are post-synthesis figures with an ideal clock and no wire delay. The
-``bsw_walk`` figures were taken with the output register and the boundary
-registers of the fence events of `Fences`_, and the ``bsw_mem`` RTL has not
-changed since its figures were taken. The port budgets of
-``syn/constraint.sdc`` leave a path from an input to an output 40 % of the
-period, less the clock uncertainty.
+``bsw_walk`` figures were taken on the RTL of commit 4915058, with the output
+register and the boundary registers of the fence events of `Fences
+<walk-fences_>`_, and the walk unit has not changed since. The ``bsw_mem``
+figures were taken on the RTL of commit e167261, and the memory port has not
+changed since. The port budgets of ``syn/constraint.sdc`` leave a path from
+an input to an output 40 % of the period, less the clock uncertainty.
 
 .. list-table:: Walk unit and memory port timing after synthesis
    :header-rows: 1
@@ -974,6 +977,7 @@ Limitations
   violation, and missed setup by 6.8 ps at the slow corner on a path from
   ``sf_msg`` through an engine's cover compare into its taint flop (see the
   README). No layout has been run with the boundary registers. The walk cache
-  has been timed only as part of the slice, and its layout was started and did
-  not finish. The memory port has been laid out
+  was synthesized and timed alone at full size on the RTL of commit 85bb98c
+  (see "Timing at the unit boundaries"). Its layout at ``PWC_ENTRIES 16`` was
+  started and did not finish. The memory port has been laid out
   and meets setup and hold at both corners (see the README).
