@@ -323,7 +323,9 @@ match the reduced size, or an unknown output.
 | Reset from X | every control output known in reset and 16 cycles after | `make gate` |
 | `WalksHitAndFence` on the netlist | passes, 4 responses checked by the scoreboard, fence done 10 cycles after acceptance | `make gate` |
 
-These figures come from the RTL of commit cc29fc4, the current RTL.
+These figures come from the RTL of commit cc29fc4, before the walk output
+register, the MSHR's held-result mark, the fence and lookup boundary registers
+and the MSHR fill register. `make gate` has not been run again since.
 On the RTL of commit f4de4eb, before the L2 park and short-form lookup
 changes, the reduced top had 369,944 cells, +393.6 ps of setup slack and
 -48.9 ps of hold slack, and passed both checks. Neither run found a path
