@@ -13,8 +13,10 @@ scoreboard accepts a response only if every PTE that it depends on matches a
 version that was current between the acceptance of the last covering fence
 whose done came before the response and the response itself, as "What done
 guarantees" in the interface specification states. The bound SystemVerilog
-checkers of ``rtl/sva`` run in every simulation, and an error from a checker,
-a monitor, a memory model or the scoreboard fails the test at its end.
+checkers of ``rtl/sva`` run in every top-level simulation except the reset
+smoke test, which binds the cluster checkers only, and each unit testbench
+binds the checkers of its units. An error from a checker, a monitor, a
+memory model or the scoreboard fails the test at its end.
 
 Coverage follows "Forms and coverage" in the interface specification and is
 judged for each PTE that a walk read. For a V=1 translation these are the
@@ -67,7 +69,8 @@ To run one case, or a comma-separated list of cases, name it in
 
 The top-level tests run on the reduced build (2 harts, 2 slices, 2 walk
 engines, 8-entry L1s) from a random initial state, with assertions on and a
-fixed seed. Only the target tests use the full size (8 harts, 4 slices, 4 walk
+fixed seed. Only the target tests (``dv/top/test_top_targets.py`` and
+``dv/top/test_top_perf.py``) use the full size (8 harts, 4 slices, 4 walk
 engines). Every test logs its progress, and the scoreboard logs how many
 responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
@@ -222,15 +225,18 @@ Test files
    * - File
      - What it covers
    * - ``dv/unit/l1/test_l1.py``
-     - L1 TLB against its own model and a model slice. First-cycle request
-       after reset and hit latency, four busy slots with the replay register,
-       overlapping and global fills, a split 2 MiB guest entry fenced by its
-       base, stale and covered fills, HFENCE.GVMA by VMID, a retry held until
-       its fence is applied, the starvation guard, random traffic and reset
-       with misses in flight.
+     - L1 TLB against its own model and a model slice, on an 8-entry and a
+       48-entry L1 at once. First-cycle request after reset and hit latency,
+       four busy slots with the replay register, overlapping and global
+       fills, a split 2 MiB guest entry fenced by its base, stale and covered
+       fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
+       the starvation guard, a store that must not use an entry with D clear,
+       random traffic and reset with misses in flight.
    * - ``dv/unit/l1/test_chk.py``
-     - Permission check against the model rules with random vectors. It runs
-       in the L1 testbench and is started by ``test_l1.py``.
+     - Permission check against the model rules, with every MXR source of a
+       load from an execute-only page and with random vectors. It runs in the
+       L1 testbench build, once started by ``test_l1.py`` and once by its own
+       pytest function.
    * - ``dv/unit/slice/test_slice.py``
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
@@ -289,7 +295,9 @@ Test files
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
-       registers read back.
+       registers read back. A request presented in the first cycle after
+       reset must find every ready low, be taken in the second cycle and get
+       its Bare translation two cycles later.
    * - ``dv/top/test_top_basic.py``
      - Register map, Bare and M-mode translation with every access type, and
        reset under traffic with a request and a fence across the release.
@@ -544,9 +552,14 @@ Test files
        HFENCE.GVMA form (every VMID, one VMID, and by guest physical address
        with and without a VMID, for the final G-stage leaf and for the leaf of
        the VS-stage tables) and of every HFENCE.VVMA form, and accepted before
-       that done and after fences that do not cover it. An older VS-stage,
-       G-stage or single-stage root serves requests until a covering fence is
-       done, and a by-address fence does not end it.
+       that done and after fences that do not cover it, including a fence of
+       another hart without broadcast. An older VS-stage, G-stage or
+       single-stage root serves requests until a covering fence is done, a
+       by-address fence does not end it, an older root of another ASID never
+       serves, and the mismatch report names the fence that ended a root. A
+       landed AtomicCompare is accepted from a G-stage table permission that
+       a walk could still use before its fence was done, and rejected after
+       that done.
    * - ``dv/model/test_model.py``
      - The reference model's own tests. Walks in every mode, leaf and
        non-leaf rules, PBMT, A/D, privilege and MXR per stage, nested and
@@ -556,9 +569,190 @@ Test files
        fences is caught.
    * - ``dv/secondref/test_secondref.py``
      - The model against a second reference over the same page-table
-       images. Spike runs the 16 single-stage images, and QEMU runs the
-       two-stage ones (nested, HLV and HLVX). The four known QEMU 10.0
-       deviations run as strict expected failures.
+       images. Spike runs the 16 single-stage images, and QEMU runs the 26
+       images with V 1 (G-stage only, nested, HLV and HLVX). A missing tool
+       fails ``test_tools_present`` and every image case. The four known QEMU
+       10.0 deviations run as strict expected failures.
+
+Test cases
+~~~~~~~~~~
+
+The unit and top-level files hold cocotb cases (pyuvm tests at the top
+level), and one pytest function of each file builds its testbench and runs
+them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
+``test_top_reuse.py`` and ``test_slice_napot.py`` have a pytest item for
+each case, except that ``test_top_ad`` runs every case of its file but
+``RandomAdue``, which ``test_top_ad_random`` runs alone.
+``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
+seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
+``dv/secondref`` are plain pytest files, and some of their cases are
+parametrized. ``make test`` collects 214 pytest items.
+
+.. list-table:: Cases of each test file
+   :header-rows: 1
+   :widths: 32 68
+
+   * - File
+     - Cases
+   * - ``dv/unit/l1/test_l1.py``
+     - ``first_cycle_and_hit_latency``, ``four_slots_busy``,
+       ``overlapping_and_global_fills``, ``split_entry_fence``,
+       ``stale_fill_dropped``, ``covered_fill_not_installed``,
+       ``gstage_fence``, ``retry_waits_for_fence``, ``starvation_guard``,
+       ``random_traffic``, ``reset_mid_traffic``, ``clean_entry_store``
+   * - ``dv/unit/l1/test_chk.py``
+     - ``mxr_sources``, ``random_vectors``
+   * - ``dv/unit/slice/test_slice.py``
+     - ``test_random_traffic``, ``test_miss_first_cycle``,
+       ``test_hit_latency``, ``test_miss_ahead``, ``test_coalesce``,
+       ``test_join_waiting_result``, ``test_no_join_after_fence``,
+       ``test_row_fills_after_fence``, ``test_row_overlap_race``,
+       ``test_global_overlap``, ``test_fill_fence_race``,
+       ``test_fence_in_fill_register``, ``test_fence_inside_512g``,
+       ``test_napot_scrub``, ``test_napot_scrub_race``,
+       ``test_napot_install_bound``, ``test_cam_superpages``,
+       ``test_cam_full_overlap``, ``test_asid_reuse``, ``test_fence_storm``,
+       ``test_parked_full_mshr``, ``test_park_arrival_order``,
+       ``test_reset_mid_traffic``
+   * - ``dv/unit/slice/test_slice_napot.py``
+     - ``test_napot_back_to_back``, ``test_napot_full_queue``,
+       ``test_napot_fence_mid_scrub``, ``test_napot_over_l2_4k``,
+       ``test_napot_reset_mid_scrub``
+   * - ``dv/unit/slice/test_slice_range.py``
+     - ``test_range_fill_next_to_install``, ``test_old_result_installed``,
+       ``test_old_result_hashed_context``, ``test_range_fill_meets_install``,
+       ``test_range_hash_collision``
+   * - ``dv/unit/slice/test_slice_pipeline.py``
+     - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
+       ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``
+   * - ``dv/unit/mem/test_mem.py``
+     - ``test_random_traffic``, ``test_atomic_orders``,
+       ``test_errors_and_denial``, ``test_fence_hold_and_abandon``,
+       ``test_ids_and_throughput``, ``test_reset_mid_traffic``
+   * - ``dv/top/test_top_ad.py``
+     - ``SingleStageUpdates``, ``NestedUpdates``, ``CompareLost``,
+       ``ConcurrentUpdates``, ``ImplicitWriteProtected``,
+       ``AtomicCompareFaults``, ``GvmaProtectsTableInFlight``,
+       ``ResetDuringAtomic``, ``FenceStormWithUpdates``, ``RandomAdue``
+   * - ``dv/top/test_top_age.py``
+     - ``AgedMissInNetwork``, ``AgedMissInL1``, ``AgedMissInNetworkBuffer``
+   * - ``dv/top/test_top_basic.py``
+     - ``RegisterMap``, ``BareAndMachine``, ``ResetUnderTraffic``,
+       ``FirstCycleAfterReset``
+   * - ``dv/top/test_top_corners.py``
+     - ``NestedTablePagesInSuperpages``, ``AddressFenceOutsideWalkRegion``,
+       ``SingleStageWalkCacheReuse``, ``ShootdownLatencyRegisters``
+   * - ``dv/top/test_top_cover.py``
+     - ``BareWideAddress``, ``WalkAccessFaults``, ``SvinvalOneOperand``,
+       ``IdleReset``
+   * - ``dv/top/test_top_faults.py``
+     - ``PteRuleFaults``, ``GuestPageFaults``, ``AccessFaults``,
+       ``NonCanonical``
+   * - ``dv/top/test_top_fences.py``
+     - ``FenceSweepAcrossWalk``, ``AsidReuseInFlight``,
+       ``AsidReuseOtherVmid``, ``VmidReuseInFlight``,
+       ``ModeChangesInFlight``, ``EveryFenceForm``
+   * - ``dv/top/test_top_hyper.py``
+     - ``GuestRewriteSv39``, ``GuestRewriteSv48``, ``GuestRewriteAdue``,
+       ``GuestRewriteReset``, ``HotPageRewrite``, ``FaultsNotKept``,
+       ``GvmaRemovesGuestEntries``
+   * - ``dv/top/test_top_initial.py``
+     - ``test_top_initial_state``
+   * - ``dv/top/test_top_modes.py``
+     - ``SingleStage``, ``VsStageOnly``, ``GStageOnly``, ``LatencySmall``,
+       ``NestedTwoStage``, ``HardwareAccessDirty``,
+       ``SecondReferenceImages``, ``SecondReferenceImagesAdue``
+   * - ``dv/top/test_top_perf.py``
+     - ``WarmCacheReads``, ``NapotLookupRate``
+   * - ``dv/top/test_top_protocol.py``
+     - ``FillOlderThanAppliedFence``, ``MissAheadOfSlice``,
+       ``WalkReturnsAfterProbe``, ``FenceWaitsForPresentedResponse``,
+       ``RetryWaitsForAppliedFence``
+   * - ``dv/top/test_top_reuse.py``
+     - ``AsidVmidReuseUnderTraffic``, ``ModeFlipsInFlight``,
+       ``SvinvalUnderTraffic``, ``NapotChurn``
+   * - ``dv/top/test_top_review.py``
+     - ``SameAsidPrivateSpaces``, ``FenceDuringLeafRead``,
+       ``FenceStormStarvation``, ``GlobalOverNonGlobal``,
+       ``GStageWriteProtect``, ``GlobalAcrossVmids``,
+       ``SplitSuperpageFence``, ``GvmaStream``, ``NestedCachedPointerGvma``,
+       ``GvmaCoversVsPointer``, ``OldRootUntilFence``
+   * - ``dv/top/test_top_smoke.py``
+     - ``smoke_reset_and_id``, ``first_cycle_after_reset``
+   * - ``dv/top/test_top_spaces.py``
+     - ``SharedGlobalTraffic``
+   * - ``dv/top/test_top_taint.py``
+     - ``FenceStartAtPointerCheck``
+   * - ``dv/top/test_top_targets.py``
+     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+   * - ``dv/top/test_top_traffic.py``
+     - ``CoalescedMisses``, ``HitsUnderMisses``, ``RandomTraffic``
+   * - ``dv/top/test_top_twin.py``
+     - ``MarkedLeafEveryForm``
+   * - ``dv/top/test_top_walk_result.py``
+     - ``FenceFinishBeforeResultLoad``, ``FenceFinishOnHeldResult``,
+       ``FenceFinishInResultTake``
+   * - ``dv/env/test_memory_rules.py``
+     - ``test_atomic_compare_lands``,
+       ``test_atomic_compare_loses_to_a_store``,
+       ``test_encoding_errors_are_reported``,
+       ``test_errors_on_r_or_b_leave_the_pte``, ``test_fence_rules``,
+       ``test_guarded_page_after_gvma``,
+       ``test_w_with_the_first_awvalid_and_one_at_a_time``
+   * - ``dv/env/test_scoreboard.py``
+     - ``test_gvma_rejects_a_stale_combined_translation``,
+       ``test_vvma_rejects_a_stale_vs_leaf``,
+       ``test_fence_that_does_not_cover_keeps_the_stale_translation``,
+       ``test_fence_of_another_hart_without_broadcast``,
+       ``test_old_root_serves_until_the_fence_is_done``,
+       ``test_old_satp_root_and_its_fences``,
+       ``test_old_root_of_another_asid_is_never_used``,
+       ``test_gvma_rules_out_an_old_vs_root``,
+       ``test_explain_names_the_fence_that_ended_an_old_root``,
+       ``test_update_from_a_cached_table_permission_before_its_fence``,
+       ``test_update_from_a_table_permission_ended_by_a_done_fence``
+   * - ``dv/model/test_model.py``
+     - ``test_sv39_4k_walk``, ``test_sv39_unmapped_and_canonical``,
+       ``test_bare_and_machine``, ``test_superpages_and_alignment``,
+       ``test_sv48_512g_page``, ``test_napot``, ``test_leaf_rules``,
+       ``test_nonleaf_rules``, ``test_pointer_at_level_zero``, ``test_pbmt``,
+       ``test_access_and_dirty``, ``test_privilege_rules``,
+       ``test_access_fault_on_pte_read``, ``test_nested_translation``,
+       ``test_gstage_only``, ``test_gstage_user_bit_and_implicit_fault``,
+       ``test_implicit_write_fault``, ``test_final_gstage_fault_and_pbmt``,
+       ``test_mxr_per_stage``, ``test_outcome_normalization``,
+       ``test_builder_single_stage``, ``test_builder_fault_kinds``,
+       ``test_builder_nested``, ``test_memory_versions_and_pattern``,
+       ``test_fence_removes_forms``, ``test_acceptance_window``,
+       ``test_acceptance_store_during_fence_is_not_covered``,
+       ``test_acceptance_asid_and_global``,
+       ``test_acceptance_nonleaf_needs_full_fence``,
+       ``test_acceptance_retry_context``, ``test_acceptance_gstage_fences``,
+       ``test_acceptance_pbmte_change``, ``test_acceptance_maybe_denied``,
+       ``test_legal_ad_update``,
+       ``test_random_fence_rules_accept_a_correct_tlb``,
+       ``test_random_fence_rules_catch_a_tlb_that_skips_fences``,
+       ``test_reset_empties_every_cache``,
+       ``test_global_mapping_from_another_asid``,
+       ``test_guest_global_mapping_under_an_older_gstage_root``,
+       ``test_widened_gstage_root_index``, ``test_hlv_with_user_spvp``,
+       ``test_gstage_napot_and_vs_superpage_split``,
+       ``test_fence_in_napot_range_covers_the_whole_page``,
+       ``test_random_guest_fences_accept_a_correct_tlb``,
+       ``test_random_guest_fences_catch_a_tlb_that_skips_gvma``,
+       ``test_scenario_install_replaces_an_earlier_image``,
+       ``test_explain_names_the_fence``,
+       ``test_gvma_by_address_covers_implicit_table_reads``,
+       ``test_vvma_asid_filter_and_other_vmid``,
+       ``test_vs_fences_spare_gstage_only_entries``,
+       ``test_nested_updates_in_both_stages``,
+       ``test_lost_compare_answers_from_the_new_pte``
+   * - ``dv/model/test_spaces.py``
+     - ``test_global_entry_of_another_hart``,
+       ``test_space_change_after_the_walk``
+   * - ``dv/secondref/test_secondref.py``
+     - ``test_tools_present``, ``test_secondref``,
+       ``test_secondref_known_deviation``
 
 Pipeline counterexample tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -954,8 +1148,11 @@ request bound is used for it.
      - 9,648,128
      - 9,648,144
 
-The L1 and slice unit testbenches use the default parameters, which are
-those of the full configuration.
+The L1 and slice unit testbenches leave ``NUM_HARTS`` and ``NUM_WALK`` at
+their defaults, which are those of the full configuration, so their checkers
+use the bound of the full configuration. Their arrays are smaller (8 and 48
+L1 entries, and an L2 of 16 rows of 4 ways with 8 CAM entries and a 4-entry
+MSHR in the slice testbench).
 
 Stamp age checks
 ----------------
@@ -992,6 +1189,9 @@ check. The instances are listed below.
      - The slice's finished count
    * - ``u_age_engine_sva``
      - Busy walk engines
+     - The slice's finished count
+   * - ``u_age_output_sva``
+     - Walk result held in the walk unit's output register
      - The slice's finished count
 
 A fill is compared with a count once more, in P1 of the L2 pipeline, after
@@ -1036,7 +1236,10 @@ with the same ``BUILD_DIR``.
      - Every arm of an ``if``, ``case`` or ``?:``, including the ``?:`` of
        continuous assignments
    * - SVA cover properties
-     - Each ``cover property`` of the bound checkers in ``rtl/sva``
+     - Each ``cover property`` of the bound checkers in ``rtl/sva`` that a
+       testbench compiles. ``rtl/bsw_sva.f`` lists every checker, so the
+       top-level build holds all of them, and a property that no build
+       compiles would not be counted at all
    * - Test-plan cover points
      - Each bin of the cover points above, merged over the
        ``coverage_<case>.xml`` files of every top-level run
@@ -1054,10 +1257,10 @@ is malformed, and when an SVA cover property or a test-plan bin is unhit.
 Bins that cannot occur by the specification (a page fault in Bare mode, for
 example) are left out of the cover model, with the reason beside each.
 
-The figures below come from ``make coverage`` in the last ``.ci/run`` (see
-`Continuous integration`_), after ``make test`` had run every test file, the
-full-size target tests included. No exclusion was needed. The last column
-counts the unhit line and branch points of each file.
+The figures below come from ``make coverage`` in an earlier ``.ci/run``,
+after ``make test`` had run every test file, the full-size target tests
+included. No exclusion was needed. The last column counts the unhit line and
+branch points of each file.
 
 .. list-table::
    :header-rows: 1
@@ -1124,8 +1327,12 @@ counts the unhit line and branch points of each file.
      -
 
 In the same run all 169 test-plan bins and all 14 SVA cover properties of
-that tree were hit. ``c_napot_after_fill`` and ``c_napot_range_collision``
-were added after it.
+that tree were hit. The last ``.ci/run`` (see `Continuous integration`_)
+reported 98.6% of lines and 98.7% of branches in total, all 23 SVA cover
+properties and all 169 test-plan bins, and its figures by unit are not
+recorded here. Both runs came before the boundary registers of ``bsw_walk``
+and ``bsw_mshr`` and the MSHR's fill register, and ``make coverage`` has not
+been run on the current RTL.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as the
 RTL file, the exact text of the excluded line and the reason, split by tabs.
@@ -1156,7 +1363,8 @@ it locates the line, applies the new text to a copy, checks that the copy
 still builds with a Verilator lint pass, and runs the row's test in its own
 build folder with a wall-clock limit of ``MUTANT_TIMEOUT`` (1,200 s). A row
 finds its line by the old text. The drawn line number is used while it still
-holds that text, otherwise the one line that now holds it. Rows of the units
+holds that text, otherwise the line that now holds it, or the nearest one if
+several do. Rows of the units
 that have their own testbench name a unit test file. Rows of ``bsw_walk``,
 ``bsw_pwc``, ``bsw_mem`` and ``bsw_shoot``, which are tested only at the top
 level, name one case of a top-level file as ``file::Case`` and run on the
@@ -1188,8 +1396,8 @@ tree, and a failure there turns a kill into ``baseline-failed``. Set
        not compile
    * - ``baseline-failed``
      - The test also fails on the committed tree
-   * - ``gone``, ``ambiguous``
-     - No line, or more than one, holds the old text
+   * - ``gone``
+     - The file is gone, or no line holds the old text
 
 Only ``killed`` counts as a kill. A row whose fault leaves the logic
 unchanged names ``eqy`` in its test column. The runner then proves the module
@@ -1249,7 +1457,7 @@ line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a full run.
 
 ``dv/mutants/results.tsv`` holds the outcome of every row from the last full
-``make mutants`` (the last ``.ci/run``, 8 rows at a time, 785 s). 24 rows
+``make mutants`` (the last ``.ci/run``, 8 rows at a time, 710 s). 24 rows
 were killed by their tests, rows 17, 18, 23 and 30 were proved equivalent by
 eqy, and rows 1 and 26 survived with a waiver. Row 1 (``park_counted``) and
 row 26 (the G-stage R bit of a walk engine) are waived as equivalent, each with
@@ -1257,6 +1465,12 @@ its reason in the table. Row 26 was shown equivalent at the top level by
 reading the RTL: the bit is written by every walk that ends in an entry, and
 no unit reads the G-stage permissions of a fault or retry result. eqy cannot
 prove it at the walk engine, whose result message carries the bit.
+
+That run came before the boundary registers of ``bsw_walk`` and ``bsw_mshr``
+and the MSHR's fill register. Their changes moved the lines of rows 2 and 6
+in ``bsw_l2.v`` to 669 and 663 and of row 21 in ``bsw_walk.v`` to 135, where
+the runner finds them by their old text, and ``make mutants`` has not been
+run since.
 
 Four rows were caught only after cases were added for them, and their test
 column names the case.
@@ -1299,8 +1513,9 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` runs on a clean clone. It installs the missing Debian packages
-(rumur, gcc-riscv64-unknown-elf, qemu-system-misc, make and ccache) without
-recommended packages, and the Python packages with pip, including
+(rumur, gcc-riscv64-unknown-elf, qemu-system-misc, make, ccache and
+device-tree-compiler) without recommended packages, checks that Verilator,
+``verilator_coverage``, slang, Yosys, SymbiYosys and eqy are on the path, and the Python packages with pip, including
 pytest-xdist. It then runs ``make lint``, ``test``, ``elab``, ``coverage``,
 ``formal`` and ``mutants`` in one build folder with ``BSW_JOBS`` set to the
 core count. Every target runs even after an earlier one failed, so that one
@@ -1308,9 +1523,14 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last ``.ci/run`` ran on an 8-core machine with ``BSW_JOBS=8`` and
-nothing else running. It passed every target in 2,098 s, with 207 tests
-passed and 4 expected failures (the known QEMU deviations). An earlier run
+The last ``.ci/run``, recorded in commit d180e1d, ran on an 8-core machine
+with ``BSW_JOBS=8`` and nothing else running. It passed every target in
+2,098 s, with 207 tests passed and 4 expected failures (the known QEMU
+deviations). The tree has grown since then. ``make test`` now collects 214
+items (``dv/top/test_top_taint.py`` and two scoreboard cases were added),
+``make formal`` runs 37 tasks, and the boundary registers of ``bsw_walk``
+and ``bsw_mshr`` and the MSHR's fill register came after that run, so none
+of its figures covers the current tree. An earlier run
 with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
 4,878 s on a tree with 177 tests.
 
@@ -1404,13 +1624,26 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the SymbiYosys tasks of ``formal/*.sby`` two at a time
-(``BSW_JOBS``) with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). The cluster task ``top ci`` has its own limit of 600 seconds in
-the script, because its model alone takes up to three minutes to build on a
-loaded machine and its last steps take about a minute each. The target fails if any task fails, is undecided or runs out of
-time. Each task runs in ``formal/<file>_<task>`` under the build folder, and
-its log is next to that folder.
+which runs the 37 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
+default). Of the 37, 31 are proved by k-induction and ``l1 fence`` by abc
+pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
+``shoot reach`` and ``shoot harts_reach`` are cover tasks. Eight tasks have
+their own limit in the script. ``top ci``, ``top_match match`` and ``l1
+answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
+``slice_once slice`` and ``slice_fence l2fence`` have 400 s. The model of
+``top ci`` alone takes up to three minutes to build on a loaded machine, and
+its last steps take about a minute each. The target fails if any task fails,
+is undecided or runs out of time. Each task runs in
+``formal/<file>_<task>`` under the build folder, and its log is next to that
+folder.
+
+The other tasks of ``formal/*.sby`` are run by hand and are not in ``make
+formal``: ``l1 reach``, ``l1 answer_reach`` and ``l1 bound_reach``, ``l2_sa
+ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
+``slice_once contracts``, ``slice_fence slice``, ``top_match sa``,
+``top_match sa_full`` and ``top_match sa_reach``, and the ``top`` tasks
+other than ``ci``. Each is described with its proof below.
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -1657,8 +1890,8 @@ A parameter per side turns that side's rules into assertions or assumptions,
 so the unit that drives the signals proves its side and its neighbour assumes
 the same text. Each rule is a clocked property of one expression, so the same
 file is the proof obligation in SymbiYosys and a concurrent assertion in
-Verilator. Every top-level test binds every contract with both sides
-asserted.
+Verilator. Every top-level test but the reset smoke test binds every
+contract with both sides asserted.
 
 .. list-table:: Contracts
    :header-rows: 1
@@ -2041,15 +2274,14 @@ requests that it covers.
    * - The restrictions of ``l1 bound`` and ``l1 answer``
      - Nothing. They narrow each check to the runs that its row states.
 
-``p_fill_window`` lets the count of a fill lie no lower than the stamp of
-its miss. A slice sends a lower count when a miss joins a walk result that
-was held while fences of other contexts finished, so that case is outside
-the L1 proofs. The six proved tasks also pass on a copy of the tree in
-which the rule reads "the fill's count is at most four fences ahead of the
+``p_fill_window`` lets the count of a fill lie up to 77 fences below the
+stamp of its miss. A slice sends a lower count when a miss joins a walk
+result that was held while fences of other contexts finished, so the L1
+proofs cover that case. Before the window was widened, when it still started
+at the stamp, the six proved tasks were run once on a copy of the tree in
+which the rule read "the fill's count is at most four fences ahead of the
 last fence sent to the L1 and fewer than 124 behind it", with no bound from
-the stamp. Each took 24 s to 60 s. The contract can be widened this way,
-together with ``p_fill_count`` of the slice contract, without a change to
-the L1.
+the stamp, and each passed in 24 s to 60 s.
 
 Shootdown proof
 ~~~~~~~~~~~~~~~
@@ -2181,7 +2413,7 @@ four queued.
      - The aged hold is the OR of every aged flag in the previous cycle.
 
 The port checks count fences from the ports only and run unchanged in every
-top-level test, where ``rtl/sva/bsw_formal_twin_bind_shoot.sv`` binds them to
+top-level test but the reset smoke test, where ``rtl/sva/bsw_formal_twin_bind_shoot.sv`` binds them to
 ``bsw_shoot``. They read the hart of a broadcast from its message, so at the
 full size simulation checks them per hart as well.
 
@@ -2775,8 +3007,9 @@ and the stored context, by the coverage table of the interface specification
      - k-induction, depth 3
    * - Every answer carries the stamp of the last walk result taken, or is a
        RETRY with the finished count of the cycle before it is shown. Every
-       result sent to the L2 for install is the walk result taken in that
-       cycle, with its stamp.
+       result shown to the L2 for install carries the stamp of the last walk
+       result taken, and is shown only in the cycle after a take or while
+       the L2 has not yet taken it.
      - ``bsw_mshr``, 2 entries
      - ``slice_fence mshr``
      - smtbmc, yices
@@ -2839,9 +3072,10 @@ engine, which is the count of the last fence applied when its walk began or
 the number of a later fence that was judged not to cover it. A miss that
 joined a held walk result takes the result's stamp, which is older than the
 miss's own count when fences of other contexts have finished while the result
-was held. Such fills break ``p_fill_count`` of ``bsw_contract_slice`` and
-``p_fill_window`` of ``bsw_contract_l1``, whose windows start at the miss's
-stamp (see `Slice exactly-once proofs`_ for the case that makes them).
+was held. The windows of ``p_fill_count`` of ``bsw_contract_slice`` and
+``p_fill_window`` of ``bsw_contract_l1`` admit such fills down to 77 fences
+below the miss's stamp (see `Slice exactly-once proofs`_ for the case that
+makes them).
 
 For a fence without an address or ASID, the removal rows combine as
 follows. The L2 and walk-cache entries that the fence covered are gone by its
@@ -3220,11 +3454,22 @@ core obeys them.
 Simulation twins
 ~~~~~~~~~~~~~~~~
 
-Every proved property has a concurrent SVA twin that runs in Verilator. The
-new twins are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
-``rtl/sva/bsw_formal_twins.sv``, ``rtl/sva/bsw_formal_twin_bind_top.sv`` and
-``rtl/sva/bsw_formal_twin_bind_net.sv``, which ``rtl/bsw_sva.f`` lists, so they run in every top-level test. The unit testbenches of the L1 and the slice name
-their checkers one by one and do not bind them.
+Every proved property must also run in Verilator as concurrent SVA, and the
+table below gives the twin of each. The properties of ``shoot msg`` and of
+the six ``slice_fence`` tasks have no twin of their own yet. In simulation,
+parts of the slice fence properties are checked by ``a_start_finish`` and
+``a_ack_after_finish`` (sequencer), ``a_rsp_load_stamp`` and ``a_rsp_hold``
+(walk stamps) and ``a_sa_fenced`` and ``a_cam_fenced`` (L2 entries at the
+acknowledgment), and the removal of walk-cache entries at a fence start has
+no assertion in simulation, only the scoreboard. The twins written for the
+proofs are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
+``rtl/sva/bsw_formal_twins.sv``, ``rtl/sva/bsw_formal_twin_bind_top.sv``,
+``rtl/sva/bsw_formal_twin_bind_net.sv``,
+``rtl/sva/bsw_formal_twin_bind_shoot.sv`` and
+``rtl/sva/bsw_formal_twin_bind_slice.sv``, which ``rtl/bsw_sva.f`` lists, so
+they run in every top-level test but the reset smoke test. The unit
+testbenches of the L1 and the slice list their own checkers file by file and
+do not bind the twins.
 
 .. list-table::
    :header-rows: 1
@@ -3339,11 +3584,15 @@ and with that checker left out, at 674 ns on ``a_twin_net_fill``.
 Results
 ~~~~~~~
 
-Every task passes. The run times below, except those of the L1 tasks, were
-measured by ``make formal`` with two tasks at a time, on a machine with a load average of about 13 on 8
-cores. The whole target took 3 minutes 26 seconds. Under a load of about 16
-the same target took 4 minutes 32 seconds before the install task was
-added.
+Every task of ``make formal`` passed in the runs recorded here and in the
+section of its proof, but those runs were made task by task or in partial
+runs of the script as the tasks were added, and ``make formal`` with all 37
+tasks has not been run. The last full run of
+the target, in the last ``.ci/run``, had 15 tasks. The run times below,
+except those of the L1 tasks, were measured by ``make formal`` with two
+tasks at a time, on a machine with a load average of about 13 on 8 cores.
+The whole target took 3 minutes 26 seconds. Under a load of about 16 the
+same target took 4 minutes 32 seconds before the install task was added.
 
 .. list-table::
    :header-rows: 1
@@ -3696,6 +3945,15 @@ checker refuses to elaborate below that.
      - ``top_match sa``
      - smtbmc, yices
      - Bounded, depth 12 (by hand, not in CI)
+   * - As above, over every pair of entries at once
+       (``BSW_CHECK_ALL_PAIRS``), without the bank lemmas
+     - The set-associative banks of both slices, on ``bsw_top_formal``
+     - ``top_match sa_full``
+     - smtbmc, yices
+     - k-induction, depth 4 (by hand, not in CI). Undecided: in its one
+       recorded run, on the design before the scrub-free NAPOT install, the
+       base case passed and the induction step failed at the pair check
+       after 22 minutes
 
 ``make formal`` runs ``top_match match``, ``l2_sa match``, ``l2_sa
 lemmas`` and ``l2_sa row`` with limits of 600, 400, 400 and 400 seconds,
