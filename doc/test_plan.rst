@@ -1514,9 +1514,10 @@ Continuous integration
 
 ``.ci/run`` runs on a clean clone. It installs the missing Debian packages
 (rumur, gcc-riscv64-unknown-elf, qemu-system-misc, make, ccache and
-device-tree-compiler) without recommended packages, checks that Verilator,
-``verilator_coverage``, slang, Yosys, SymbiYosys and eqy are on the path, and the Python packages with pip, including
-pytest-xdist. It then runs ``make lint``, ``test``, ``elab``, ``coverage``,
+device-tree-compiler) without recommended packages, and the Python packages
+with pip, including pytest-xdist. It fails at once if Verilator,
+``verilator_coverage``, slang, Yosys, SymbiYosys or eqy is not on the path.
+It then runs ``make lint``, ``test``, ``elab``, ``coverage``,
 ``formal`` and ``mutants`` in one build folder with ``BSW_JOBS`` set to the
 core count. Every target runs even after an earlier one failed, so that one
 run reports all of them. The script prints each target's time and the total,
@@ -2413,7 +2414,8 @@ four queued.
      - The aged hold is the OR of every aged flag in the previous cycle.
 
 The port checks count fences from the ports only and run unchanged in every
-top-level test but the reset smoke test, where ``rtl/sva/bsw_formal_twin_bind_shoot.sv`` binds them to
+top-level test but the reset smoke test, where
+``rtl/sva/bsw_formal_twin_bind_shoot.sv`` binds them to
 ``bsw_shoot``. They read the hart of a broadcast from its message, so at the
 full size simulation checks them per hart as well.
 
@@ -3587,8 +3589,8 @@ Results
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
 runs of the script as the tasks were added, and ``make formal`` with all 37
-tasks has not been run. The last full run of
-the target, in the last ``.ci/run``, had 15 tasks. The run times below,
+tasks has not been run. The last full run of the target, in the last
+``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
 tasks at a time, on a machine with a load average of about 13 on 8 cores.
 The whole target took 3 minutes 26 seconds. Under a load of about 16 the
@@ -3962,9 +3964,9 @@ Run by itself on a machine with a load average of about 25 on 8 cores, with
 the pipeline checker added, ``top_match match`` took 234 s (133 s of CPU
 time). ``l2_sa lemmas`` took 269 s (157 s of CPU time) and ``l2_sa match``
 74 s under the same load.
-The whole target was not run again after these two changes. In the last run of the whole
-target, with two tasks at a time on a machine with a load average of about 19
-on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
+The whole target was not run again after these two changes. In an earlier
+run of the whole target, with two tasks at a time on a machine with a load
+average of about 19 on 8 cores, every one of its 14 tasks passed. ``top_match match`` took 188 s,
 most of it reading and preparing the design, and ``l2_sa match`` took 140 s
 at depth 10. That run was made before the scrub-free NAPOT install landed.
 The whole target took 7 minutes 48 seconds (7 minutes 46 seconds of CPU
