@@ -1953,9 +1953,18 @@ The fence checks decide the scope of each fence from its message and the
 L1's hart (``BCAST``, ``HART`` and ``NOP``), as the Scope table of the
 interface specification gives, and not from ``fq_applied`` of
 ``bsw_l1_fence``. While the checker read ``fq_applied``, an L1 that skipped
-fences in its scope passed ``l1 fence``. The simulation twin
-``a_fence_clears`` in ``bsw_l1_sva`` still reads ``fq_applied``, so in
-simulation only the scoreboard catches such a fault.
+fences in its scope passed ``l1 fence``. The simulation checkers decide the
+scope the same way, from the message and their ``HART_INDEX`` parameter:
+``a_fence_clears`` and ``a_no_stale_response`` in ``bsw_l1_sva``, and
+``a_fill_not_stale`` and ``a_fill_covered_install`` in
+``bsw_formal_twin_l1_fill``. None of them reads ``fq_applied``.
+
+This was checked once with a deliberate test bug on a copy of the RTL, not in
+the design. In the copy, ``fq_applied`` of ``bsw_l1_fence`` also required
+``BCAST``, so the L1 skipped every fence sent for its own hart alone and
+still acknowledged it. ``dv/unit/l1/test_l1.py`` (seed 8) failed at 439 ns
+in ``four_slots_busy`` on ``a_fence_clears`` of the 48-entry L1, which
+stopped the simulation before any check of the testbench had failed.
 
 The stale-response check ends its watch at the L1's ``fence_ack``. The
 acknowledgments still owed for earlier fences are counted from the fence
@@ -2224,7 +2233,61 @@ HFENCE.GVMA of one VMID at step 6. Without this task, ``shoot harts`` passes
 with ``BCAST`` forced to 0 in every broadcast, although the L1s of every
 other hart then keep the entries that a broadcast fence covers, because the
 L1 and slice proofs take the message as a free input. ``shoot msg`` runs in
-``make formal`` and has no simulation twin.
+``make formal``.
+
+Its simulation twin is in ``bsw_formal_twin_shoot`` and is switched on by
+``CHECK_OPERANDS`` in ``rtl/sva/bsw_formal_twin_bind_shoot.sv``, so it runs
+in every top-level test. It follows every fence, not one watched fence. Each
+accepted fence is decoded at the port by the same form table into a value
+and a mask of the fields its form uses, and kept by its hart's acceptance
+count. There is one concurrent property for each property of the task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proved in ``shoot msg``
+     - Twin
+   * - ``a_msg_operands``
+     - ``a_msg_operands``: every broadcast of a hart matches, under the mask,
+       the oldest fence of that hart not yet broadcast
+   * - ``a_lemma_cmd_taken``
+     - ``a_msg_recorded``: the hart's queue holds exactly the fences that
+       were accepted and not yet broadcast
+   * - ``a_lemma_cmd_entry``
+     - ``a_msg_queue_head``: the head of a non-empty queue matches its fence
+       under the mask. Only the head is compared, because the bind sees only
+       the head of each queue. Every entry reaches the head before it is
+       broadcast.
+
+The proof instance leaves ``CHECK_OPERANDS`` at 0, because no lemma ties the
+twin's record to the queues. A Yosys elaboration of the ``shoot msg``
+configuration gives the same cells and checks with the operand twin in the
+file as without it. The shoot tasks were not run again after the change. The
+new ports of the twin are not connected in the proof instance, and
+``read_slang`` warns about each of them.
+``bsw_shoot_sva`` also compares every broadcast message with a decode of
+its own, as immediate assertions in procedural code.
+
+The twin was checked with two deliberate test bugs, each applied to a copy of
+the RTL and not in the design. In each copy ``bsw_shoot_sva`` was left out of
+the file list, so only the twin could see the messages, and
+``dv/top/test_top_fences.py`` was run (reduced build, seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Test bug
+     - Result
+   * - The decode takes the VPN of every form from rs1 bits 47:10, the
+       HFENCE.GVMA field
+     - Failed at 2,008 ns in ``FenceSweepAcrossWalk`` on
+       ``a_msg_queue_head`` of hart 1, before the fence was broadcast
+   * - The broadcast register clears ``BCAST`` in every message
+     - Failed at 2,010 ns in ``FenceSweepAcrossWalk`` on ``a_msg_operands``
+       of hart 1, at the first broadcast of a fence accepted with its
+       ``BCAST_EN`` bit set
 
 The TARGET side that the shootdown proofs assume is asserted by the L1 tasks
 for the L1s and by the slice proofs for the slices, with the same contract
@@ -3280,6 +3343,10 @@ their checkers one by one and do not bind them.
    * - Shootdown port checks
      - The same properties in ``bsw_formal_twin_shoot``, which the proof
        instantiates and simulation binds
+   * - Shootdown broadcast operands
+     - ``a_msg_operands``, ``a_msg_recorded`` and ``a_msg_queue_head`` in
+       ``bsw_formal_twin_shoot``, for every fence of every hart (see
+       `Shootdown proof`_)
    * - Fence contract
      - The same properties in ``bsw_contract_fence``, bound to every L1 and
        slice with both sides asserted

@@ -433,8 +433,8 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high for longer
        than ``WAIT_BOUND`` cycles
    * - ``bsw_formal_twin_shoot``
-     - The port checks of the shootdown proof, listed in the test plan
-       under Shootdown proof
+     - The port checks of the shootdown proof and the broadcast operands of
+       every fence, listed in the test plan under Shootdown proof
    * - ``bsw_contract_fence``
      - One instance in every L1 and slice. Broadcast numbers consecutive, at
        most four fences unacknowledged, no broadcast two cycles after the

@@ -427,11 +427,12 @@ Checkers
        interface specification for the cluster size, plus one core stall
        (``ANSWER_BOUND``, see the test plan)
    * - ``a_fence_clears``
-     - At an acknowledgment no entry that a fence covered when it was
-       applied is still valid, unless it was rewritten since
+     - At an acknowledgment no entry that a fence in scope covered when it
+       took the compare port is still valid, unless it was rewritten since.
+       The scope is decided from the message and ``HART_INDEX``.
    * - ``a_no_stale_response``
-     - No response computed before an acknowledged fence was applied is
-       presented after the acknowledgment
+     - No response computed before a fence in scope took the compare port is
+       presented after its acknowledgment
 
 Unit test
 ---------

@@ -28,7 +28,6 @@ bind bsw_l1 bsw_l1_sva #(
     .fence_valid  (fence_valid),
     .fence_ack    (fence_ack),
     .fq_take      (fq_take),
-    .fq_applied   (fq_applied),
     .fq_msg       (fq_msg),
     .fq_full      (u_fence.fq_full),
     .fq_empty     (u_fence.fq_empty),

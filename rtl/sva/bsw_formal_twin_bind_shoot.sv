@@ -2,8 +2,9 @@
 `default_nettype none
 
 bind bsw_shoot bsw_formal_twin_shoot #(
-    .NUM_HARTS (NUM_HARTS),
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_HARTS     (NUM_HARTS),
+    .NUM_SLICES    (NUM_SLICES),
+    .CHECK_OPERANDS(1)
 ) u_twin_shoot (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -22,7 +23,17 @@ bind bsw_shoot bsw_formal_twin_shoot #(
     .miss_aged     (miss_aged),
     .l1_aged       (l1_aged),
     .slice_aged    (slice_aged),
-    .aged_hold     (aged_hold)
+    .aged_hold     (aged_hold),
+    .fence_type    (fence_type),
+    .fence_rs1     (fence_rs1),
+    .fence_rs2     (fence_rs2),
+    .fence_rs1_x0  (fence_rs1_x0),
+    .fence_rs2_x0  (fence_rs2_x0),
+    .fence_virt    (fence_virt),
+    .fence_vmid    (fence_vmid),
+    .bcast_en      (bcast_en),
+    .queue_count   (shoot_q_count),
+    .queue_head    (shoot_q_head)
 );
 
 `default_nettype wire

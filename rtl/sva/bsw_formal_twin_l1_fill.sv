@@ -2,14 +2,14 @@
 `default_nettype none
 
 module bsw_formal_twin_l1_fill #(
-    parameter NSLOT = 4
+    parameter NSLOT = 4,
+    parameter HART_INDEX = 0
 ) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   fill_valid,
     input wire [ BSW_FILL_W-1:0] fill_msg,
     input wire                   fq_take,
-    input wire                   fq_applied,
     input wire [ BSW_FMSG_W-1:0] fq_msg,
     input wire [  BSW_SEQ_W-1:0] fc_count,
     input wire                   fo_take,
@@ -78,10 +78,15 @@ module bsw_formal_twin_l1_fill #(
     end
   endfunction
 
-  // Keep every applied fence by sequence number, and where each fill came from
+  // Decide the scope of the fence at the compare port from its message and this L1's hart
+  wire fence_in_scope = (fq_msg[BSW_FMSG_BCAST_BIT] ||
+      (fq_msg[BSW_FMSG_HART_LSB+:BSW_HART_W] == HART_INDEX[BSW_HART_W-1:0])) &&
+      !fq_msg[BSW_FMSG_NOP_BIT];
+
+  // Keep every fence in scope by sequence number, and where each fill came from
   logic [BSW_FMSG_W-1:0] applied_msg[NSEQ];
-  logic [      NSEQ-1:0] applied;
-  logic [     NSLOT-1:0] from_slice;
+  logic [NSEQ-1:0] applied;
+  logic [NSLOT-1:0] from_slice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,7 +94,7 @@ module bsw_formal_twin_l1_fill #(
       from_slice <= '0;
     end else begin
       if (fq_take) begin
-        applied[fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]] <= fq_applied;
+        applied[fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]] <= fence_in_scope;
         applied_msg[fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]] <= fq_msg;
       end
       for (int s = 0; s < NSLOT; s++) begin
@@ -102,7 +107,7 @@ module bsw_formal_twin_l1_fill #(
     end
   end
 
-  // Find an applied fence after the fill's count, up to the L1 count, that covers the fill
+  // Find a fence in scope after the fill's count, up to the L1 count, that covers the fill
   logic stale;
 
   always_comb begin
@@ -119,7 +124,7 @@ module bsw_formal_twin_l1_fill #(
     end
   end
 
-  // Find an applied fence after the request's count that covers an installing fill
+  // Find a fence in scope after the request's count that covers an installing fill
   logic covered_install;
 
   always_comb begin

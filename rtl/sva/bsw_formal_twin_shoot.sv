@@ -2,33 +2,48 @@
 `default_nettype none
 
 module bsw_formal_twin_shoot #(
-    parameter NUM_HARTS  = 1,
-    parameter NUM_SLICES = 2
+    parameter NUM_HARTS = 1,
+    parameter NUM_SLICES = 2,
+    // The operand checks follow every fence through a record that no lemma ties to the unit's
+    // queues, so they stay off in the proof, which checks one watched fence in shoot msg instead.
+    parameter CHECK_OPERANDS = 0
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire [  NUM_HARTS-1:0] fence_valid,
-    input wire [  NUM_HARTS-1:0] fence_ready,
-    input wire [  NUM_HARTS-1:0] fence_done,
-    input wire [2*NUM_HARTS-1:0] starve,
-    input wire                   fb_valid,
-    input wire [ BSW_FMSG_W-1:0] fb_msg,
-    input wire [2*NUM_HARTS-1:0] l1_ack,
-    input wire [ NUM_SLICES-1:0] slice_ack,
-    input wire                   ac_hold,
-    input wire [ NUM_SLICES-1:0] ac_issued,
-    input wire [ NUM_SLICES-1:0] ac_waiting,
-    input wire [  BSW_SEQ_W-1:0] fence_next_seq,
-    input wire                   miss_aged,
-    input wire [2*NUM_HARTS-1:0] l1_aged,
-    input wire [ NUM_SLICES-1:0] slice_aged,
-    input wire                   aged_hold
+    input wire                                  clk,
+    input wire                                  rst_n,
+    input wire [                 NUM_HARTS-1:0] fence_valid,
+    input wire [                 NUM_HARTS-1:0] fence_ready,
+    input wire [                 NUM_HARTS-1:0] fence_done,
+    input wire [               2*NUM_HARTS-1:0] starve,
+    input wire                                  fb_valid,
+    input wire [                BSW_FMSG_W-1:0] fb_msg,
+    input wire [               2*NUM_HARTS-1:0] l1_ack,
+    input wire [                NUM_SLICES-1:0] slice_ack,
+    input wire                                  ac_hold,
+    input wire [                NUM_SLICES-1:0] ac_issued,
+    input wire [                NUM_SLICES-1:0] ac_waiting,
+    input wire [                 BSW_SEQ_W-1:0] fence_next_seq,
+    input wire                                  miss_aged,
+    input wire [               2*NUM_HARTS-1:0] l1_aged,
+    input wire [                NUM_SLICES-1:0] slice_aged,
+    input wire                                  aged_hold,
+    input wire [NUM_HARTS*BSW_FENCE_TYPE_W-1:0] fence_type,
+    input wire [        NUM_HARTS*BSW_XLEN-1:0] fence_rs1,
+    input wire [        NUM_HARTS*BSW_XLEN-1:0] fence_rs2,
+    input wire [                 NUM_HARTS-1:0] fence_rs1_x0,
+    input wire [                 NUM_HARTS-1:0] fence_rs2_x0,
+    input wire [                 NUM_HARTS-1:0] fence_virt,
+    input wire [      NUM_HARTS*BSW_VMID_W-1:0] fence_vmid,
+    input wire [                 NUM_HARTS-1:0] bcast_en,
+    input wire [               NUM_HARTS*3-1:0] queue_count,
+    input wire [         NUM_HARTS*QUEUE_W-1:0] queue_head
 );
 
   `include "bsw_defs.vh"
 
   localparam NUM_L1 = 2 * NUM_HARTS;
   localparam NUM_TARGETS = NUM_L1 + NUM_SLICES;
+  localparam QUEUE_W = BSW_FMSG_W + 16;
+  localparam RECORDS = 8;
 
   integer h;
   integer t;
@@ -207,6 +222,137 @@ module bsw_formal_twin_shoot #(
   // Check the aged hold
   a_aged_hold :
   assert property (@(posedge clk) !rst_n || (aged_hold == aged_any_q));
+
+  // Decode a fence at its port into the broadcast fields that its form uses
+  // The value and the care mask follow the form table of the interface specification. The
+  // sequence number and the fields a form does not use are left out of the mask.
+  function automatic [2*BSW_FMSG_W-1:0] expect_fields(
+      input [BSW_FENCE_TYPE_W-1:0] kind, input [BSW_XLEN-1:0] rs1, input [BSW_XLEN-1:0] rs2,
+      input rs1_x0, input rs2_x0, input virt_bit, input [BSW_VMID_W-1:0] vmid,
+      input [BSW_HART_W-1:0] hart, input bcast);
+    reg [BSW_FMSG_W-1:0] value;
+    reg [BSW_FMSG_W-1:0] care;
+    reg nop;
+    reg gvma;
+    reg vvma;
+    reg virt;
+    begin
+      nop = (kind == BSW_FENCE_W_INVAL) || (kind == BSW_FENCE_INVAL_IR);
+      gvma = (kind == BSW_FENCE_HFENCE_GVMA) || (kind == BSW_FENCE_HINVAL_GVMA);
+      vvma = (kind == BSW_FENCE_HFENCE_VVMA) || (kind == BSW_FENCE_HINVAL_VVMA);
+      virt = gvma || vvma || (!nop && virt_bit);
+      value = {BSW_FMSG_W{1'b0}};
+      care = {BSW_FMSG_W{1'b0}};
+
+      // Set the form, the hart and the scope
+      value[BSW_FMSG_TYPE_LSB+:BSW_FENCE_TYPE_W] = kind;
+      value[BSW_FMSG_HART_LSB+:BSW_HART_W] = hart;
+      value[BSW_FMSG_BCAST_BIT] = bcast;
+      value[BSW_FMSG_NOP_BIT] = nop;
+      care[BSW_FMSG_TYPE_LSB+:BSW_FENCE_TYPE_W] = {BSW_FENCE_TYPE_W{1'b1}};
+      care[BSW_FMSG_HART_LSB+:BSW_HART_W] = {BSW_HART_W{1'b1}};
+      care[BSW_FMSG_BCAST_BIT] = 1'b1;
+      care[BSW_FMSG_NOP_BIT] = 1'b1;
+
+      // Set the stage and the filter flags
+      if (!nop) begin
+        value[BSW_FMSG_VIRT_BIT] = virt;
+        value[BSW_FMSG_GSTAGE_BIT] = gvma;
+        value[BSW_FMSG_USE_ADDR_BIT] = !rs1_x0;
+        value[BSW_FMSG_USE_ASID_BIT] = !gvma && !rs2_x0;
+        care[BSW_FMSG_VIRT_BIT] = 1'b1;
+        care[BSW_FMSG_GSTAGE_BIT] = 1'b1;
+        care[BSW_FMSG_USE_ADDR_BIT] = 1'b1;
+        care[BSW_FMSG_USE_ASID_BIT] = 1'b1;
+      end
+
+      // Take the page from address bits 49:12, which a GVMA operand holds in bits 47:10
+      if (!nop && !rs1_x0) begin
+        value[BSW_FMSG_VPN_LSB+:BSW_VPN_W] = gvma ? rs1[10+:BSW_VPN_W] : rs1[12+:BSW_VPN_W];
+        care[BSW_FMSG_VPN_LSB+:BSW_VPN_W]  = {BSW_VPN_W{1'b1}};
+      end
+
+      // Take the ASID or the VMID
+      if (!nop && !gvma && !rs2_x0) begin
+        value[BSW_FMSG_ASID_LSB+:BSW_ASID_W] = rs2[BSW_ASID_W-1:0];
+        care[BSW_FMSG_ASID_LSB+:BSW_ASID_W]  = {BSW_ASID_W{1'b1}};
+      end
+      if (gvma) begin
+        value[BSW_FMSG_ALL_VMID_BIT] = rs2_x0;
+        care[BSW_FMSG_ALL_VMID_BIT]  = 1'b1;
+      end
+      if (gvma && !rs2_x0) begin
+        value[BSW_FMSG_VMID_LSB+:BSW_VMID_W] = rs2[BSW_VMID_W-1:0];
+        care[BSW_FMSG_VMID_LSB+:BSW_VMID_W]  = {BSW_VMID_W{1'b1}};
+      end else if (virt && !gvma) begin
+        value[BSW_FMSG_VMID_LSB+:BSW_VMID_W] = vmid;
+        care[BSW_FMSG_VMID_LSB+:BSW_VMID_W]  = {BSW_VMID_W{1'b1}};
+      end
+
+      expect_fields = {care, value};
+    end
+  endfunction
+
+  // Check the operands of every broadcast
+  // Each hart's fences are recorded by acceptance count, so the oldest record not yet broadcast is
+  // at the hart's broadcast count. A hart has at most five fences accepted and not broadcast, four
+  // queued and one in the broadcast register, so eight records never wrap onto a live one.
+  generate
+    if (CHECK_OPERANDS) begin : g_operands
+      for (g = 0; g < NUM_HARTS; g = g + 1) begin : g_hart
+        wire [BSW_FENCE_TYPE_W-1:0] kind = fence_type[g*BSW_FENCE_TYPE_W+:BSW_FENCE_TYPE_W];
+        wire [BSW_XLEN-1:0] rs1 = fence_rs1[g*BSW_XLEN+:BSW_XLEN];
+        wire [BSW_XLEN-1:0] rs2 = fence_rs2[g*BSW_XLEN+:BSW_XLEN];
+        wire [BSW_VMID_W-1:0] vmid = fence_vmid[g*BSW_VMID_W+:BSW_VMID_W];
+        wire [2*BSW_FMSG_W-1:0] fields = expect_fields(
+            kind,
+            rs1,
+            rs2,
+            fence_rs1_x0[g],
+            fence_rs2_x0[g],
+            fence_virt[g],
+            vmid,
+            g[BSW_HART_W-1:0],
+            bcast_en[g]
+        );
+        wire sent_here = fb_valid && (fb_hart == g[BSW_HART_W-1:0]);
+        wire [BSW_SEQ_W-1:0] sent_now = sent_q[g] + {{BSW_SEQ_W - 1{1'b0}}, sent_here};
+        wire [BSW_SEQ_W-1:0] recorded = accepted_q[g] - sent_q[g];
+        wire [2:0] count = queue_count[g*3+:3];
+        wire [BSW_FMSG_W-1:0] head = queue_head[g*QUEUE_W+:BSW_FMSG_W];
+        reg [BSW_FMSG_W-1:0] record_value_q[0:RECORDS-1];
+        reg [BSW_FMSG_W-1:0] record_care_q[0:RECORDS-1];
+        integer r;
+
+        // Record each fence at its acceptance
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            for (r = 0; r < RECORDS; r = r + 1) begin
+              record_value_q[r] <= {BSW_FMSG_W{1'b0}};
+              record_care_q[r]  <= {BSW_FMSG_W{1'b0}};
+            end
+          end else if (accept[g]) begin
+            record_value_q[accepted_q[g][2:0]] <= fields[0+:BSW_FMSG_W];
+            record_care_q[accepted_q[g][2:0]]  <= fields[BSW_FMSG_W+:BSW_FMSG_W];
+          end
+        end
+
+        wire [BSW_FMSG_W-1:0] sent_value = record_value_q[sent_q[g][2:0]];
+        wire [BSW_FMSG_W-1:0] sent_care = record_care_q[sent_q[g][2:0]];
+        wire [BSW_FMSG_W-1:0] head_value = record_value_q[sent_now[2:0]];
+        wire [BSW_FMSG_W-1:0] head_care = record_care_q[sent_now[2:0]];
+
+        a_msg_operands :
+        assert property (@(posedge clk) !rst_n || !sent_here ||
+            ((recorded != 0) && (((fb_msg ^ sent_value) & sent_care) == {BSW_FMSG_W{1'b0}})));
+        a_msg_recorded :
+        assert property (@(posedge clk) !rst_n || (accepted_q[g] - sent_now == {5'd0, count}));
+        a_msg_queue_head :
+        assert property (@(posedge clk) !rst_n || (count == 3'd0) ||
+            (((head ^ head_value) & head_care) == {BSW_FMSG_W{1'b0}}));
+      end
+    end
+  endgenerate
 
 endmodule
 

@@ -142,13 +142,14 @@ bind bsw_pwc_leaf bsw_formal_twin_pwc_leaf #(
     .leaf_space(leaf_space)
 );
 
-bind bsw_l1 bsw_formal_twin_l1_fill u_twin_l1_fill (
+bind bsw_l1 bsw_formal_twin_l1_fill #(
+    .HART_INDEX(HART_INDEX)
+) u_twin_l1_fill (
     .clk       (clk),
     .rst_n     (rst_n),
     .fill_valid(fill_valid),
     .fill_msg  (fill_msg),
     .fq_take   (fq_take),
-    .fq_applied(fq_applied),
     .fq_msg    (fq_msg),
     .fc_count  (fc_count),
     .fo_take   (fo_take),

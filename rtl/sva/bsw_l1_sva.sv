@@ -36,7 +36,6 @@ module bsw_l1_sva #(
     input wire                    fence_valid,
     input wire                    fence_ack,
     input wire                    fq_take,
-    input wire                    fq_applied,
     input wire [  BSW_FMSG_W-1:0] fq_msg,
     input wire                    fq_full,
     input wire                    fq_empty,
@@ -283,14 +282,23 @@ module bsw_l1_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) bound_ok)
   else $error("bsw_l1: a request waited %0d cycles", ANSWER_BOUND);
 
-  // Entries covered by an applied fence are gone when it is acknowledged
+  // Decide the scope of the fence at the compare port
+  // The scope is taken from the message and this L1's hart rather than from fq_applied, so an L1
+  // that skips a fence in its scope fails both fence checks below.
+  logic fence_in_scope;
+
+  assign fence_in_scope = (fq_msg[BSW_FMSG_BCAST_BIT] ||
+      (fq_msg[BSW_FMSG_HART_LSB+:BSW_HART_W] == HART_INDEX[BSW_HART_W-1:0])) &&
+      !fq_msg[BSW_FMSG_NOP_BIT];
+
+  // Entries covered by a fence in scope are gone when it is acknowledged
   logic [ENTRIES-1:0] cover_now;
   logic [ENTRIES-1:0] cover_young;
   logic [ENTRIES-1:0] cover_old;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      cover_now[e] = fq_take && fq_applied && ent_valid[e] && fence_covers(fq_msg, e);
+      cover_now[e] = fq_take && fence_in_scope && ent_valid[e] && fence_covers(fq_msg, e);
     end
   end
 
@@ -325,8 +333,8 @@ module bsw_l1_sva #(
       ack_applied_fifo.delete();
     end else begin
       if (fq_take) begin
-        ack_applied_fifo.push_back(fq_applied);
-        if (fq_applied) epoch_s0 <= epoch_s0 + 1'b1;
+        ack_applied_fifo.push_back(fence_in_scope);
+        if (fence_in_scope) epoch_s0 <= epoch_s0 + 1'b1;
       end
       if (issue_s0) epoch_s1 <= epoch_s0;
       if (rsp_push) epoch_fifo.push_back(epoch_s1);
