@@ -1964,7 +1964,11 @@ the design. In the copy, ``fq_applied`` of ``bsw_l1_fence`` also required
 ``BCAST``, so the L1 skipped every fence sent for its own hart alone and
 still acknowledged it. ``dv/unit/l1/test_l1.py`` (seed 8) failed at 439 ns
 in ``four_slots_busy`` on ``a_fence_clears`` of the 48-entry L1, which
-stopped the simulation before any check of the testbench had failed.
+stopped the simulation before any check of the testbench had failed. The
+same copy with ``bsw_l1_sva`` as it was when it read ``fq_applied`` ran
+every test to its end with no assertion failing. ``four_slots_busy`` passed,
+and the testbench's own checks failed 5 of the 14 tests, the first in
+``split_entry_fence``.
 
 The stale-response check ends its watch at the L1's ``fence_ack``. The
 acknowledgments still owed for earlier fences are counted from the fence
