@@ -469,7 +469,7 @@ with 4 threads (4.3 GB peak).
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it by k-induction at 16 rows of 2 ways with one watched row per bank and a RAM stand-in that keeps that row, with the bank port rules from `top_match match`. At the full size (64 rows, 8 ways) its induction step did not finish in 13 minutes. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` proves that a fill arriving with the fence queue empty is answered by cycle *f* + 3 + *c* while no fence arrives and `trsp_ready` is high, where *c* counts the fills of lower-numbered slots that take the compare port first. No proof bounds *c*, and the cycle count of one attempt in the interface specification (Answer bound) takes *c* as 0, with 3 cycles of margin at full size. |
 | No top-level test produces a fill whose count trails its miss's stamp | Such a fill comes from a miss that joins a walk result held in the walk unit's output register after fences of another context. The slice unit test `test_join_waiting_result` makes it, but that bench binds no contract, so the widened fill window of the L1 and slice contracts is checked only by the proofs. |
-| Two proof checks read the design's own view | The simulation checker `a_fence_clears` takes a fence's scope from the L1's `fq_applied`, where the L1 proofs now decide it from the message. `shoot msg` (broadcast operands) has no simulation twin. The slice proofs state the network rules, and the walk proof the sequencer rules, in their checkers' own words rather than through the contract text. |
+| Two unit proofs state their neighbours' rules in their own words | The slice proofs state the network rules, and the walk proof the sequencer rules, in their checkers' own words rather than through the contract text. The simulation twins of `shoot msg` check the queue head only, where the proof's lemma covers every queue entry. |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss of the nine-fence round reaches P1 one cycle before the install and walks again, which the interface allows. The round now accepts one or two walks and then requires every mapped page to hit in the L2. |
 | The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of one fixed seed each and do not have that hold. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
