@@ -227,7 +227,7 @@ Test files
        overlapping and global fills, a split 2 MiB guest entry fenced by its
        base, stale and covered fills, HFENCE.GVMA by VMID, a retry held until
        its fence is applied, the starvation guard, random traffic and reset
-       with misses in flight.
+       with misses in flight. The L1 contract is bound to both L1s.
    * - ``dv/unit/l1/test_chk.py``
      - Permission check against the model rules with random vectors. It runs
        in the L1 testbench and is started by ``test_l1.py``.
@@ -245,7 +245,8 @@ Test files
        superpages, ASID reuse, a fence storm, a full MSHR, the order in which
        two parked misses and a new one take MSHR entries when one entry
        frees, and reset under traffic. An answer stamped before its miss's
-       number is accepted only from such a join.
+       number is accepted only from such a join. The network and slice
+       contract is bound to the testbench's ports in every slice file.
    * - ``dv/unit/slice/test_slice_napot.py``
      - NAPOT installs in the slice pipeline testbench, with the checkers
        bound and hot lookups in every cycle. Four NAPOT results back to back,
@@ -530,7 +531,8 @@ Test files
        Orders of AW, W, B and R, backpressure on AW and W each alone, SLVERR
        and DECERR, a write denial where the read is allowed, abandon before
        and after issue, ID reuse, eight reads on consecutive cycles, the
-       fence hold, and reset in mid-traffic.
+       fence hold, and reset in mid-traffic. The slice and memory contract
+       is bound to ``bsw_mem``.
    * - ``dv/env/test_memory_rules.py``
      - The memory model's AtomicCompare checks and fence rules, driven pin
        by pin.
@@ -696,6 +698,93 @@ after the walk cache has been cleared, and the page next to the walked one
 answers its old translation on every port after done. The case passes on
 the design and on commit 8207dcc, from before the boundary registers, and
 its simulation takes about 2 s on the reduced build.
+
+Contracts in the unit testbenches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L1, slice pipeline and memory port testbenches bind the contract of
+their own boundary with both sides asserted. In a unit testbench the
+neighbour is the testbench itself, so the neighbour's side of the contract
+checks the stimulus, and a failure there is a testbench fault. The contracts
+read the fence numbers from the fence port that the testbench drives, and
+the stamps from the misses that the L1 or the testbench presents. In the
+slice testbench both come from the testbench's own fence count (the number
+of each broadcast and the last acknowledged fence), never from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Testbench
+     - Contract and binding
+     - Neighbour side checks
+   * - L1 (``dv/unit/l1``)
+     - ``bsw_contract_l1`` by ``rtl/sva/bsw_bind_contract_l1.sv``, on both
+       L1s, as in the top-level tests
+     - The model slice's fills and the fence broadcast (NET)
+   * - Slice pipeline (``dv/unit/slice``)
+     - ``bsw_contract_slice`` by ``dv/unit/slice/bsw_slice_unit_bind.sv``,
+       with ``NUM_L1`` 16 and ``NUM_SLICES`` 1
+     - The testbench's misses and fence broadcast (NET)
+   * - Memory port (``dv/unit/mem``)
+     - ``bsw_contract_mem`` by ``dv/unit/mem/bsw_mem_unit_bind.sv``, on
+       ``bsw_mem``
+     - The AXI subordinate and the PMA/PMP checker (MEM)
+
+The slice pipeline testbench has no memory port, because it stands in for
+the walk unit at the walk request and result ports, so the memory contract
+is bound to the memory port testbench instead. The slice testbench sends
+misses to addresses of every home, so its contract instance describes a
+cluster of one slice, where every miss is home. The two limits that depend
+on ``NUM_SLICES`` (see `Network proof`_) are therefore checked at their
+one-slice values, one fence looser than on the reduced build. The window
+around the miss's stamp (77 fences behind, four ahead of the last
+broadcast) does not depend on it. The fence and count contracts need the
+shootdown unit and the network and are bound in the top-level tests only.
+
+Binding the slice contract found two testbench faults, both fixed in the
+testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Property and case
+     - Fault
+     - Fix
+   * - ``p_miss_age`` in ``test_miss_ahead``
+     - A miss stamped with a fence was presented before that fence had been
+       broadcast, so its stamp was ahead of the last broadcast. An L1
+       applies a fence only after it has been broadcast.
+     - A miss waits until the fence of its number has been broadcast. In
+       the rounds without a wait the miss reaches the slice one cycle later,
+       still before the fence finishes there.
+   * - ``p_miss_fresh`` in ``test_coalesce``
+     - A miss answered with a retry was resent in the cycle in which its
+       fill was taken, while its ID was still open at the slice.
+     - The retried miss is resent from the next cycle.
+
+To check that the widened fill window is now checked in simulation, a
+deliberate test bug was applied to copies of the tree, never to the design,
+and ``test_join_waiting_result`` was run on each copy with the contract
+bound.
+
+.. list-table:: Fill window against deliberate test bugs
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Change on the copy
+     - Result
+   * - In ``bsw_mshr``, every miss answered from a walk result that it
+       joined carries its own stamp less 78 instead of the result's stamp
+     - ``p_fill_count`` fails in the first round (one fence of another
+       ASID), on the joined miss's fill five cycles after the join, and the
+       simulation stops. The testbench's stamp check also rejects the
+       answer in that cycle, because no walk result carries its stamp.
+   * - The same with its own stamp less 77, the widest lag that the window
+       allows
+     - The contract passes. The testbench's stamp check rejects the answer,
+       and the case fails on its join check.
 
 Cover points
 ------------
@@ -1658,36 +1747,46 @@ so the unit that drives the signals proves its side and its neighbour assumes
 the same text. Each rule is a clocked property of one expression, so the same
 file is the proof obligation in SymbiYosys and a concurrent assertion in
 Verilator. Every top-level test binds every contract with both sides
-asserted.
+asserted. The L1, slice and memory port testbenches also bind the contract
+of their own boundary with both sides asserted, so a case that only a unit
+testbench reaches is checked against the same text (see `Contracts in the
+unit testbenches`_).
 
 .. list-table:: Contracts
    :header-rows: 1
-   :widths: 24 18 58
+   :widths: 20 14 40 26
 
    * - Contract
      - Sides
      - Boundary
+     - Bound in simulation
    * - ``bsw_contract_l1``
      - L1, NET
      - One L1 and the network: the miss port, the fill port and the fence
        broadcast that the L1 sees
+     - Every top-level test, and both L1s of the L1 testbench
    * - ``bsw_contract_slice``
      - NET, SLICE
      - The network and one slice: miss and fill handshakes and the fence
        broadcast
+     - Every top-level test, and the slice pipeline testbench at
+       ``NUM_SLICES`` 1
    * - ``bsw_contract_fence``
      - SHOOT, TARGET
      - The shootdown unit and one fence target (an L1 or a slice), with the
        AtomicCompare hold and the aged report for a slice
+     - Every top-level test only
    * - ``bsw_contract_count``
      - SHOOT, NET
      - The shootdown unit and the network: the fence numbers and the aged
        hold against ``miss_aged``
+     - Every top-level test only
    * - ``bsw_contract_mem``
      - SLICE, MEM
      - One slice and its AXI5 and PMA/PMP ports. MEM is the testbench's
        memory and checker, so its side is always assumed and is a rule of
        the interface specification
+     - Every top-level test, and the memory port testbench
 
 Each invariant follows from the proved guarantees below. A step marked open
 is not proved and is not counted.
@@ -1780,7 +1879,10 @@ is not proved and is not counted.
    * - Slice contract, SLICE: ``p_fill_count``
      - every ``net`` task
      - Open. ``slice_once contracts`` fails by induction, and
-       ``slice_fence slice`` checks it bounded to 17 cycles only
+       ``slice_fence slice`` checks it bounded to 17 cycles only. In
+       simulation it is asserted in every top-level test and in the slice
+       pipeline testbench, whose ``test_join_waiting_result`` makes fills
+       that trail their miss's stamp
    * - Fence contract, SHOOT: ``p_seq_next``, ``p_open_limit``,
        ``p_aged_stop``, and for a slice ``p_hold_bcast``, ``p_hold_idle``
      - every ``l1`` task, ``slice_once slice``, ``slice_fence`` ``seq``,
@@ -1830,7 +1932,7 @@ are asserted and the neighbours' sides (NET and SHOOT) are assumed. The
 request and response ports are constrained by the checker itself, as the
 environment table below gives. In simulation
 ``rtl/sva/bsw_bind_contract_l1.sv`` binds the L1 contract with both sides
-asserted into every L1.
+asserted into every L1, in the top-level tests and in the L1 testbench.
 
 The L1 contract keeps a monitor of every miss that was taken and not yet
 filled, with its stamp, and of the last fence sent to the L1. It exports
@@ -2349,7 +2451,8 @@ fence broadcast, and exports them (``miss_open``, ``miss_stamp``,
 ``fence_seq``). ``NET_ASSERT`` and ``SLICE_ASSERT`` choose whether each
 side's properties are assertions or assumptions. In simulation
 ``rtl/sva/bsw_bind_contract_slice.sv`` binds it with both sides asserted on
-every slice port of ``bsw_top``.
+every slice port of ``bsw_top``, and ``dv/unit/slice/bsw_slice_unit_bind.sv``
+binds one instance to the ports of the slice pipeline testbench.
 
 .. list-table:: Network and slice contract
    :header-rows: 1
@@ -2409,7 +2512,9 @@ PMA/PMP check port of one slice, as the interface specification gives them.
 Parameter ``SLICE_ASSERT`` makes the slice's rules assertions and
 ``MEM_ASSERT`` the memory's, and 0 makes them assumptions. In simulation,
 ``rtl/sva/bsw_bind_contract_mem.sv`` binds it on every slice with both sides
-asserted, so the testbench memory and PMA/PMP checker are checked too. The
+asserted, so the testbench memory and PMA/PMP checker are checked too.
+``dv/unit/mem/bsw_mem_unit_bind.sv`` binds it the same way to ``bsw_mem`` in
+the memory port testbench, whose ports are those of the slice. The
 monitor state (open reads and AtomicCompares by ID, the AtomicCompare being
 sent, the open check count, the held handshakes and the compare value) is
 exported for the lemmas of the proofs.

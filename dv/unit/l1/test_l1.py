@@ -1289,7 +1289,7 @@ def sources():
     return [rtl / "common" / "bsw_fifo.v", rtl / "chk" / "bsw_chk.v", rtl / "l1" / "bsw_l1_cover.v",
             rtl / "l1" / "bsw_l1_array.v", rtl / "l1" / "bsw_l1_slots.v", rtl / "l1" / "bsw_l1_fence.v",
             rtl / "l1" / "bsw_l1.v", rtl / "sva" / "bsw_l1_sva.sv", rtl / "sva" / "bsw_bind_l1.sv",
-            HERE / "bsw_l1_tb.sv"]
+            rtl / "sva" / "bsw_contract_l1.sv", rtl / "sva" / "bsw_bind_contract_l1.sv", HERE / "bsw_l1_tb.sv"]
 
 
 first_cycle_and_hit_latency_test = both_sizes(first_cycle_and_hit_latency)

@@ -860,6 +860,7 @@ def test_mem_unit():
     from bsw_runner import REPO, build_root, run
     sources = [REPO / "rtl" / "common" / "bsw_rr_arb.v", REPO / "rtl" / "mem" / "bsw_mem.v"]
     sources += [REPO / "rtl" / "sva" / "bsw_mem_sva.sv", REPO / "rtl" / "sva" / "bsw_bind_walk.sv"]
+    sources += [REPO / "rtl" / "sva" / "bsw_contract_mem.sv", HERE / "bsw_mem_unit_bind.sv"]
     run_dir = build_root() / "mem_unit_run"
     run_dir.mkdir(parents=True, exist_ok=True)
     path = os.pathsep.join(filter(None, [str(HERE), str(DV), os.environ.get("PYTHONPATH", "")]))

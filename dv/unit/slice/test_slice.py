@@ -307,6 +307,15 @@ class SliceBench:
         if head is not None and value(dut.walk_rsp_ready):
             self.walker.pop(now)
 
+        # Resend a retried miss once this L1 has applied the fence that retried it. The check runs before the
+        # answers, so a miss is resent from the cycle after its fill is taken, when its ID is no longer open.
+        for wait_seq, req in list(self.resends):
+            if ((self.finished - wait_seq) % sm.SEQ_MOD) < sm.SEQ_MOD // 2:
+                self.resends.remove((wait_seq, req))
+                again = dict(req, seq=self.finished, retries=req.get("retries", 0) + 1)
+                again.update(req["ctx"].fields)
+                self.misses.append(again)
+
         # Answers
         fill_ready = self.rng.random() < self.fill_ready_rate
         dut.fill_ready.value = int(fill_ready)
@@ -323,16 +332,8 @@ class SliceBench:
             else:
                 self.free_ids.append(fill["id"])
 
-        # Resend a retried miss once this L1 has applied the fence that retried it
-        for wait_seq, req in list(self.resends):
-            if ((self.finished - wait_seq) % sm.SEQ_MOD) < sm.SEQ_MOD // 2:
-                self.resends.remove((wait_seq, req))
-                again = dict(req, seq=self.finished, retries=req.get("retries", 0) + 1)
-                again.update(req["ctx"].fields)
-                self.misses.append(again)
-
-        # Misses
-        if self.misses:
+        # Misses, each held until the fence of its number has been broadcast, as an L1 applies it only after
+        if self.misses and not self.ahead_of_broadcast(self.misses[0]):
             req = self.misses[0]
             dut.miss_valid.value = 1
             dut.miss_msg.value = MISS.pack(**{name: req[name] for name, _, _ in MISS.fields})
@@ -359,6 +360,10 @@ class SliceBench:
             self.unacked.append(fence["seq"])
         else:
             dut.fence_valid.value = 0
+
+    def ahead_of_broadcast(self, req):
+        lead = (req["seq"] - self.last_sent_seq) % sm.SEQ_MOD
+        return 0 < lead < sm.SEQ_MOD // 2
 
     def l1_count(self, req):
         """The L1 model's applied count: the later of the miss's own number and the last acknowledged fence."""
@@ -1429,8 +1434,10 @@ def run_slice_unit(test_module, run_name, testcase=None):
     sources += [REPO / "rtl" / "chk" / "bsw_chk.v"]
     sources += sorted((REPO / "rtl" / "common").glob("*.v"))
 
-    # Fail rather than run without the checkers, which hold the single-match and answer checks
-    sva = [REPO / "rtl" / "sva" / name for name in ("bsw_l2_sva.sv", "bsw_mshr_sva.sv", "bsw_bind_l2.sv")]
+    # Fail rather than run without the checkers, which hold the single-match, answer and contract checks
+    sva = [REPO / "rtl" / "sva" / name for name in ("bsw_l2_sva.sv", "bsw_mshr_sva.sv", "bsw_bind_l2.sv",
+                                                    "bsw_contract_slice.sv")]
+    sva.append(HERE / "bsw_slice_unit_bind.sv")
     missing = [path.name for path in sva if not path.exists()]
     assert not missing, f"slice checkers missing: {missing}"
     sources += sva

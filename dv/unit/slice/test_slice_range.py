@@ -1,6 +1,5 @@
 """Slice pipeline testbench: NAPOT installs next to 4 KiB fills of the range and behind many fences"""
 
-import os
 import sys
 from pathlib import Path
 
@@ -12,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 import slice_model as sm  # noqa: E402
 from slice_model import KIND_ENTRY, SIZE_4K, SIZE_64K  # noqa: E402
-from test_slice import CTX_A, CTX_B, PARAMS, Context, SliceBench, hold_walks, value  # noqa: E402
+from test_slice import CTX_A, CTX_B, PARAMS, Context, SliceBench, hold_walks, run_slice_unit, value  # noqa: E402
 
 ROW_BITS = PARAMS["L2_ROWS"].bit_length() - 1
 TAG_LSB = ROW_BITS + 1
@@ -419,15 +418,4 @@ async def test_range_hash_collision(dut):
 
 def test_slice_range():
     """Build the slice pipeline testbench and run the range cases."""
-    from bsw_runner import REPO, build_root, run
-    sources = [HERE / "bsw_slice_unit_tb.v"]
-    sources += sorted((REPO / "rtl" / "l2").glob("*.v"))
-    sources += sorted((REPO / "rtl" / "mshr").glob("*.v"))
-    sources += [REPO / "rtl" / "chk" / "bsw_chk.v"]
-    sources += sorted((REPO / "rtl" / "common").glob("*.v"))
-    sources += [REPO / "rtl" / "sva" / name for name in ("bsw_l2_sva.sv", "bsw_mshr_sva.sv", "bsw_bind_l2.sv")]
-    run_dir = build_root() / "slice_range_run"
-    run_dir.mkdir(parents=True, exist_ok=True)
-    path = os.pathsep.join(filter(None, [str(HERE), str(HERE.parents[1]), os.environ.get("PYTHONPATH", "")]))
-    run("slice_unit", "bsw_slice_unit_tb", sources, "test_slice_range", parameters=PARAMS,
-        test_dir=str(run_dir), extra_env={"PYTHONPATH": path}, build_args=["-CFLAGS", "-O0"])
+    run_slice_unit("test_slice_range", "slice_range_run")

@@ -1,0 +1,66 @@
+// Memory port testbench contract binding
+
+// Bind the slice and memory contract to the memory port, whose AXI5 and PMA/PMP ports are the
+// slice's own. The memory side then checks the testbench's subordinate and checker. The monitor
+// outputs serve the proofs' lemmas and are left open in simulation.
+/* verilator lint_off PINCONNECTEMPTY */
+bind bsw_mem bsw_contract_mem #(
+    .SLICE_ASSERT(1),
+    .MEM_ASSERT  (1)
+) u_contract_mem (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_arlock   (m_axi_arlock),
+    .m_axi_arcache  (m_axi_arcache),
+    .m_axi_arprot   (m_axi_arprot),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rlast    (m_axi_rlast),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_awlock   (m_axi_awlock),
+    .m_axi_awcache  (m_axi_awcache),
+    .m_axi_awprot   (m_axi_awprot),
+    .m_axi_awatop   (m_axi_awatop),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_bid      (m_axi_bid),
+    .pmp_req_valid  (pmp_req_valid),
+    .pmp_req_ready  (pmp_req_ready),
+    .pmp_req_pa     (pmp_req_pa),
+    .pmp_req_write  (pmp_req_write),
+    .pmp_rsp_valid  (pmp_rsp_valid),
+    .read_open      (),
+    .atomic_r_open  (),
+    .atomic_b_open  (),
+    .atomic_sending (),
+    .atomic_id      (),
+    .atomic_aw_taken(),
+    .atomic_beats   (),
+    .check_open     (),
+    .running        (),
+    .ar_held        (),
+    .aw_held        (),
+    .w_held         (),
+    .pmp_held       (),
+    .compare_value  ()
+);
+/* verilator lint_on PINCONNECTEMPTY */
