@@ -129,7 +129,8 @@ configuration is named.
   from a flop, so the readies rise at the first clock edge after reset.
 - Unit testbenches of the L1 (`dv/unit/l1`), of the slice pipeline with the L2
   and MSHR (`dv/unit/slice`), of the memory port (`dv/unit/mem`) and of the
-  permission check.
+  permission check. The first three bind the contract of their own boundary
+  with both sides asserted.
 
 The reference model in `dv/model` predicts every response. Its scoreboard
 judges each fence by the forms and coverage of the interface specification,
@@ -468,7 +469,7 @@ with 4 threads (4.3 GB peak).
 | The fence and exactly-once invariants are proved unit by unit with open steps | The test plan (Composition of the invariants) pairs every contract assumption with the proof that asserts it. Open: the slice side `p_fill_count` of the slice contract (the fill's count window), which the network and L1 proofs assume; `slice_once contracts` fails by induction there, outside `make formal`, because the slice checker has no lemmas that bound the numbers held in the L2 pipeline, queues, MSHR and walk engine, and `slice_fence slice` checks it bounded to 17 cycles only. In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, response queue and park buffer, and the MSHR's held-result mark are not proved. That answers come at all, and within the bound, is not proved for the whole cluster; only the fixed waits of the L1 (`l1 answer`), the network (`net bound`) and the shootdown unit are. The bounded cluster checks on `bsw_top_formal` still reach 14 cycles in `make formal`, short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it by k-induction at 16 rows of 2 ways with one watched row per bank and a RAM stand-in that keeps that row, with the bank port rules from `top_match match`. At the full size (64 rows, 8 ways) its induction step did not finish in 13 minutes. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` proves that a fill arriving with the fence queue empty is answered by cycle *f* + 3 + *c* while no fence arrives and `trsp_ready` is high, where *c* counts the fills of lower-numbered slots that take the compare port first. No proof bounds *c*, and the cycle count of one attempt in the interface specification (Answer bound) takes *c* as 0, with 3 cycles of margin at full size. |
-| No top-level test produces a fill whose count trails its miss's stamp | Such a fill comes from a miss that joins a walk result held in the walk unit's output register after fences of another context. The slice unit test `test_join_waiting_result` makes it, but that bench binds no contract, so the widened fill window of the L1 and slice contracts is checked only by the proofs. |
+| No top-level test produces a fill whose count trails its miss's stamp | Such a fill comes from a miss that joins a walk result held in the walk unit's output register after fences of another context. The slice unit test `test_join_waiting_result` makes one, and the slice unit testbench binds the network and slice contract, so `p_fill_count` checks that window in simulation, at `NUM_SLICES` 1 (one fence looser than the reduced build in the two limits that depend on the slice count). The slice side of the window is still not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs state the network rules, and the walk proof the sequencer rules, in their checkers' own words rather than through the contract text. The simulation twins of `shoot msg` check the queue head only, where the proof's lemma covers every queue entry. |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss of the nine-fence round reaches P1 one cycle before the install and walks again, which the interface allows. The round now accepts one or two walks and then requires every mapped page to hit in the L2. |
 | The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of one fixed seed each and do not have that hold. |
