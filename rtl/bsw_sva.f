@@ -22,6 +22,8 @@ rtl/sva/bsw_bind_contract_count.sv
 rtl/sva/bsw_top_sva.sv
 rtl/sva/bsw_bind_top.sv
 rtl/sva/bsw_age_sva.sv
+rtl/sva/bsw_age_ring_sva.sv
+rtl/sva/bsw_age_net_sva.sv
 rtl/sva/bsw_bind_age.sv
 rtl/sva/bsw_contract_mem.sv
 rtl/sva/bsw_bind_contract_mem.sv

@@ -135,6 +135,23 @@ module bsw_top #(
 
   genvar g;
 
+  // Stop the build on a configuration out of range. Verilog-2005 has no elaboration error, so
+  // each illegal case instantiates a module that does not exist, named after the rule it breaks.
+  localparam SLICES_LEGAL = (NUM_SLICES == 1) || (NUM_SLICES == 2) || (NUM_SLICES == 4) ||
+      (NUM_SLICES == 8);
+
+  generate
+    if ((NUM_HARTS < 1) || (NUM_HARTS > 8)) begin : g_harts_illegal
+      bsw_top_num_harts_must_be_1_to_8 u_illegal ();
+    end
+    if (!SLICES_LEGAL) begin : g_slices_illegal
+      bsw_top_num_slices_must_be_1_2_4_or_8 u_illegal ();
+    end
+    if ((MSHR_ENTRIES < 1) || (MSHR_ENTRIES > 16)) begin : g_mshr_illegal
+      bsw_top_mshr_entries_must_be_1_to_16 u_illegal ();
+    end
+  endgenerate
+
   // Broadcast enables and spaces
   wire [            NUM_HARTS-1:0] top_bcast_en;
   wire [NUM_HARTS*BSW_SPACE_W-1:0] top_space;

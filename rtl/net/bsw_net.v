@@ -35,6 +35,20 @@ module bsw_net #(
 
   genvar g;
 
+  // Stop the build on a size the fold or the fill ID cannot serve, by instantiating a module that
+  // does not exist, because Verilog-2005 has no elaboration error
+  localparam SLICES_LEGAL = (NUM_SLICES == 1) || (NUM_SLICES == 2) || (NUM_SLICES == 4) ||
+      (NUM_SLICES == 8);
+
+  generate
+    if (!SLICES_LEGAL) begin : g_slices_illegal
+      bsw_net_num_slices_must_be_1_2_4_or_8 u_illegal ();
+    end
+    if ((NUM_L1 < 1) || (NUM_L1 > (1 << BSW_L1_IDX_W))) begin : g_l1_illegal
+      bsw_net_num_l1_must_be_1_to_16 u_illegal ();
+    end
+  endgenerate
+
   // Fold VPN[37:9] into the home slice of each miss
   reg [NUM_L1*SLICE_W-1:0] net_home_s0;
 

@@ -60,7 +60,7 @@ bind bsw_l1_slots bsw_age_sva #(
     .age_msg  (fill_msg)
 );
 
-// Network: misses presented by the L1s, skid registers and slice buffer heads
+// Network: misses presented by the L1s, skid registers and slice buffers
 bind bsw_net bsw_age_sva #(
     .NUM    (NUM_L1),
     .PLACE  ("presented miss"),
@@ -98,6 +98,14 @@ bind bsw_net bsw_age_sva #(
     .age_count(fence_next_seq - 1'b1),
     .age_valid(sl_miss_valid),
     .age_msg  (sl_miss_msg)
+);
+
+bind bsw_net bsw_age_net_sva #(
+    .NUM_SLICES(NUM_SLICES)
+) u_age_tail_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .age_count(fence_next_seq - 1'b1)
 );
 
 // MSHR result being answered and its answer register
@@ -152,15 +160,51 @@ bind bsw_walk bsw_age_sva #(
     .age_msg  (rsp_msg_q)
 );
 
-// Park buffer head, where a parked miss is compared with the finished count
-bind bsw_l2_park bsw_age_sva #(
-    .PLACE  ("park buffer head"),
+// Every parked miss
+bind bsw_l2_park bsw_age_ring_sva #(
+    .NUM    (BSW_L2_PARK_DEPTH),
+    .PLACE  ("park buffer entry"),
     .MSG_W  (BSW_MISS_W),
-    .SEQ_LSB(BSW_MISS_SEQ_LSB)
+    .SEQ_LSB(BSW_MISS_SEQ_LSB),
+    .PTR_W  (PARK_IDX_W),
+    .FILL_W (PARK_IDX_W + 1)
 ) u_age_park_sva (
     .clk      (clk),
     .rst_n    (rst_n),
     .age_count(park_finished_seq),
-    .age_valid(park_fill != 0),
-    .age_msg  (park_head_msg)
+    .ring_head(park_head),
+    .ring_fill(park_fill),
+    .ring_msg (park_msg)
+);
+
+// Every answer in the L2 response queue
+// Only the head reports an aged stamp, and no tighter figure bounds the answers behind it, so they
+// are held to the same window as the head.
+bind bsw_l2_rsp bsw_age_ring_sva #(
+    .NUM    (BSW_L2_RSP_DEPTH),
+    .PLACE  ("L2 response queue entry"),
+    .MSG_W  (BSW_FILL_W),
+    .SEQ_LSB(BSW_FILL_SEQ_LSB),
+    .PTR_W  ($clog2(BSW_L2_RSP_DEPTH)),
+    .FILL_W ($clog2(BSW_L2_RSP_DEPTH + 1))
+) u_age_queue_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .age_count(rsp_finished_seq),
+    .ring_head(u_queue.fifo_rd_ptr),
+    .ring_fill(u_queue.fifo_count),
+    .ring_msg (u_queue.fifo_mem)
+);
+
+// L2 response output register
+bind bsw_l2_rsp bsw_age_sva #(
+    .PLACE  ("L2 response register"),
+    .MSG_W  (BSW_FILL_W),
+    .SEQ_LSB(BSW_FILL_SEQ_LSB)
+) u_age_out_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .age_count(rsp_finished_seq),
+    .age_valid(out_valid),
+    .age_msg  (out_msg)
 );
