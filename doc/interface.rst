@@ -66,6 +66,11 @@ one.
      - 2
      - Entries of each walk cache
 
+Elaboration stops for a ``NUM_HARTS`` outside 1 to 8, a ``NUM_SLICES`` other
+than 1, 2, 4 or 8, or an ``MSHR_ENTRIES`` outside 1 to 16. The tool then
+reports a missing module whose name states the rule, for example
+``bsw_top_num_slices_must_be_1_2_4_or_8``.
+
 Conventions
 -----------
 
@@ -520,14 +525,12 @@ one fence in three cycles, so at most six more start in the 18 cycles to the
 L2 pipeline. A fill is therefore at
 most 70 + 1 + 6 = 77 behind the slice's started count when it is compared.
 
-The bound checkers assert at the arrival of every fill at an L1, and at every
-reporting place except the L2 response queue and its output register, that a
-number is less than 96 fences behind the count it meets and at most eight
-fences ahead of it. In the park buffer and the network slice buffers they
-check the head entry only. The output register of the L2 response queue is
-checked instead where the slice presents its fill to the network, against the
-last number broadcast. Since a count moves by one fence at a time, a number
-that wrapped would have to pass through that window first.
+The bound checkers assert at the arrival of every fill at an L1, on every
+valid entry of every reporting place, and on the answers behind the head of
+the L2 response queue, that a number is less than 96 fences behind the count
+it meets and at most eight fences ahead of it. Since a count moves by one
+fence at a time, a number that wrapped would have to pass through that window
+first.
 
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.

@@ -961,12 +961,16 @@ Stamp age checks
 ----------------
 
 ``bsw_age_sva`` is bound once for each place that reports to the aged hold
-(see Sequence-number limit in the interface document) and for the fills that
-arrive at an L1. In every cycle it checks each valid entry's stamp against
-the count that the place compares it with, and fails when the stamp is 96 or
-more fences behind that count or more than eight ahead of it. Because a count
-moves by one fence at a time, a stamp cannot wrap without first failing the
-check. The instances are listed below.
+(see Sequence-number limit in the interface document), for the answers
+behind the head of the L2 response queue and for the fills that arrive at an
+L1. In every cycle it checks each valid entry's stamp against the count that
+the place compares it with, and fails when the stamp is 96 or more fences
+behind that count or more than eight ahead of it. Because a count moves by
+one fence at a time, a stamp cannot wrap without first failing the check.
+``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
+response queue from their head pointer and fill count, and
+``bsw_age_net_sva`` reaches the tail entry of each network slice buffer,
+which the slice port does not show. The instances are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -976,23 +980,76 @@ check. The instances are listed below.
      - Entries
      - Count
    * - ``u_age_slot_sva``, ``u_age_replay_sva``, ``u_age_miss_sva``
-     - L1 slots not yet sent, replay entries, miss register
+     - L1 slots from acceptance until the answer, replay entries, miss
+       register
      - The L1's applied count
    * - ``u_age_fill_sva``, ``u_age_arrive_sva``
      - L1 fill buffers, fills arriving from the network
      - The L1's applied count
-   * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``
-     - Network: presented misses, skid registers, slice buffer heads
+   * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``,
+       ``u_age_tail_sva``
+     - Network: presented misses, skid registers, both entries of each
+       slice buffer
      - The last number broadcast
    * - ``u_age_park_sva``
-     - Park buffer head
+     - Every parked miss
+     - The slice's finished count
+   * - ``u_age_queue_sva``, ``u_age_out_sva``
+     - Every answer in the L2 response queue, its output register
      - The slice's finished count
    * - ``u_age_result_sva``, ``u_age_answer_sva``
      - MSHR result being answered, answer register
      - The slice's finished count
-   * - ``u_age_engine_sva``
-     - Busy walk engines
+   * - ``u_age_engine_sva``, ``u_age_output_sva``
+     - Busy walk engines, walk unit output register
      - The slice's finished count
+
+Only the head of the response queue reports to the aged hold. The interface
+specification derives no figure for the answers behind it, so they are held
+to the same window as the head. Every answer in the queue comes from the L2
+pipeline, and its stamp is the finished count of its P1 cycle or, for a
+RETRY, the started count. Neither is older than the miss's number, because a
+miss ahead of the finished count parks. The L1 slot of that miss reports
+until the answer arrives, so by this reasoning a queued answer with a correct
+stamp trails the finished count by no more than the 70 fences that the
+interface specification derives for a reporting place, even when the
+queue's own report is missing. Only a wrong stamp can reach the window.
+
+The ring and network checkers were run by hand against the deliberate test bugs below,
+each applied to a copy of the tree and never to the product. Every run was
+on the reduced build at seed 1.
+
+.. list-table:: Stamp age checks against deliberate test bugs
+   :header-rows: 1
+   :widths: 38 22 40
+
+   * - Change on the copy
+     - Test
+     - Result
+   * - In ``bsw_l2_rsp``, the queue stores every pipeline answer with its
+       stamp 100 fences back, while the bypass to the output register keeps
+       the right stamp
+     - ``dv/top/test_top_fences.py``
+     - FenceSweepAcrossWalk and AsidReuseInFlight pass, because no answer
+       waited in the queue. In AsidReuseOtherVmid ``u_age_queue_sva`` fails
+       at 31,390 ns on an entry stamped 157 against a finished count of 1,
+       and the simulation stops, so the three cases after it fail without
+       running.
+   * - In ``bsw_l2_rsp``, ``rsp_aged`` leaves out the head of the queue
+     - ``dv/top/test_top_age.py``
+     - All three cases pass and no checker fires, as the reasoning above
+       expects. This test bug is not caught.
+   * - In ``bsw_net``, the tail entry of each slice buffer stores its miss
+       with the stamp 100 fences back
+     - ``dv/top/test_top_age.py``, AgedMissInNetworkBuffer
+     - ``u_age_tail_sva`` fails at 64 ns on the tail entry of slice 1,
+       stamped 156 against a broadcast count of 0.
+   * - In ``bsw_l2_park``, every parked miss is stored with its stamp 100
+       fences back
+     - ``dv/top/test_top_age.py``, AgedMissInNetworkBuffer
+     - ``u_age_park_sva`` fails at 62 ns on entry 0 of slice 1, stamped 156
+       against a finished count of 0. That entry was the head, so this run
+       does not show the entries behind it apart from the head.
 
 A fill is compared with a count once more, in P1 of the L2 pipeline, after
 it has left the walk engine. ``a_fill_age_p1`` in ``bsw_l2_sva`` checks that

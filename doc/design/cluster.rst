@@ -460,8 +460,10 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        slice the A/D hold rules between ``ac_hold``, ``ac_issued`` and
        ``ac_waiting``
 
-``bsw_age_sva`` is bound to every place that reports to the aged hold and
-checks the age of each stamp it holds, as the test plan describes.
+``bsw_age_sva`` is bound to every place that reports to the aged hold, to
+the answers behind the head of the L2 response queue and to the fills that
+arrive at an L1, and checks the age of each stamp they hold, as the test plan
+describes.
 
 ``ANSWER_BOUND`` is the bound of the interface document, computed from the
 cluster size, ``MSHR_ENTRIES`` and the checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
@@ -485,3 +487,8 @@ the formal sizes of the table above. The wrapper has the same ports as
              hierarchy -check -top bsw_top; proc; flatten; check -assert -nolatches -noinit"
 
 For the formal build, use ``rtl/bsw_formal.f`` and the top ``bsw_top_formal``.
+
+``bsw_top`` and ``bsw_net`` refuse sizes out of range at elaboration. Each
+illegal case instantiates a module that does not exist, because Verilog-2005
+has no elaboration error, and the module's name states the rule. ``bsw_net``
+also refuses a ``NUM_L1`` above 16, the reach of the 4-bit L1 index of a fill.

@@ -21,7 +21,7 @@ module bsw_age_ring_sva #(
 
   `include "bsw_defs.vh"
 
-  logic [    NUM-1:0] ring_valid;
+  logic [      NUM-1:0] ring_valid;
   logic [NUM*MSG_W-1:0] ring_flat;
 
   // Mark the entries from the head up to the fill count
