@@ -46,3 +46,10 @@ rtl/sva/bsw_formal_twin_slice_l2.sv
 rtl/sva/bsw_formal_twin_slice_mshr.sv
 rtl/sva/bsw_formal_twin_slice_walk.sv
 rtl/sva/bsw_formal_twin_bind_slice.sv
+rtl/sva/bsw_formal_twin_l2_fence.sv
+rtl/sva/bsw_formal_twin_walk_fence.sv
+rtl/sva/bsw_formal_twin_pwc_fence.sv
+rtl/sva/bsw_formal_twin_l2_stamp.sv
+rtl/sva/bsw_formal_twin_l2_fenced.sv
+rtl/sva/bsw_formal_twin_mshr_stamp.sv
+rtl/sva/bsw_formal_twin_bind_fence.sv
