@@ -3457,18 +3457,14 @@ Simulation twins
 ~~~~~~~~~~~~~~~~
 
 Every proved property must also run in Verilator as concurrent SVA, and the
-table below gives the twin of each. The properties of ``shoot msg`` and of
-the six ``slice_fence`` tasks have no twin of their own yet. In simulation,
-parts of the slice fence properties are checked by ``a_start_finish`` and
-``a_ack_after_finish`` (sequencer), ``a_rsp_load_stamp`` and ``a_rsp_hold``
-(walk stamps) and ``a_sa_fenced`` and ``a_cam_fenced`` (L2 entries at the
-acknowledgment), and the removal of walk-cache entries at a fence start has
-no assertion in simulation, only the scoreboard. The twins written for the
-proofs are in ``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
+table below gives the twin of each. The properties of ``shoot msg`` have no
+twin of their own yet. The twins written for the proofs are in
+``rtl/sva/bsw_formal_twin_*.sv`` and are bound by
 ``rtl/sva/bsw_formal_twins.sv``, ``rtl/sva/bsw_formal_twin_bind_top.sv``,
 ``rtl/sva/bsw_formal_twin_bind_net.sv``,
-``rtl/sva/bsw_formal_twin_bind_shoot.sv`` and
-``rtl/sva/bsw_formal_twin_bind_slice.sv``, which ``rtl/bsw_sva.f`` lists, so
+``rtl/sva/bsw_formal_twin_bind_shoot.sv``,
+``rtl/sva/bsw_formal_twin_bind_slice.sv`` and
+``rtl/sva/bsw_formal_twin_bind_fence.sv``, which ``rtl/bsw_sva.f`` lists, so
 they run in every top-level test but the reset smoke test. The unit
 testbenches of the L1 and the slice list their own checkers file by file and
 do not bind the twins.
@@ -3563,6 +3559,38 @@ do not bind the twins.
      - The contract checkers themselves, bound on every slice with both sides
        asserted by ``rtl/sva/bsw_bind_contract_mem.sv`` and
        ``rtl/sva/bsw_bind_contract_fence.sv``
+   * - Slice fence sequencer (``slice_fence seq``)
+     - ``a_twin_seq_no_overflow``, ``a_twin_seq_finished_count``,
+       ``a_twin_seq_started_count``, ``a_twin_seq_start_next``,
+       ``a_twin_seq_start_finish_apart``, ``a_twin_seq_finish_busy``,
+       ``a_twin_seq_msg_stable`` and ``a_twin_seq_msg_started`` in
+       ``bsw_formal_twin_l2_fence``. The finished count is compared with the
+       acknowledgments that the twin counts itself.
+   * - Walk stamps and covered walks (``slice_fence walk``)
+     - ``a_twin_walk_engine_stamp`` for every engine,
+       ``a_twin_walk_load_stamp``, ``a_twin_walk_held_stable``,
+       ``a_twin_walk_marked_stamp``, ``a_twin_walk_marked_nocache`` and
+       ``a_twin_walk_marked_install`` in ``bsw_formal_twin_walk_fence``, for
+       every fence and every engine
+   * - Walk-cache removal at a fence start (``slice_fence pwc``)
+     - ``a_twin_pwc_vs_removed``, ``a_twin_pwc_gnode_removed``,
+       ``a_twin_pwc_gleaf_removed`` and ``a_twin_pwc_install_dropped`` in
+       ``bsw_formal_twin_pwc_fence``, for every fence and every entry of the
+       three arrays
+   * - No walk-cache hit on a covered entry after a fence start (no proof)
+     - ``a_twin_pwc_vs_no_hit``, ``a_twin_pwc_gnode_no_hit`` and
+       ``a_twin_pwc_gleaf_no_hit`` in ``bsw_formal_twin_pwc_fence``
+   * - L2 answer stamps (``slice_fence l2``)
+     - ``a_twin_l2_retry_started``, ``a_twin_l2_retry_newer``,
+       ``a_twin_l2_answer_finished`` and ``a_twin_l2_answer_not_older`` in
+       ``bsw_formal_twin_l2_stamp``
+   * - L2 removal at a finish and rule 2 (``slice_fence l2fence``)
+     - ``a_twin_l2_bank_removed`` and ``a_twin_l2_cam_removed`` for every
+       bank and CAM entry, and ``a_twin_l2_rule2`` for every fence in the
+       window of each fill, in ``bsw_formal_twin_l2_fenced``
+   * - MSHR answer stamps (``slice_fence mshr``)
+     - ``a_twin_mshr_answer_stamp``, ``a_twin_mshr_install_taken`` and
+       ``a_twin_mshr_install_stamp`` in ``bsw_formal_twin_mshr_stamp``
 
 The cluster twin follows every request of every port, not one watched
 request. A store to a page table cannot be seen at the ports in simulation,
@@ -3582,6 +3610,87 @@ The network twin was run once against the second deliberate fault of the
 network proof (see `Results`_), applied to a copy of ``bsw_net``.
 ``test_top_traffic`` failed at 672 ns on ``a_fill_count`` of ``bsw_net_sva``,
 and with that checker left out, at 674 ns on ``a_twin_net_fill``.
+
+The slice fence twins are bound by ``rtl/sva/bsw_formal_twin_bind_fence.sv``
+to every sequencer, walk unit, walk cache, L2 and MSHR of the simulated
+build, at the build's own size. Where a proof watches one fence number chosen as a
+free constant (``walk``, ``pwc``, ``l2fence``), its twin watches every fence
+at once. The walk-cache and L2 twins mark, at each start, every entry that
+the fence covers by the coverage table of the interface specification, read
+from the entry's stored context and not from the design's compare, and check
+every entry in every cycle. The L2 twin keeps the message of every fence
+started since reset by its number. It judges a fill in P3 against each fence
+that started by the fill's P2 cycle with a number after the fill's stamp,
+while the stamp is at most 120 fences behind, as the proof does.
+
+The walk twin keeps, for each engine, the fences that covered its walk when
+they started. A fence without an ASID counts until the walk leaves its
+engine. A fence with an ASID stops counting once the walk is seen global,
+because the proof leaves such a walk out for that fence. A result that leaves
+with one counted fence must be a RETRY or carry the number before that
+fence, and one that leaves with two must be a RETRY, because no stamp is
+before both. The twin reads the global flag of each engine by an upward
+hierarchical name, because a bind port list cannot loop over the engines.
+
+No proof states that a walk-cache lookup never hits a covered entry after a
+fence has started. The arrays clear covered entries at the edge that ends
+the start cycle, and the second cycle of a lookup masks its hits with the
+valid flags, so a hit after the start cycle can name no covered entry.
+``a_twin_pwc_vs_no_hit``, ``a_twin_pwc_gnode_no_hit`` and
+``a_twin_pwc_gleaf_no_hit`` check this on the hit vector of each array from
+the cycle after the start until the entry is written again. A hit shown in the start cycle comes from a lookup made
+before the start, and its walk is in an engine that judges the start in the
+next cycle.
+
+The strengthening lemmas of the six tasks, which are compiled only with
+``BSW_CHECK_LEMMA``, have no twin, because they serve only the induction.
+They relate the queue pointers and contents to the fences in flight
+(``seq``), the ghost marks to the engine state and stored request (``walk``),
+the pipeline stamps to the sequencer state (``l2``), the watched fence to
+the filter history and the short forms of old fences (``l2fence``), and the
+captured MSHR result to the last walk result taken (``mshr``). The
+assumptions of ``walk`` are the sequencer rules, which the sequencer twin
+checks in the same runs.
+
+On the design, ``dv/top/test_top_fences.py`` (6 cases),
+``dv/top/test_top_walk_result.py`` (3), ``dv/top/test_top_taint.py`` (1)
+and ``dv/top/test_top_reuse.py`` (4) pass with these twins bound, on the
+reduced build at seed 1. The twins were also run against the deliberate test
+bugs below, each applied to a copy of the tree and never to the design, with
+the same build and seed.
+
+.. list-table:: Slice fence twins against deliberate test bugs
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Change on the copy
+     - Test
+     - Result
+   * - In ``bsw_pwc_node``, the fence term of ``valid_keep`` applies only
+       when ``GSTAGE`` is set, so a fence start leaves every VS-stage and
+       single-stage non-leaf entry in place
+     - ``dv/top/test_top_fences.py``
+     - FenceSweepAcrossWalk passes. AsidReuseInFlight stops 436 ns into the
+       case on ``a_twin_pwc_vs_removed`` in slice 1, with three covered
+       entries still valid.
+   * - In ``bsw_mshr``, every answer from a walk result takes ``sf_seq`` as
+       its stamp instead of the result's own
+     - ``dv/top/test_top_fences.py``
+     - FenceSweepAcrossWalk stops at 6,636 ns on
+       ``a_twin_mshr_answer_stamp`` in slice 0, with an answer stamped 8 for
+       a walk result stamped 7.
+   * - In ``bsw_walk_engine``, ``eng_tainted`` is reduced to the
+       ``eng_taint`` flop, as in `Start judgement of the walk engines`_
+     - ``dv/top/test_top_taint.py``
+     - FenceStartAtPointerCheck passes its targets -2 and -1 and stops at
+       1,610 ns, in the next target, on ``a_twin_walk_marked_install`` in
+       slice 1. The scoreboard had not yet seen a stale answer.
+   * - In ``bsw_l2``, ``p3_covered`` leaves out a fence that starts in the
+       fill's P2 cycle
+     - ``dv/top/test_top_fences.py``
+     - All six cases pass. Whether the file never starts a covering fence in
+       a fill's P2 cycle or ``a_twin_l2_rule2`` misses it was not determined,
+       so this row does not show that twin biting.
 
 Results
 ~~~~~~~

@@ -59,8 +59,7 @@ module bsw_formal_twin_l2_fence (
   else $error("bsw_l2_fence: fence start and finish in one cycle");
 
   a_twin_seq_finish_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !sf_finish_valid || (fence_busy && !start_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !sf_finish_valid || (fence_busy && !start_q))
   else $error("bsw_l2_fence: finish without a fence started two cycles or more before");
 
   a_twin_seq_msg_stable :
@@ -68,8 +67,7 @@ module bsw_formal_twin_l2_fence (
   else $error("bsw_l2_fence: fence message changed before its finish");
 
   a_twin_seq_msg_started :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !fence_busy || (sf_msg_seq == fence_started))
+  assert property (@(posedge clk) disable iff (!rst_n) !fence_busy || (sf_msg_seq == fence_started))
   else $error("bsw_l2_fence: fence %0d in progress, started count %0d", sf_msg_seq, fence_started);
 
 endmodule

@@ -117,7 +117,7 @@ module bsw_formal_twin_l2_fenced #(
     end
   end
 
-  logic [L2_CAM-1:0] cam_cover;
+  logic [ L2_CAM-1:0] cam_cover;
   logic [ENTRIES-1:0] sa_cover;
 
   always_comb begin
@@ -175,8 +175,10 @@ module bsw_formal_twin_l2_fenced #(
   a_twin_l2_cam_removed :
   assert property (@(posedge clk) disable iff (!rst_n) (cam_valid & cam_due) == '0)
   else
-    $error("bsw_l2: CAM entries %h still valid at or after the finish of a covering fence",
-           cam_valid & cam_due);
+    $error(
+        "bsw_l2: CAM entries %h still valid at or after the finish of a covering fence",
+        cam_valid & cam_due
+    );
 
   // Carry the fill and the fence counts of its P2 cycle along the pipeline
   logic [BSW_SEQ_W-1:0] p2_fill_seq;
@@ -207,7 +209,7 @@ module bsw_formal_twin_l2_fenced #(
   // Find a fence that started by the fill's P2 cycle after its stamp and covers it
   // A fence counts while the fill's stamp is at most 120 fences behind the last fence started
   // before P2, or, for a fence that started in P2 itself, at most 120 behind that fence.
-  logic                 rule2_hit;
+  logic rule2_hit;
   logic [BSW_SEQ_W-1:0] rule2_seq;
 
   always_comb begin
@@ -224,8 +226,9 @@ module bsw_formal_twin_l2_fenced #(
         fence = p3_fill_seq + BSW_SEQ_W'(distance);
         counted = ((lag <= RULE2_WINDOW) && (BSW_SEQ_W'(distance) <= lag)) ||
             (p3_new && (fence == p3_new_seq));
-        if (counted && hist_live[fence] && fill_cover(hist_msg[fence], p3_fill_key, p3_fill_vpn) &&
-            !rule2_hit) begin
+        if (counted && hist_live[fence] && fill_cover(
+                hist_msg[fence], p3_fill_key, p3_fill_vpn
+            ) && !rule2_hit) begin
           rule2_hit = 1'b1;
           rule2_seq = fence;
         end
@@ -236,8 +239,11 @@ module bsw_formal_twin_l2_fenced #(
   a_twin_l2_rule2 :
   assert property (@(posedge clk) disable iff (!rst_n) !rule2_hit || (!sa_commit_p3 && !cam_commit_p3))
   else
-    $error("bsw_l2: fill stamped %0d installed after covering fence %0d started", p3_fill_seq,
-           rule2_seq);
+    $error(
+        "bsw_l2: fill stamped %0d installed after covering fence %0d started",
+        p3_fill_seq,
+        rule2_seq
+    );
 
 endmodule
 

@@ -106,19 +106,24 @@ module bsw_formal_twin_pwc_fence #(
   // Covered entries are gone from the cycle after the start
   a_twin_pwc_vs_removed :
   assert property (@(posedge clk) disable iff (!rst_n) (vs_valid & vs_stale) == '0)
-  else $error("bsw_pwc: VS-stage entries %h still valid after a covering fence", vs_valid & vs_stale);
+  else
+    $error("bsw_pwc: VS-stage entries %h still valid after a covering fence", vs_valid & vs_stale);
 
   a_twin_pwc_gnode_removed :
   assert property (@(posedge clk) disable iff (!rst_n) (gnode_valid & gnode_stale) == '0)
   else
-    $error("bsw_pwc: G-stage node entries %h still valid after a covering fence",
-           gnode_valid & gnode_stale);
+    $error(
+        "bsw_pwc: G-stage node entries %h still valid after a covering fence",
+        gnode_valid & gnode_stale
+    );
 
   a_twin_pwc_gleaf_removed :
   assert property (@(posedge clk) disable iff (!rst_n) (gleaf_valid & gleaf_stale) == '0)
   else
-    $error("bsw_pwc: G-stage leaf entries %h still valid after a covering fence",
-           gleaf_valid & gleaf_stale);
+    $error(
+        "bsw_pwc: G-stage leaf entries %h still valid after a covering fence",
+        gleaf_valid & gleaf_stale
+    );
 
   // No lookup answered after the start hits a covered entry
   a_twin_pwc_vs_no_hit :

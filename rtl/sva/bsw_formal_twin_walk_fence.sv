@@ -68,17 +68,17 @@ module bsw_formal_twin_walk_fence #(
   // Every fence is watched. A mark of a fence without an ASID always counts. A mark of a fence
   // with an ASID counts until the walk is seen global, which exempts it as in the proof. Two
   // counted marks leave no stamp that meets both, so such a walk must answer RETRY.
-  logic [ BSW_MISS_W-1:0] miss_q      [NUM_WALK];
-  logic [            1:0] plain_count [NUM_WALK];
-  logic [  BSW_SEQ_W-1:0] plain_seq   [NUM_WALK];
-  logic [            1:0] asid_count  [NUM_WALK];
-  logic [  BSW_SEQ_W-1:0] asid_seq    [NUM_WALK];
+  logic [BSW_MISS_W-1:0] miss_q      [NUM_WALK];
+  logic [           1:0] plain_count [NUM_WALK];
+  logic [ BSW_SEQ_W-1:0] plain_seq   [NUM_WALK];
+  logic [           1:0] asid_count  [NUM_WALK];
+  logic [ BSW_SEQ_W-1:0] asid_seq    [NUM_WALK];
 
-  logic [   NUM_WALK-1:0] mark_now;
-  logic [            1:0] before_count[NUM_WALK];
-  logic [  BSW_SEQ_W-1:0] before_seq  [NUM_WALK];
-  logic [            1:0] total_count [NUM_WALK];
-  logic [  BSW_SEQ_W-1:0] total_seq   [NUM_WALK];
+  logic [  NUM_WALK-1:0] mark_now;
+  logic [           1:0] before_count[NUM_WALK];
+  logic [ BSW_SEQ_W-1:0] before_seq  [NUM_WALK];
+  logic [           1:0] total_count [NUM_WALK];
+  logic [ BSW_SEQ_W-1:0] total_seq   [NUM_WALK];
 
   function automatic logic [1:0] add_mark(input logic [1:0] count, input logic mark);
     return (count == 2'd2) ? 2'd2 : count + 2'(mark);
@@ -138,12 +138,12 @@ module bsw_formal_twin_walk_fence #(
 
   always_comb begin
     grant_count = 2'd0;
-    grant_seq = '0;
+    grant_seq   = '0;
     grant_found = 1'b0;
     for (int e = 0; e < NUM_WALK; e++) begin
       if (rsp_grant[e]) begin
         grant_count = total_count[e];
-        grant_seq = total_seq[e];
+        grant_seq   = total_seq[e];
         grant_found = before_count[e] != 2'd0;
       end
     end
@@ -153,13 +153,13 @@ module bsw_formal_twin_walk_fence #(
     end
   end
 
-  logic [          1:0] out_count;
-  logic [BSW_SEQ_W-1:0] out_mark_seq;
-  logic                 out_found;
-  logic                 install_marked_q;
-  logic                 loaded_q;
-  logic [BSW_SEQ_W-1:0] load_seq_q;
-  logic                 held_q;
+  logic [           1:0] out_count;
+  logic [ BSW_SEQ_W-1:0] out_mark_seq;
+  logic                  out_found;
+  logic                  install_marked_q;
+  logic                  loaded_q;
+  logic [ BSW_SEQ_W-1:0] load_seq_q;
+  logic                  held_q;
   logic [BSW_WRSP_W-1:0] held_msg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,8 +212,12 @@ module bsw_formal_twin_walk_fence #(
       !out_answer || (out_count == 2'd0) ||
       ((out_count == 2'd1) && (out_seq == out_mark_seq - 1'b1)))
   else
-    $error("bsw_walk: walk covered by fence %0d (%0d marks) answered with stamp %0d",
-           out_mark_seq, out_count, out_seq);
+    $error(
+        "bsw_walk: walk covered by fence %0d (%0d marks) answered with stamp %0d",
+        out_mark_seq,
+        out_count,
+        out_seq
+    );
 
   a_twin_walk_marked_nocache :
   assert property (@(posedge clk) disable iff (!rst_n)
