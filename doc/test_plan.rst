@@ -3685,12 +3685,23 @@ the same build and seed.
      - FenceStartAtPointerCheck passes its targets -2 and -1 and stops at
        1,610 ns, in the next target, on ``a_twin_walk_marked_install`` in
        slice 1. The scoreboard had not yet seen a stale answer.
+   * - The same change
+     - ``dv/top/test_top_fences.py``
+     - All six cases pass, and no twin fails, as `Start judgement of the
+       walk engines`_ reports for this file without the twins.
    * - In ``bsw_l2``, ``p3_covered`` leaves out a fence that starts in the
        fill's P2 cycle
      - ``dv/top/test_top_fences.py``
      - All six cases pass. Whether the file never starts a covering fence in
        a fill's P2 cycle or ``a_twin_l2_rule2`` misses it was not determined,
        so this row does not show that twin biting.
+   * - In ``bsw_l2``, ``p2_covered`` keeps only a fence that starts in the
+       fill's P1 cycle, so a fill is never judged against fences started
+       before it
+     - ``dv/top/test_top_fences.py``
+     - FenceSweepAcrossWalk stops at 9,968 ns on ``a_twin_l2_rule2`` in
+       slice 0, with a fill stamped 12 installed after covering fence 13
+       started.
 
 Results
 ~~~~~~~
