@@ -72,10 +72,12 @@ test:
 	rm -rf $(BUILD)/coverage
 	$(PYTHON) -m pytest -n $(BSW_JOBS) --dist load --maxschedchunk 2 dv
 
-# Run the random top-level tests over many seeds (outside CI). Each file runs
-# once per seed on the reduced build, BSW_JOBS at a time, and the outcome of
-# every run is appended to $(BUILD)/sweep/results.tsv. Runs already in that
-# table are skipped, so a stopped sweep can be started again.
+# Run the random tests over many seeds (outside CI). Each file runs once per
+# seed, BSW_JOBS at a time, and the outcome of every run is appended to
+# $(BUILD)/sweep/results.tsv. Runs already in that table are skipped, so a
+# stopped sweep can be started again. SWEEP_FILES names top-level files
+# without test_top_ (run on the reduced build), unit files by their path under
+# dv/ without .py (unit/l1/test_l1), or unit for every unit file.
 SWEEP_SEEDS ?= 2-21
 SWEEP_FILES ?= traffic fences spaces modes ad corners
 .PHONY: sweep

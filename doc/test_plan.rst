@@ -134,13 +134,15 @@ Seed sweep
 
 The random top-level tests take their seed from ``BSW_SEED``, which is 1
 when it is not set, so CI always runs seed 1. ``make sweep`` runs chosen
-top-level files over a range of seeds on the reduced build, ``BSW_JOBS``
-runs at a time, and is not part of CI. Each run gets its own run folder
-(``top_small_<file>_seed<N>``) and log under ``sweep`` in the build folder,
-and one line per file, seed and initial state is appended to
-``sweep/results.tsv`` with the verdict, the run time, the number of cases
-and the first failing case or error line. Runs already in that table are
-skipped, so you can stop a sweep and start it again.
+test files over a range of seeds, ``BSW_JOBS`` runs at a time, and is not
+part of CI. Top-level files run on the reduced build. Each run gets its own
+run folder (``top_small_<file>_seed<N>`` for a top-level file, and the unit
+run folder with ``_seed<N>`` added for a unit file), and its log and cocotb
+results are placed under ``sweep`` in the build folder. One line per file,
+seed and initial state is appended to ``sweep/results.tsv`` with the
+verdict, the run time, the number of cases and the first failing case or
+error line. A run that leaves no case results fails. Runs already in that
+table are skipped, so you can stop a sweep and start it again.
 
 .. code-block:: sh
 
@@ -160,6 +162,21 @@ with ``BSW_VERILATOR_SEED`` set names its run folders and logs with the
 state as well (``top_small_<file>_seed<N>_state<S>``) and records the state
 in its own column of the table ("own" when it is not set), so the runs of
 both states can share one build folder.
+
+The unit tests read the same two variables. In ``SWEEP_FILES`` you name a
+unit file by its path under ``dv`` without ``.py`` (``unit/slice/test_slice``),
+or every unit file at once by ``unit``. Each unit case names its own stimulus
+seed, which it keeps when ``BSW_SEED`` is 1 or not set, and every step of
+``BSW_SEED`` above 1 moves it by 1,000. Without ``BSW_SEED`` a unit file
+starts from the initial state of its fixed seed (8 in the L1 testbench,
+12345 in the slice and memory port testbenches), which is what CI runs. With
+``BSW_SEED`` set it starts from the state of that seed, or of
+``BSW_VERILATOR_SEED``. To run the unit cases with their own stimulus from
+another initial state, keep the seed at 1 and set the state:
+
+.. code-block:: sh
+
+   BSW_VERILATOR_SEED=3 make sweep SWEEP_SEEDS=1 SWEEP_FILES=unit BSW_JOBS=1
 
 The last sweep ran on the reduced build after the reference model's fence
 judgement was made exact to the interface specification, with one run from

@@ -146,6 +146,34 @@ def results_file(test_dir):
     return str(Path(folder).resolve() / f"{Path(test_dir).name}.result.xml")
 
 
+def sweep_seed():
+    """Return the seed that BSW_SEED sets for a sweep, or None in an ordinary run."""
+    text = os.environ.get("BSW_SEED")
+    return int(text) if text else None
+
+
+def verilator_seed(seed):
+    """Return the seed of the random initial state, which BSW_VERILATOR_SEED can set apart from the stimulus."""
+    text = os.environ.get("BSW_VERILATOR_SEED")
+    return int(text) if text else seed
+
+
+def sweep_label(seed):
+    """Return the suffix of a sweep run's folder, which names the initial state too when BSW_VERILATOR_SEED sets it."""
+    label = f"_seed{seed}"
+    if os.environ.get("BSW_VERILATOR_SEED"):
+        label += f"_state{verilator_seed(seed)}"
+    return label
+
+
+def stimulus_seed(seed):
+    """Return the stimulus seed of a unit case, moved by 1,000 for each step of BSW_SEED above 1.
+
+    A unit case names its own seed, which it keeps when BSW_SEED is 1 or not set.
+    """
+    return seed + 1000 * ((sweep_seed() or 1) - 1)
+
+
 def selected_case(testcase):
     """Return the test case to run, which BSW_TESTCASE can choose."""
     return testcase or os.environ.get("BSW_TESTCASE") or None
@@ -161,9 +189,15 @@ def check_results(name, results):
 
 def run(name, toplevel, sources, test_module, parameters=None, defines=None,
         testcase=None, seed=12345, extra_env=None, build_args=None, test_dir=None):
-    """Build the sources with assertions on and run the cocotb module; fail on any failed test."""
+    """Build the sources with assertions on and run the cocotb module; fail on any failed test.
+
+    A sweep seed replaces the seed and gets a run folder of its own.
+    """
     build_dir = build_root() / name
     test_dir = Path(test_dir or build_dir)
+    if sweep_seed() is not None:
+        seed = sweep_seed()
+        test_dir = test_dir.with_name(test_dir.name + sweep_label(seed))
     runner = get_runner("verilator")
     build(
         runner,
@@ -186,7 +220,7 @@ def run(name, toplevel, sources, test_module, parameters=None, defines=None,
         build_dir=build_dir,
         test_dir=test_dir,
         extra_env=dict(extra_env or {}),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{verilator_seed(seed)}"] + plusargs,
         results_xml=results_file(test_dir),
     )
     check_results(name, results)

@@ -1,4 +1,4 @@
-"""Seed sweep of the top-level tests"""
+"""Seed sweep of the top-level and unit tests"""
 
 import argparse
 import os
@@ -12,6 +12,8 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 DEFAULT_FILES = ("traffic", "fences", "spaces", "modes", "ad", "corners")
+UNIT_FILES = ("unit/l1/test_l1", "unit/l1/test_chk", "unit/mem/test_mem", "unit/slice/test_slice",
+              "unit/slice/test_slice_napot", "unit/slice/test_slice_pipeline", "unit/slice/test_slice_range")
 ERROR_PATTERN = re.compile(r"( ERROR |%Error|Assertion failed|AssertionError)")
 
 
@@ -37,21 +39,19 @@ def run_label(seed, state):
     return f"seed{seed}" if state == "own" else f"seed{seed}_state{state}"
 
 
-def run_folders(build, name, seed, state):
-    """Return the run folders of one file at one seed, test_top_<file>_<label> and test_top_<file>_<run>_<label>."""
-    label = run_label(seed, state)
-    folders = set(build.glob(f"top_small_test_top_{name}_{label}"))
-    folders |= set(build.glob(f"top_small_test_top_{name}_*_{label}"))
-    return sorted(folder for folder in folders if folder.is_dir())
+def file_of(name):
+    """Return the test file of a name, test_top_<name>.py for a top-level file or dv/<name>.py with a folder."""
+    if "/" in name:
+        return REPO / "dv" / f"{name}.py"
+    return REPO / "dv" / "top" / f"test_top_{name}.py"
 
 
-def case_results(build, name, seed, state):
-    """Return (case, passed, first message) for every cocotb case of one file at one seed."""
-    rows = []
-    for folder in run_folders(build, name, seed, state):
-        for results in folder.glob("*.result.xml"):
-            rows += cases_of(results)
-    return rows
+def expand_files(text):
+    """Turn the file list into names, with "unit" standing for every unit test file."""
+    names = []
+    for name in text.split():
+        names += UNIT_FILES if name == "unit" else [name]
+    return names
 
 
 def cases_of(results):
@@ -76,26 +76,28 @@ def first_error(log_text):
 
 def run_one(build, logs, name, seed, state):
     """Run one test file at one seed and return its summary row."""
-    path = REPO / "dv" / "top" / f"test_top_{name}.py"
-    log = logs / f"{name}_{run_label(seed, state)}.log"
-    env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build))
+    path = file_of(name)
+    stem = f"{name.replace('/', '_')}_{run_label(seed, state)}"
+    log = logs / f"{stem}.log"
+    results = logs / stem
+    env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build), BSW_RESULTS_DIR=str(results))
 
     # Remove the results of an earlier run, so a crash is never read as a pass
-    for folder in run_folders(build, name, seed, state):
-        for stale in folder.glob("*.result.xml"):
-            stale.unlink()
+    results.mkdir(parents=True, exist_ok=True)
+    for stale in results.glob("*.result.xml"):
+        stale.unlink()
     start = time.time()
     with log.open("w") as handle:
         code = subprocess.call([sys.executable, "-m", "pytest", "-q", "-p", "no:xdist", str(path)],
                                cwd=REPO, env=env, stdout=handle, stderr=subprocess.STDOUT)
     seconds = time.time() - start
     text = log.read_text(errors="replace")
-    cases = case_results(build, name, seed, state)
+    cases = [case for found in sorted(results.glob("*.result.xml")) for case in cases_of(found)]
     failed = [case for case in cases if not case[1]]
     verdict = "pass" if code == 0 and cases and not failed else "FAIL"
     detail = "; ".join(f"{case}: {message}" for case, _, message in failed)
     if not cases:
-        detail = "no case results found in the run folders"
+        detail = f"no case results found in {results}"
     if verdict == "FAIL":
         detail = (detail + " | " if detail else "") + first_error(text)
     return name, seed, state, verdict, round(seconds), len(cases), detail
@@ -104,7 +106,8 @@ def run_one(build, logs, name, seed, state):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seeds", default="2-11", help="seeds, for example 2-20 or 3,7")
-    parser.add_argument("--files", default=" ".join(DEFAULT_FILES), help="test files without test_top_")
+    parser.add_argument("--files", default=" ".join(DEFAULT_FILES),
+                        help="top-level files without test_top_, unit files as unit/l1/test_l1, or unit for all")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("BSW_JOBS", "2")))
     parser.add_argument("--results", default=None, help="summary table, appended to")
     args = parser.parse_args()
@@ -125,7 +128,7 @@ def main():
     else:
         results.write_text("file\tseed\tstate\tverdict\tseconds\tcases\tfirst failure\n")
 
-    runs = [(name, seed, state) for seed in parse_seeds(args.seeds) for name in args.files.split()
+    runs = [(name, seed, state) for seed in parse_seeds(args.seeds) for name in expand_files(args.files)
             if (name, seed, state) not in done]
     print(f"sweep: {len(runs)} runs from initial state {state}, {args.jobs} at a time, logs in {logs}",
           flush=True)

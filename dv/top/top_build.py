@@ -1,6 +1,5 @@
 """Build and run helper of the top-level tests"""
 
-import os
 import sys
 from pathlib import Path
 
@@ -14,7 +13,7 @@ for folder in (DV, DV / "top"):
 
 from bsw_runner import (  # noqa: E402
     INCLUDE, build, build_root, check_results, prepare_run, read_filelist, results_file, selected_case,
-    verilator_args)
+    sweep_label, sweep_seed, verilator_args, verilator_seed)
 from env.bsw_config import FULL_SIZE, SMALL_SIZE  # noqa: E402
 
 
@@ -36,18 +35,6 @@ def top_sources():
     return read_filelist("bsw_full.f") + read_filelist("bsw_sva.f") + [DV / "top" / "bsw_tb_top.sv"]
 
 
-def sweep_seed():
-    """Return the seed that BSW_SEED sets for a sweep, or None in an ordinary run."""
-    text = os.environ.get("BSW_SEED")
-    return int(text) if text else None
-
-
-def verilator_seed(seed):
-    """Return the seed of the random initial state, which BSW_VERILATOR_SEED can set apart from the stimulus."""
-    text = os.environ.get("BSW_VERILATOR_SEED")
-    return int(text) if text else seed
-
-
 def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_name=None):
     """Build the small or the full top with its checkers and run the cocotb tests of one file.
 
@@ -57,9 +44,7 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_na
     """
     if sweep_seed() is not None:
         seed = sweep_seed()
-        run_name = f"{run_name or Path(test_file).stem}_seed{seed}"
-        if os.environ.get("BSW_VERILATOR_SEED"):
-            run_name += f"_state{verilator_seed(seed)}"
+        run_name = f"{run_name or Path(test_file).stem}{sweep_label(seed)}"
     sizes = FULL_SIZE if size == "full" else SMALL_SIZE
     module = Path(test_file).stem
     build_dir = build_root() / f"top_{size}"

@@ -51,12 +51,22 @@ module bsw_l1_tb_port #(
   wire                      fence_ack;
   wire                      starve;
 
+  // Hold the clock of the L1 low until reset has been asserted
+  // The simulator starts clk from a random value and can take it as a rising edge at time 0, before
+  // any reset, so the bound checkers would sample random state.
+  logic                     clk_run = 1'b0;
+  wire                      dut_clk = clk && clk_run;
+
+  always @(negedge clk) begin
+    if (!rst_n) clk_run <= 1'b1;
+  end
+
   bsw_l1 #(
       .ENTRIES   (ENTRIES),
       .L1_INDEX  (L1_INDEX),
       .HART_INDEX(HART_INDEX)
   ) u_l1 (
-      .clk               (clk),
+      .clk               (dut_clk),
       .rst_n             (rst_n),
       .req_valid         (req_valid),
       .req_ready         (req_ready),

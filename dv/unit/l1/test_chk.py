@@ -15,6 +15,7 @@ for folder in (DV, HERE):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+from bsw_runner import stimulus_seed  # noqa: E402
 from l1_model import (  # noqa: E402
     CAUSE_ACCESS, CAUSE_GUEST, CAUSE_PAGE, Leaf, Request, gstage_permits, needs_ad, stage1_permits)
 
@@ -77,7 +78,9 @@ async def mxr_sources(dut):
 async def random_vectors(dut):
     """Compare bsw_chk with the model on random and corner input vectors."""
     port = dut.u_chk_port
-    rng = random.Random(int(os.environ.get("CHK_SEED", "7")))
+    seed = stimulus_seed(int(os.environ.get("CHK_SEED", "7")))
+    port._log.info("stimulus seed %d", seed)
+    rng = random.Random(seed)
     count = int(os.environ.get("CHK_VECTORS", "20000"))
     failures = 0
     for index in range(count):

@@ -16,6 +16,7 @@ for folder in (DV, HERE):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
+from bsw_runner import stimulus_seed  # noqa: E402
 from l1_model import (  # noqa: E402
     BARE, CAUSE_PAGE, EXEC, READ, SIZE_CODE, SIZE_ORDER, SIZE_PAGES, SV39, SV48, ATP_CODE, WRITE, U, S, M, D,
     Context, Fence, Leaf, Outcome, Request, VersionedTable, address_check, expected, field_of, first_stage_gpa,
@@ -797,7 +798,7 @@ class Bench:
 async def start(dut, seed, small_pool=False):
     """Reset one L1 of the testbench and return its bench."""
     entries = 8 if dut._name == "u_small" else 48
-    seed += entries + int(os.environ.get("L1_SEED_OFFSET", "0"))
+    seed = stimulus_seed(seed) + entries + int(os.environ.get("L1_SEED_OFFSET", "0"))
     bench = Bench(dut, seed, entries, small_pool)
     dut._log.info("L1 with %d entries, seed %d", entries, seed)
     await bench.idle_inputs()
@@ -808,9 +809,13 @@ async def start(dut, seed, small_pool=False):
 def both_sizes(scenario):
     """Make a cocotb test that runs a scenario on the reduced and the DTLB-size L1 at once."""
     async def run(dut):
+        # Drop reset before the first clock edge, so the flops leave their random state asynchronously
+        for port in (dut.u_small, dut.u_large):
+            port.rst_n.value = 1
+        await Timer(500, unit="ps")
         for port in (dut.u_small, dut.u_large):
             port.rst_n.value = 0
-        await Timer(1, unit="ns")
+        await Timer(500, unit="ps")
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         tasks = [cocotb.start_soon(scenario(port)) for port in (dut.u_small, dut.u_large)]
         for task in tasks:

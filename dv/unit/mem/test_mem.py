@@ -8,12 +8,14 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 HERE = Path(__file__).resolve().parent
 DV = HERE.parents[1]
 if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
+
+from bsw_runner import stimulus_seed  # noqa: E402
 
 NUM_WALK = 8
 PA_W = 56
@@ -73,8 +75,9 @@ class Bench:
 
     def __init__(self, dut, seed):
         self.dut = dut
-        self.rng = random.Random(seed)
+        self.rng = random.Random(stimulus_seed(seed))
         self.log = dut._log
+        self.log.info(f"memory port bench with stimulus seed {stimulus_seed(seed)}")
         self.cycle = 0
         self.errors = []
         self.memory = {}
@@ -620,10 +623,15 @@ class Bench:
 
 async def start(dut, seed):
     """Start the clock, hold reset for a few cycles with idle inputs, and return a bench."""
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     bench = Bench(dut, seed)
     bench.hold_mode = "low"
+
+    # Drop reset before the first clock edge, so the flops leave their random state asynchronously
+    dut.rst_n.value = 1
+    await Timer(500, unit="ps")
     dut.rst_n.value = 0
+    await Timer(500, unit="ps")
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for _ in range(4):
         await FallingEdge(dut.clk)
         bench.drive()
@@ -860,8 +868,9 @@ def test_mem_unit():
     from bsw_runner import REPO, build_root, run
     sources = [REPO / "rtl" / "common" / "bsw_rr_arb.v", REPO / "rtl" / "mem" / "bsw_mem.v"]
     sources += [REPO / "rtl" / "sva" / "bsw_mem_sva.sv", REPO / "rtl" / "sva" / "bsw_bind_walk.sv"]
+    sources += [HERE / "bsw_mem_unit_tb.v"]
     run_dir = build_root() / "mem_unit_run"
     run_dir.mkdir(parents=True, exist_ok=True)
     path = os.pathsep.join(filter(None, [str(HERE), str(DV), os.environ.get("PYTHONPATH", "")]))
-    run("mem_unit", "bsw_mem", sources, "test_mem", parameters={"NUM_WALK": NUM_WALK}, test_dir=str(run_dir),
+    run("mem_unit", "bsw_mem_unit_tb", sources, "test_mem", parameters={"NUM_WALK": NUM_WALK}, test_dir=str(run_dir),
         extra_env={"PYTHONPATH": path}, build_args=["-CFLAGS", "-O0"])

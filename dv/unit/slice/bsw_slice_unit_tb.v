@@ -47,12 +47,22 @@ module bsw_slice_unit_tb #(
   wire                        mshr_rsp_ready;
   wire [      BSW_FILL_W-1:0] mshr_rsp_msg;
 
+  // Hold the clock of the slice low until reset has been asserted
+  // The simulator starts clk from a random value and can take it as a rising edge at time 0, before
+  // any reset, so the bound checkers would sample random state.
+  reg                         clk_run = 1'b0;
+  wire                        dut_clk = clk && clk_run;
+
+  always @(negedge clk) begin
+    if (!rst_n) clk_run <= 1'b1;
+  end
+
   bsw_l2 #(
       .L2_ROWS(L2_ROWS),
       .L2_WAYS(L2_WAYS),
       .L2_CAM (L2_CAM)
   ) u_l2 (
-      .clk             (clk),
+      .clk             (dut_clk),
       .rst_n           (rst_n),
       .miss_valid      (miss_valid),
       .miss_ready      (miss_ready),
@@ -86,7 +96,7 @@ module bsw_slice_unit_tb #(
   bsw_mshr #(
       .MSHR_ENTRIES(MSHR_ENTRIES)
   ) u_mshr (
-      .clk             (clk),
+      .clk             (dut_clk),
       .rst_n           (rst_n),
       .mshr_look_valid (mshr_look_valid),
       .mshr_look_msg   (mshr_look_msg),

@@ -8,13 +8,14 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1]))
 
 import slice_model as sm  # noqa: E402
+from bsw_runner import stimulus_seed  # noqa: E402
 from slice_model import (ACC_EXEC, ACC_READ, ACC_WRITE, FILL, FMSG, KIND_ENTRY, KIND_FAULT,  # noqa: E402
                          KIND_RETRY, MISS, PRIV_S, PRIV_U, SIZE_1G, SIZE_2M, SIZE_4K, SIZE_64K, SIZE_512G,
                          SIZE_BITS, Page, PageMap, Scoreboard, fence_may_retry, guest_cause, page_cause, qualify,
@@ -142,7 +143,9 @@ class SliceBench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.log = dut._log
-        self.rng = random.Random(seed)
+        self.seed = stimulus_seed(seed)
+        self.log.info(f"slice bench with stimulus seed {self.seed}")
+        self.rng = random.Random(self.seed)
         self.pages = PageMap()
         self.board = Scoreboard(self.pages, self.log)
         self.walker = Walker(self)
@@ -405,8 +408,13 @@ class SliceBench:
     # Phases
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
         self.drive_idle()
+
+        # Drop reset before the first clock edge, so the flops leave their random state asynchronously
+        dut.rst_n.value = 1
+        await Timer(2500, unit="ps")
+        dut.rst_n.value = 0
+        await Timer(2500, unit="ps")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         cocotb.start_soon(self.run())
         for _ in range(5):
