@@ -77,12 +77,16 @@ test:
 # $(BUILD)/sweep/results.tsv. Runs already in that table are skipped, so a
 # stopped sweep can be started again. SWEEP_FILES names top-level files
 # without test_top_ (run on the reduced build), unit files by their path under
-# dv/ without .py (unit/l1/test_l1), or unit for every unit file.
+# dv/ without .py (unit/l1/test_l1), or unit for every unit file. SWEEP_STATES
+# names the initial states, own for the state of each run's seed or a list of
+# seeds, and defaults to BSW_VERILATOR_SEED or own.
 SWEEP_SEEDS ?= 2-21
 SWEEP_FILES ?= traffic fences spaces modes ad corners
+SWEEP_STATES ?= $(or $(BSW_VERILATOR_SEED),own)
 .PHONY: sweep
 sweep:
-	$(PYTHON) dv/sweep.py --seeds "$(SWEEP_SEEDS)" --files "$(SWEEP_FILES)" --jobs $(BSW_JOBS)
+	$(PYTHON) dv/sweep.py --seeds "$(SWEEP_SEEDS)" --states "$(SWEEP_STATES)" --files "$(SWEEP_FILES)" \
+		--jobs $(BSW_JOBS)
 
 # Merge the coverage of the last make test and check it against the goal
 coverage:

@@ -161,7 +161,10 @@ initial state of one seed while the stimulus changes, for example
 with ``BSW_VERILATOR_SEED`` set names its run folders and logs with the
 state as well (``top_small_<file>_seed<N>_state<S>``) and records the state
 in its own column of the table ("own" when it is not set), so the runs of
-both states can share one build folder.
+both states can share one build folder. ``SWEEP_STATES`` runs every file and
+seed from each of several initial states, given as ``own`` or seeds (for
+example ``SWEEP_STATES="own 1"``), and defaults to ``BSW_VERILATOR_SEED`` or
+``own``.
 
 The unit tests read the same two variables. In ``SWEEP_FILES`` you name a
 unit file by its path under ``dv`` without ``.py`` (``unit/slice/test_slice``),
@@ -172,11 +175,11 @@ starts from the initial state of its fixed seed (8 in the L1 testbench,
 12345 in the slice and memory port testbenches), which is what CI runs. With
 ``BSW_SEED`` set it starts from the state of that seed, or of
 ``BSW_VERILATOR_SEED``. To run the unit cases with their own stimulus from
-another initial state, keep the seed at 1 and set the state:
+other initial states, keep the seed at 1 and choose the states:
 
 .. code-block:: sh
 
-   BSW_VERILATOR_SEED=3 make sweep SWEEP_SEEDS=1 SWEEP_FILES=unit BSW_JOBS=1
+   make sweep SWEEP_SEEDS=1 SWEEP_STATES=2-6 SWEEP_FILES=unit BSW_JOBS=1
 
 The last sweep ran on the reduced build after the reference model's fence
 judgement was made exact to the interface specification, with one run from
@@ -224,10 +227,64 @@ carry the file name, so the sweep found no case results for them and
 recorded a pass. They now do, and a run that leaves no case results fails.
 Earlier sweeps found two faults of the testbench, both fixed. The simulator
 could take the random start value of ``clk`` as a rising edge at time 0, so
-the testbench holds the block's clock low until reset has been asserted. The
+the top-level testbench holds the block's clock low until reset has been
+asserted. The
 AXI memory model cleared none of the R and B beats that cocotbext-axi queues
 across a reset, so a read made before a reset was answered after it, and the
 model now clears them at reset.
+
+The unit testbenches of the L1, the slice and the memory port hold the clock
+of their unit low in the same way. Their start-up also drives reset high and
+then low before the first clock edge, as the top-level testbench does. If the
+random start value of ``rst_n`` is 0, writing 0 makes no edge, so without the
+pulse the flops would keep their random state until the first edge of the
+held clock. With the hold alone, ``test_random_traffic`` of the memory port
+testbench found ``pmp_req_valid`` and four other outputs high in the first
+cycle of reset, from the fixed initial state of its file.
+
+The unit sweep ran every unit file at seed 1, so each case kept its own
+stimulus, from initial states 2 to 6 (``SWEEP_STATES=2-6``), one run at a
+time on a machine shared with other builds. All 35 runs passed, and every
+file also passed from its fixed initial state with the hold in place. The
+run of ``test_l1.py`` includes the permission check cases. The unit files
+have not been swept over other stimulus seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - File
+     - Runs
+     - Passed
+     - Failed
+   * - ``dv/unit/l1/test_l1.py``
+     - 5
+     - 5
+     - None
+   * - ``dv/unit/l1/test_chk.py``
+     - 5
+     - 5
+     - None
+   * - ``dv/unit/mem/test_mem.py``
+     - 5
+     - 5
+     - None
+   * - ``dv/unit/slice/test_slice.py``
+     - 5
+     - 5
+     - None
+   * - ``dv/unit/slice/test_slice_napot.py``
+     - 5
+     - 5
+     - None
+   * - ``dv/unit/slice/test_slice_pipeline.py``
+     - 5
+     - 5
+     - None
+   * - ``dv/unit/slice/test_slice_range.py``
+     - 5
+     - 5
+     - None
 
 Test files
 ----------

@@ -29,9 +29,12 @@ def parse_seeds(text):
     return seeds
 
 
-def initial_state():
-    """Return the initial-state seed that BSW_VERILATOR_SEED sets, or "own" when each run uses its own seed."""
-    return os.environ.get("BSW_VERILATOR_SEED") or "own"
+def parse_states(text):
+    """Turn "own 1 3-4" into ["own", "1", "3", "4"], where own is the initial state of each run's seed."""
+    states = []
+    for part in text.replace(",", " ").split():
+        states += ["own"] if part == "own" else [str(seed) for seed in parse_seeds(part)]
+    return states
 
 
 def run_label(seed, state):
@@ -81,6 +84,9 @@ def run_one(build, logs, name, seed, state):
     log = logs / f"{stem}.log"
     results = logs / stem
     env = dict(os.environ, BSW_SEED=str(seed), BSW_BUILD_DIR=str(build), BSW_RESULTS_DIR=str(results))
+    env.pop("BSW_VERILATOR_SEED", None)
+    if state != "own":
+        env["BSW_VERILATOR_SEED"] = state
 
     # Remove the results of an earlier run, so a crash is never read as a pass
     results.mkdir(parents=True, exist_ok=True)
@@ -108,6 +114,8 @@ def main():
     parser.add_argument("--seeds", default="2-11", help="seeds, for example 2-20 or 3,7")
     parser.add_argument("--files", default=" ".join(DEFAULT_FILES),
                         help="top-level files without test_top_, unit files as unit/l1/test_l1, or unit for all")
+    parser.add_argument("--states", default=os.environ.get("BSW_VERILATOR_SEED") or "own",
+                        help="initial states, own or seeds, for example own 1 or 2-6 (BSW_VERILATOR_SEED or own)")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("BSW_JOBS", "2")))
     parser.add_argument("--results", default=None, help="summary table, appended to")
     args = parser.parse_args()
@@ -118,7 +126,6 @@ def main():
     results = Path(args.results) if args.results else logs / "results.tsv"
 
     # Skip runs that an earlier sweep already recorded
-    state = initial_state()
     done = set()
     if results.is_file():
         for line in results.read_text().splitlines()[1:]:
@@ -128,9 +135,10 @@ def main():
     else:
         results.write_text("file\tseed\tstate\tverdict\tseconds\tcases\tfirst failure\n")
 
-    runs = [(name, seed, state) for seed in parse_seeds(args.seeds) for name in expand_files(args.files)
-            if (name, seed, state) not in done]
-    print(f"sweep: {len(runs)} runs from initial state {state}, {args.jobs} at a time, logs in {logs}",
+    states = parse_states(args.states)
+    runs = [(name, seed, state) for state in states for seed in parse_seeds(args.seeds)
+            for name in expand_files(args.files) if (name, seed, state) not in done]
+    print(f"sweep: {len(runs)} runs from initial states {' '.join(states)}, {args.jobs} at a time, logs in {logs}",
           flush=True)
     failures = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
