@@ -166,7 +166,7 @@ make lint test elab coverage formal mutants
 | `make formal` | The SymbiYosys proofs of `formal/` (see the test plan) |
 | `make mutants` | Every row of the mutant table, `BSW_JOBS` rows at a time, with the results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models, with rumur (outside CI) |
-| `make sweep` | The random top-level tests over a range of seeds on the reduced build, with one result line per file and seed (outside CI, see the test plan) |
+| `make sweep` | The random top-level tests on the reduced build, and the unit tests, over a range of seeds and initial states, with one result line per file, seed and state (outside CI, see the test plan) |
 | `make synth`, `make sta`, `make pnr` | The OpenROAD flow on ASAP7 at 600 MHz and OpenSTA on the synthesized netlist (outside CI, needs `FLOW_HOME`) |
 | `make synth-top`, `make sta-top` | The full-size top built from unit netlists, and its timing (outside CI, needs `FLOW_HOME`) |
 | `make gate` | The gate-level checks of the synthesized reduced top in Icarus (outside CI, needs `FLOW_HOME`) |
@@ -478,7 +478,6 @@ with 4 threads (4.3 GB peak).
 | No top-level test produces a fill whose count trails its miss's stamp | Such a fill comes from a miss that joins a walk result held in the walk unit's output register after fences of another context. The slice unit test `test_join_waiting_result` makes one, and the slice unit testbench binds the network and slice contract, so `p_fill_count` checks that window in simulation, at `NUM_SLICES` 1 (one fence looser than the reduced build in the two limits that depend on the slice count). The slice side of the window is still not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs state the network rules, and the walk proof the sequencer rules, in their checkers' own words rather than through the contract text. The simulation twins of `shoot msg` check the queue head only, where the proof's lemma covers every queue entry. |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss of the nine-fence round reaches P1 one cycle before the install and walks again, which the interface allows. The round now accepts one or two walks and then requires every mapped page to hit in the L2. |
-| The unit testbenches have not been run from other random initial states | The seed sweep (`make sweep`) runs the top-level tests. The top-level testbench holds the block's clock low until reset, because the simulator can take the random start value of `clk` as a rising edge at time 0. The unit testbenches of the L1, the slice and the memory port run only from the initial state of one fixed seed each and do not have that hold. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, with the reason in the table, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
