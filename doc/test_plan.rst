@@ -361,7 +361,12 @@ Test files
        description, Counterexamples and tests), each timed to its cycle from
        the pipeline registers of ``bsw_l2``. An ASID fence starts while a
        4 KiB or 2 MiB fill is in P2, or in P1, and the page must walk and
-       answer its new translation after the fence is done. Lookups of two
+       answer its new translation after the fence is done. A covering fence
+       of five forms (SFENCE.VMA by ASID, by address over a 4 KiB and a
+       2 MiB fill, of everything over a 2 MiB fill, and HFENCE.GVMA by guest
+       address over a guest fill) starts one cycle before the fill's P2
+       cycle, in it and one cycle after it, and the page must walk and
+       answer its new translation after done. Lookups of two
        pages with one tag in adjacent rows wait at P0 while fills of a third
        row pass P2, no lookup may read the RAM in a fill's write cycle, and
        every lookup must answer its own page. Lookups follow a by-address
@@ -840,7 +845,7 @@ registers of ``bsw_l2`` that the named cycle was reached. The fix of each
 counterexample was removed on a copy of the tree, one at a time, and every
 case of the file was run against each copy. Every copy failed its own case
 and passed the other three. The changes below were made on the copies only,
-and the design keeps every fix. The four cases take about 4 s together on the
+and the design keeps every fix. The five cases take about 4 s together on the
 slice build.
 
 .. list-table:: Cases without their fix
@@ -871,6 +876,38 @@ slice build.
      - The answer carries the finished count of its P3 cycle
      - The lookup that met the probe carries the fence's own number with
        the old translation.
+
+The fifth case, ``test_fence_start_around_fill_p2``, sweeps the start of a
+covering fence over the cycles next to a fill's P2 cycle. It takes the fill's
+P2 cycle from the stage registers and the start from ``sf_start_valid`` and
+the fence number on ``sf_msg``, and fails unless the start is exactly one
+cycle before, in or one cycle after that cycle. The expected answer after done
+is the new translation in the slice model's page map, reached by a walk. It
+was run against the deliberate test bug below, applied to a copy of the tree
+and never to the product, and was not run against the copies of the table
+above.
+
+.. list-table:: Fence start around P2 against a deliberate test bug
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Change on the copy
+     - Result
+   * - test_fence_start_around_fill_p2
+     - ``p3_covered`` takes ``p2_covered`` alone, so a fence that starts in
+       the fill's P2 cycle does not count for it
+     - ``a_sa_fenced`` fails at the finish of the fence of the P2 round of
+       the first form. With ``a_sa_fenced`` and ``a_cam_fenced`` disabled,
+       the scoreboard rejects the old translation and the case reports a
+       hit after done. With its assertions turned into log lines on the
+       copy, the P2 round fails for four of the five forms and every round
+       one cycle before or after P2 passes. The by-address fence over a
+       4 KiB fill passes, because its probe waits for the fill to leave P3
+       and then removes the entry. ``a_twin_l2_rule2``, which the slice
+       testbench does not bind, fails in the P2 round of the first form
+       when it is bound on the copy, and stays silent in every round when
+       it is bound on an unchanged copy.
 
 Walk result port tests
 ~~~~~~~~~~~~~~~~~~~~~~

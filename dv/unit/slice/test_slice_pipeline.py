@@ -11,8 +11,8 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1]))
 
 import slice_model as sm  # noqa: E402
-from slice_model import KIND_ENTRY, MISS, SIZE_2M, SIZE_4K  # noqa: E402
-from test_slice import CTX_A, SliceBench, run_slice_unit, value  # noqa: E402
+from slice_model import FMSG, KIND_ENTRY, MISS, SIZE_2M, SIZE_4K  # noqa: E402
+from test_slice import CTX_A, CTX_V, SliceBench, run_slice_unit, value  # noqa: E402
 from test_slice_range import lookup  # noqa: E402
 
 OPS = {name: int(code) for name, code in
@@ -227,6 +227,95 @@ async def test_lookup_stamp_at_p1(dut):
             f"round {round_index}: {page.vpn:#x} answered {answer} after the fence"
         bench.unmap(page)
     bench.finish("lookup stamp at P1")
+
+
+# Covering fence forms and the fill that each one meets
+AROUND_P2_FORMS = [
+    ("SFENCE.VMA by ASID over a 4 KiB fill", CTX_A, SIZE_4K, 0x1B0000, 0, "FILL",
+     lambda vpn: dict(use_asid=1, asid=CTX_A.fields["asid"])),
+    ("SFENCE.VMA by address over a 4 KiB fill", CTX_A, SIZE_4K, 0x1B4000, 0, "FILL",
+     lambda vpn: dict(use_addr=1, vpn=vpn)),
+    ("SFENCE.VMA by address over a 2 MiB fill", CTX_A, SIZE_2M, 0x2000000, 5, "CAMFILL",
+     lambda vpn: dict(use_addr=1, vpn=vpn)),
+    ("SFENCE.VMA of everything over a 2 MiB fill", CTX_A, SIZE_2M, 0x2400000, 9, "CAMFILL",
+     lambda vpn: dict()),
+    ("HFENCE.GVMA by guest address over a guest 4 KiB fill", CTX_V, SIZE_4K, 0x1B8000, 0, "FILL",
+     lambda vpn: dict(virt=1, gstage=1, vmid=CTX_V.fields["vmid"], use_addr=1, vpn=vpn, type=2)),
+]
+
+
+@cocotb.test()
+async def test_fence_start_around_fill_p2(dut):
+    """A covering fence starts at the slice one cycle before a walk result's fill reaches P2, in its P2
+    cycle, and one cycle after, for fence forms that clear by flash and by probe. The page must walk and
+    answer its new translation after the fence is done."""
+    bench = new_bench(dut, 75)
+    await bench.start()
+    round_index = 0
+    for name, ctx, size, base, offset, op_name, fence_fields in AROUND_P2_FORMS:
+        op = OPS[op_name]
+        for lead in (-1, 0, 1):
+            page = bench.map_page(ctx, base + 0x1000 * round_index, size, 0x4800000 + 0x1000 * round_index)
+            vpn = page.vpn + offset
+            target = 2 + lead
+            fence_seq = (bench.next_seq + len(bench.fences)) % sm.SEQ_MOD
+            state = dict(page=page, sent=None, p2=None, start=None, held=None)
+
+            # Send the fence one cycle ahead of the stage it must meet, and note the fill's P2 cycle
+            def action(now, vpn=vpn, op=op, target=target, fence_seq=fence_seq, state=state):
+                l2 = bench.dut.u_l2
+                if stage(bench, 2) == (op, vpn) and state["p2"] is None:
+                    state["p2"] = now
+                if value(bench.dut.sf_start_valid) and state["start"] is None:
+                    if FMSG.unpack(value(bench.dut.sf_msg))["seq"] == fence_seq:
+                        state["start"] = now
+                        state["held"] = stage(bench, target)
+                if state["sent"] is None:
+                    if target == 1:
+                        due = (value(l2.issue_fill) or value(l2.issue_cam_fill)) and value(l2.fq_vpn) == vpn
+                    else:
+                        due = stage(bench, target - 1) == (op, vpn)
+                    if due:
+                        state["page"] = bench.remap(state["page"], ppn=state["page"].ppn + 0x800000)
+                        bench.send_fence(**fence_fields(vpn))
+                        state["sent"] = now
+
+            step = watch(bench, action)
+            bench.send_miss(ctx, vpn)
+            for _ in range(200):
+                if state["sent"] is not None:
+                    break
+                await bench.cycles(1)
+            await bench.drain()
+            bench.step = step
+
+            # Check the cycle relation from the fill's P2 cycle and the fence's start at the slice port
+            label = f"{name}, start {lead:+d} from P2"
+            assert state["sent"] is not None, f"{label}: the fill of {vpn:#x} never issued"
+            assert state["p2"] is not None, f"{label}: the fill of {vpn:#x} never reached P2"
+            assert state["start"] is not None, f"{label}: fence {fence_seq} never started"
+            assert state["start"] - state["p2"] == lead and state["held"] == (op, vpn), \
+                f"{label}: fence started in cycle {state['start']} with P{target} holding {state['held']}, " \
+                f"fill in P2 in cycle {state['p2']}"
+            bench.log.info(f"{label}: fence {fence_seq} started in cycle {state['start']}, fill of {vpn:#x} "
+                           f"in P2 in cycle {state['p2']}")
+
+            # Look the page up after done, which must walk and get the new translation
+            answer, hit, walked = await lookup(bench, ctx, vpn)
+            expect = state["page"].fill_fields(vpn)["ppn"]
+            assert walked and not hit, f"{label}: {vpn:#x} was answered from the L2 after the fence was done"
+            assert answer["kind"] == KIND_ENTRY and answer["ppn"] == expect, \
+                f"{label}: {vpn:#x} answered {answer}, not the new translation {expect:#x}"
+
+            # Empty the context for the next round
+            bench.unmap(state["page"])
+            if ctx.fields["virt"]:
+                bench.send_fence(virt=1, vmid=ctx.fields["vmid"], type=1)
+            else:
+                bench.send_fence()
+            await bench.drain()
+            round_index += 1
+    bench.finish("fence start around fill P2")
 
 
 def test_slice_pipeline():
