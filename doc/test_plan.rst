@@ -4011,6 +4011,62 @@ the same build and seed.
        slice 0, with a fill stamped 12 installed after covering fence 13
        started.
 
+The sequencer, walk-cache, L2 stamp and L2 removal twins were run against
+the deliberate test bugs below in the same way. Each bug is one line changed
+on a copy of the tree and never in the design, and was run with
+``dv/top/test_top_fences.py`` on the reduced build at seed 1. Except for the
+first run of the sequencer bug and the run of the walk-cache bug with this
+file, the copy's testbench also raised the simulator's error limit to 20
+(``+verilator+error+limit+20``), so every checker that fails before the
+limit is named and not only the first. With the limit raised, a failed
+assertion does not stop the case, so a case can still report a pass while
+the file fails on the assertion errors.
+
+.. list-table:: Sequencer, walk-cache and L2 twins against deliberate test bugs
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Change on the copy
+     - Test
+     - Result
+   * - In ``bsw_l2_fence``, the acknowledgment flop takes the start and not
+       the finish (``fence_ack_q <= fence_finish;`` becomes
+       ``fence_ack_q <= fence_start;``), so every fence is acknowledged in
+       the cycle after its start
+     - ``dv/top/test_top_fences.py``
+     - FenceSweepAcrossWalk stops at 2,014 ns on ``a_ack_after_finish`` of
+       ``bsw_l2_sva``. Run again with the raised limit, it shows
+       ``a_twin_seq_finished_count`` failing in the same cycle in both slices
+       (finished count 0 after 0 acknowledgments).
+   * - In ``bsw_pwc_node``, the second cycle of a lookup no longer masks its
+       hits with the valid flags (``hit_live = lookup_hit_s1 & pwc_valid;``
+       becomes ``hit_live = lookup_hit_s1;``), so a lookup made in a fence's
+       start cycle can hit an entry that the fence removed
+     - ``dv/top/test_top_fences.py``
+     - All six cases pass and no checker fails. This row does not show
+       ``a_twin_pwc_vs_no_hit`` biting. Whether the file never makes a
+       lookup in a start cycle that matches a covered entry, or the twin
+       misses it, was not determined.
+   * - In ``bsw_l2``, every answer other than a RETRY takes the started
+       count as its stamp (``(rsp_kind == RSP_RETRY) ? p3_started :
+       p3_stamp`` becomes ``(rsp_kind == RSP_RETRY) ? p3_started :
+       p3_started``)
+     - ``dv/top/test_top_fences.py``
+     - The first five cases pass. EveryFenceForm fails at 82,414 ns, during
+       form 2, on ``a_twin_l2_answer_finished`` in slice 0 (answer stamped 3,
+       finished count 2), and eight more times up to 155,254 ns. No other
+       checker fails, and the scoreboard does not fail any case.
+   * - In ``bsw_l2_sa``, the flash clear ignores the all-VMID flag of a
+       fence (``!ent_virt[e] || f_all_vmid || (ent_vhash[e*H+:H] ==
+       f_vhash)`` becomes ``!ent_virt[e] || (ent_vhash[e*H+:H] ==
+       f_vhash)``), so HFENCE.GVMA with rs2 x0 leaves V 1 entries of other
+       VMIDs in the bank
+     - ``dv/top/test_top_fences.py``
+     - The first five cases pass. EveryFenceForm fails at 120,038 ns, after
+       form 17, on ``a_twin_l2_bank_removed`` in slice 1. One cycle later
+       ``a_sa_fenced`` of ``bsw_l2_sva`` also fails, on four bank entries
+       still valid after fence 27. The scoreboard had reported no mismatch
+       when the case stopped.
 Results
 ~~~~~~~
 
