@@ -4067,6 +4067,7 @@ the file fails on the assertion errors.
        ``a_sa_fenced`` of ``bsw_l2_sva`` also fails, on four bank entries
        still valid after fence 27. The scoreboard had reported no mismatch
        when the case stopped.
+
 Results
 ~~~~~~~
 
