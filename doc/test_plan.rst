@@ -4047,6 +4047,10 @@ the file fails on the assertion errors.
        ``a_twin_pwc_vs_no_hit`` biting. Whether the file never makes a
        lookup in a start cycle that matches a covered entry, or the twin
        misses it, was not determined.
+   * - The same change
+     - ``dv/top/test_top_taint.py``
+     - FenceStartAtPointerCheck passes (3,250 ns) and no checker fails, with
+       the raised limit.
    * - In ``bsw_l2``, every answer other than a RETRY takes the started
        count as its stamp (``(rsp_kind == RSP_RETRY) ? p3_started :
        p3_stamp`` becomes ``(rsp_kind == RSP_RETRY) ? p3_started :
