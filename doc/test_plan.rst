@@ -4051,6 +4051,10 @@ the file fails on the assertion errors.
      - ``dv/top/test_top_taint.py``
      - FenceStartAtPointerCheck passes (3,250 ns) and no checker fails, with
        the raised limit.
+   * - The same change
+     - ``dv/top/test_top_reuse.py``
+     - All four cases pass and no checker fails, with the raised limit. The
+       walk-cache bug is not caught by any of the three files.
    * - In ``bsw_l2``, every answer other than a RETRY takes the started
        count as its stamp (``(rsp_kind == RSP_RETRY) ? p3_started :
        p3_stamp`` becomes ``(rsp_kind == RSP_RETRY) ? p3_started :
