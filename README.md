@@ -473,6 +473,7 @@ with 4 threads (4.3 GB peak).
 | Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (23,372 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,565 cycles after the release. A third case holds misses 64 fences in the network itself. |
 | Removing the aged report of the L2 response queue's head is caught by no test | The L1 slot of every queued answer reports its own count until the answer arrives, and a queued answer's stamp is never older than its miss's number, so the head's report only backs up the slot's. A planted fault that dropped it passed `dv/top/test_top_age.py`. The answers behind the head are not a reporting place in the interface specification, and their checker uses the general window (less than 96 fences behind, at most 8 ahead). |
 | The top-level fence tests miss one planted fault of the L2's rule 2 | With `p3_covered` made to ignore a fence start in the fill's P2 cycle, on a copy of the RTL, `dv/top/test_top_fences.py` passed. The slice case `test_fence_start_around_fill_p2` in `dv/unit/slice/test_slice_pipeline.py` catches it (`a_sa_fenced`, and the scoreboard with the checkers off), in four of its five fence forms; its by-address 4 KiB form cannot see it. `a_twin_l2_rule2` fired when bound to the slice testbench on that copy, but the slice testbench does not bind it. |
+| The walk caches' no-hit twin has not been seen to fire | A deliberate test bug on a copy of the RTL that lets a walk-cache lookup in a fence's start cycle hit a removed entry (`hit_live` without `pwc_valid` in `bsw_pwc_node.v`) passed `dv/top/test_top_fences.py`, `test_top_taint.py` and `test_top_reuse.py`. Whether these tests never make such a lookup in a start cycle, or `a_twin_pwc_*_no_hit` misses it, was not found out. The sequencer, L2 stamp and L2 removal twins each caught their deliberate test bug. |
 | Rule 3 for V=0 lookups against another VMID has no slice case | `AsidReuseOtherVmid` in `dv/top/test_top_fences.py` checks V=0 requests against V=0 fences of another VMID end to end, and fails with rule 3 removed from a copy of the RTL. The L1 and `bsw_shoot` send VMID 0 in every V=0 miss and fence, so a slice that compared the VMID for V=0 lookups would also pass it. The slice cases cover this for fills only. |
 | Few direct checks of the broad guest fences | Only `GvmaRemovesGuestEntries` in `dv/top/test_top_hyper.py` and `GvmaCoversVsPointer` in `dv/top/test_top_review.py` fence VS-stage changes with HFENCE.GVMA alone, and the rule that faults are never cached is checked only by directed cases. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` on the exact model (seeds 2 to 11 of `traffic`, `fences`, `spaces`, `modes`, `ad` and `corners`, and seeds 2 to 7 of `hyper`, `reuse` and `age`, each from its own initial state and from `BSW_VERILATOR_SEED=1`, 156 runs on the reduced build) passed every run once the check of landed AtomicCompares also accepted updates from PTE versions between a request's acceptance and the update. No design fault was found. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py`, seed 7, 4,006 at seed 1), far inside the answer bound. The miss tracer (`BSW_MISS_TRACE=1`, see the test plan) breaks it down into waits for an L1 miss slot (384 cycles), the network while the park buffer was full (870), the park buffer (1,043), the MSHR for one of the two walk engines (1,462), six memory reads (396) and the walk itself, after a first walk was abandoned by a by-address HFENCE.GVMA of its VMID, which the interface allows. Every wait is queueing for the two walk engines of a reduced slice or memory latency. |
