@@ -212,7 +212,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 37 tasks, every one k-induction or pdr except the bounded `l1 bound`, `l2_sa match` and `top ci` and the two cover tasks of the shootdown unit. Single match: the L1 array, the L2 CAM and the walk caches alone and together on the formal top with their port rules, and the L2 banks on one watched row per bank (`l2_sa row`). Exactly once and the fence invariant: unit proofs of the L1 (7 tasks), the network (4), the shootdown unit (3 proofs and 2 cover tasks), the slice exactly-once tasks (5, whole slice included) and the slice fence tasks (6), joined through the L1, slice, fence, count and memory contracts (see the test plan, Composition of the invariants, and the known issues for the open steps). Every proved property but the induction lemmas also runs as a concurrent SVA twin in every top-level simulation except the reset smoke test, and the slice fence twins watch every fence, entry and engine | `make formal` |
-| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: every net routed, no DRC violation, setup -55.0 ps at the slow corner, hold +7.9 ps at the fast corner. `bsw_walk`: every net routed, no DRC violation, setup -6.8 ps at the slow corner, hold +3.9 ps at the fast corner. The other units have no finished run (see Layout and known issues) | `make pnr`, `make pnr-report` |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: setup +31.2 ps (slow corner), hold +6.4 ps (fast corner), every net routed, no DRC violation. `bsw_walk`, on the RTL before its fence-event registers: every net routed, no DRC violation, setup -6.8 ps at the slow corner, hold +3.9 ps at the fast corner. The other units have no finished run (see Layout and known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured with OpenSTA on the synthesized netlists, setup at the slow corner
@@ -400,9 +400,17 @@ machine's 23 GB and the detailed route of `bsw_l1` was killed. After that the
 detailed routes ran one at a time. `bsw_mshr` finished in 1 h 53 min, with
 every net routed and no DRC violation, and missed setup at the slow corner.
 `bsw_walk` then finished alone, also with every net routed and no DRC
-violation, and missed setup at the slow corner. `bsw_net`, `bsw_pwc` and the whole `bsw_l2` were not started in the third
-run, so their rows keep the best figures of the second run, the last stage it
-reached and the worst setup slack at the slow corner from that stage's report
+violation, and missed setup at the slow corner.
+
+The fourth run started from the RTL of commit 88bfbbc, which has the boundary
+registers of the MSHR and the walk unit, on a machine kept for layout with
+only unit tests beside it. Two flows ran at a time with four threads each,
+and the detailed routes one at a time. `bsw_mshr` finished in 2 h 38 min
+(13.2 GB peak) and met every figure. `bsw_walk`, `bsw_net` and `bsw_pwc`
+reached global route, and their detailed routes could not be started in the
+time left. `bsw_l1` was stopped in placement, and the whole `bsw_l2` was not
+started. The rows of unfinished units give the last stage reached and the
+worst setup slack at the slow corner from that stage's report
 (`4_cts_final.rpt`, `5_global_route.rpt` or `3_detailed_place.rpt`).
 
 | Unit (`SYN_PARAMS`) | Cells | Area (µm²) | Routed nets | DRC | Setup, slow (ps) | Hold, slow (ps) | Setup, fast (ps) | Hold, fast (ps) | Result |
@@ -410,16 +418,16 @@ reached and the worst setup slack at the slow corner from that stage's report
 | `bsw_regs` | 6,919 | 911 | 6,956 of 6,956 | 0 | +278.9 | +74.7 | +749.7 | +5.8 | met |
 | `bsw_mem` | 10,900 | 1,427 | 11,329 of 11,329 | 0 | +51.8 | +74.8 | +360.6 | +7.2 | met |
 | `bsw_shoot` | 25,285 | 3,366 | 25,598 of 25,598 | 0 | +25.1 | +73.7 | +642.3 | +6.6 | met |
-| `bsw_mshr` | 36,047 | 4,660 | 35,992 of 35,992 | 0 | -55.0 | +62.5 | +231.8 | +7.9 | missed setup, RTL before the held-result mark |
+| `bsw_mshr` | 35,224 | 4,794 | 35,085 of 35,085 | 0 | +31.2 | +64.5 | +374.9 | +6.4 | met |
 | `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | detailed route killed by the memory limit |
-| `bsw_walk` | 43,004 | 5,668 | 42,933 of 42,933 | 0 | -6.8 | +70.8 | +334.1 | +3.9 | missed setup, RTL with the output register |
-| `bsw_net` (`NUM_L1 8`) | 30,729 | | | | +0.02 after CTS | | | | stopped in global route |
-| `bsw_pwc` (`PWC_ENTRIES 16`) | 34,691 | | | | +0.01 after CTS | | | | stopped in global route |
+| `bsw_walk` | 43,004 | 5,668 | 42,933 of 42,933 | 0 | -6.8 | +70.8 | +334.1 | +3.9 | missed setup in the third run, RTL before the fence-event registers. The fourth run, on the current RTL, reached +8.8 after global route |
+| `bsw_net` (`NUM_L1 8`) | 30,729 | | | | -51.2 after global route | | | | stopped after global route |
+| `bsw_pwc` (`PWC_ENTRIES 16`) | 34,691 | | | | +1.4 after global route | | | | stopped after global route |
 | `bsw_l2_sa` (`L2_WAYS 2`) | 33,627 | | | | -305.7 after placement | | | | stopped in clock tree synthesis |
 
-The failing path of `bsw_mshr` after detailed route runs from the lookup
+In the third run, the failing path of `bsw_mshr` after detailed route ran from the lookup
 message input (`mshr_look_msg`) through the page compare of the miss
-registers to the `p3_match` register. It has eight levels of logic and four
+registers to the `p3_match` register. It had eight levels of logic and four
 hold buffers of about 540 ps in all, two at the input and two inside the
 compare. Hold repair pads every input that reaches a flop by about 150 ps,
 because the external delay is taken from the ideal clock edge while the
@@ -433,8 +441,13 @@ the input `sf_msg` through an engine's cover compare into its taint flop,
 with hold buffers on it as well. Both units have since had their RTL fix
 (the MSHR lookup, fence events and fill output registered at the MSHR's
 boundary, the fence events registered at the walk unit's, see the design
-document, Timing at the unit boundaries), and their second run on that RTL
-has not been made. In `bsw_shoot`
+document, Timing at the unit boundaries). On that RTL `bsw_mshr` met in the
+fourth run, and the detailed route of `bsw_walk` has not been made. The worst
+path of `bsw_net` after global route in the fourth run runs from the fill
+message input `sl_fill_msg` through the decode of the fill's L1 index into a
+fill message register, with about 680 ps of hold buffers on it, three at the
+input and three near the register. In the slice the input comes from the
+fill register of the L2. In `bsw_shoot`
 the path from `fence_valid` into a hart's fence queue had -15.0 ps after
 global route and was repaired in detailed route. In `bsw_l2_sa` the worst path
 after placement runs from the P2 VPN input through the tag compare to the
@@ -457,13 +470,13 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem` and `bsw_shoot` pass. `bsw_mshr` and `bsw_walk` missed setup in their third runs, and their RTL has since been given the one fix that each is allowed (boundary registers, see the row below) but has not been laid out again. `bsw_l1`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run. The joined full-size netlist was not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot` and `bsw_mshr` pass. `bsw_walk` missed setup in its third run, and its RTL has since had the one fix it is allowed (the fence-event registers), on which its fourth run reached +8.8 ps after global route without a detailed route. `bsw_l1`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 cells holds about 12 GB, so only one can run at a time on a 23 GB machine, and each takes over an hour and a half. In the third run, two side by side ran out of memory and the detailed route of `bsw_l1` (`ENTRIES 16`) was killed (+1.4 ps after global route). `bsw_mshr` finished and missed setup. `bsw_walk` finished on the RTL with its output register and missed setup by 6.8 ps. `bsw_net` (`NUM_L1 8`, +0.02 ps after clock tree synthesis), `bsw_pwc` (`PWC_ENTRIES 16`, +0.01 ps after clock tree synthesis) and the whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` were not started in the third run. The bank array `bsw_l2_sa` reached -305.7 ps after placement in the second run. |
-| Failing paths in layout | `bsw_mshr` missed setup by 55.0 ps after detailed route at the slow corner, and `bsw_walk` by 6.8 ps, on paths from inputs padded with hold buffers. A timing run of the routed `bsw_mshr` netlist found 83 failing endpoints (-1,290.8 ps in all). The RTL now registers the MSHR lookup, the slice fence events of the MSHR and the walk unit, the walk request select and the MSHR's fill output to the L2, so the lookup compare, the abandon compare, the miss write enables, `sf_msg` to `eng_taint`, `sf_finish_valid` to `mem_req_abandon` and `walk_rsp_msg` to `mshr_fill_miss` start or end at flops. `bsw_walk` has no path from an input to an output, and `bsw_mshr` only `mshr_fill_ready` to `walk_rsp_ready` (one level, +591.7 ps after synthesis). `mshr_alloc_valid` to `ent_state` (-7.2 ps after the last route) remains. None of this is laid out yet, so whether the next runs meet is not known. |
+| Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot` and `bsw_mshr` only on the current RTL | The detailed route of a unit of about 35,000 cells holds about 12 GB and takes about an hour and a half, so only one can run at a time on a 23 GB machine. In the fourth run `bsw_mshr` met. `bsw_walk` (+8.8 ps), `bsw_net` (`NUM_L1 8`, -51.2 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route, `bsw_l1` (`ENTRIES 16`, +1.4 ps after global route in the third run) was stopped in placement, and the whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` (about 64,000 cells, up to 18 GB, to be run alone) was not started. `bsw_walk` finished in the third run on earlier RTL and missed setup by 6.8 ps. The bank array `bsw_l2_sa` reached -305.7 ps after placement in the second run. |
+| Failing paths in layout | `bsw_walk` missed setup by 6.8 ps after detailed route in its third run, on a path from the input `sf_msg` through an engine's cover compare into its taint flop, padded with hold buffers. The walk unit now registers the slice fence events at its boundary, so that path starts at a flop, and `bsw_walk` has no path from an input to an output. That RTL reached +8.8 ps after global route and has not been routed in detail. `bsw_net` reached -51.2 ps after global route (-1,520 ps in all) on paths from `sl_fill_msg` into the fill message registers, with about 680 ps of hold buffers on the worst one; hold repair pads every input that reaches a flop, because the external delay is taken from the ideal clock edge while the flops see the clock tree's insertion delay. Its detailed route has not been made, so whether it misses is not known. |
 | `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
 | The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
-| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the last route. In `bsw_walk` (28,789 cells), `eng_state` to `pwc_glookup_key` had +8.0 ps after the last route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone before these changes, and the slice was not synthesized again after them. |
+| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. In `bsw_walk` (28,789 cells), `eng_state` to `pwc_glookup_key` had +8.0 ps after the last route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone before these changes, and the slice was not synthesized again after them. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks the entry of a result waiting in the walk unit's output register one cycle after any fence of its V, VMID and ASID finishes, whatever the fence's address, so a later miss to that page walks again even when the fence named another page. A walk still running in an engine when a covering by-address fence finishes is abandoned but not marked, so a miss stamped with that fence can join it and be retried, which the interface allows. Each costs only a walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
