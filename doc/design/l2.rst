@@ -737,8 +737,8 @@ the path continued through the fence cover compare of a walk engine and
 now judges a finish from a registered copy of ``sf_msg``, so that part of the
 path ends at a flop in the walk unit.
 
-Of the slice's units, the MSHR has been laid out alone, on the RTL before the
-held-result mark. Every net was routed without a DRC violation, and setup
+The MSHR was first laid out alone on the RTL before the held-result mark.
+Every net was routed without a DRC violation, and setup
 missed by 55.0 ps at the slow corner on the path from ``mshr_look_msg``
 through the page compare into ``p3_match`` (see the README). The flow reports
 only the worst path, so the routed netlist of that run was timed again with
@@ -785,6 +785,11 @@ rest.
 After synthesis of the RTL with the fill register, the miss select ends at
 ``fill_miss_q`` with +503.5 ps, and no path runs from ``walk_rsp_*`` to an
 output (see "Timing at the unit boundaries" for the paths that remain).
+
+The MSHR was laid out again on the RTL with these registers (commit 88bfbbc,
+``make pnr SYN_TOP=bsw_mshr``). Every net was routed without a DRC violation,
+and setup met with +31.2 ps at the slow corner and hold with +6.4 ps at the
+fast corner, as ``make pnr-report`` printed.
 
 The hold figure is for information only. The worst hold failure is smaller
 than the 50 ps clock uncertainty, which is charged to hold checks too, and hold
