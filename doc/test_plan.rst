@@ -1782,14 +1782,10 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last ``.ci/run``, recorded in commit d180e1d, ran on an 8-core machine
-with ``BSW_JOBS=8`` and nothing else running. It passed every target in
-2,098 s, with 207 tests passed and 4 expected failures (the known QEMU
-deviations). The tree has grown since then. ``make test`` now collects 214
-items (``dv/top/test_top_taint.py`` and two scoreboard cases were added),
-``make formal`` runs 37 tasks, and the boundary registers of ``bsw_walk``
-and ``bsw_mshr`` and the MSHR's fill register came after that run, so none
-of its figures covers the current tree. An earlier run
+The last ``.ci/run`` ran on commit 0b081ad, on an 8-core machine with
+``BSW_JOBS=8`` and nothing else running. It passed every target in 2,616 s,
+with 210 tests passed and 4 expected failures (the known QEMU deviations).
+Later commits change only documents. An earlier run
 with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
 4,878 s on a tree with 177 tests.
 
@@ -1801,23 +1797,23 @@ with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
      - Time (8 cores, 8 jobs)
      - Note
    * - ``lint``
-     - 117 s
+     - 110 s
      -
    * - ``test``
-     - 984 s
+     - 1,172 s
      - The full-size build and the serial full-size run of
        ``dv/top/test_top_perf.py`` set the length
    * - ``elab``
-     - 137 s
+     - 152 s
      -
    * - ``coverage``
-     - 3 s
+     - 4 s
      -
    * - ``formal``
-     - 118 s
-     - 15 tasks
+     - 294 s
+     - 37 tasks
    * - ``mutants``
-     - 710 s
+     - 881 s
      - 30 rows, 8 at a time
 
 The run misses the half-hour aim. On two cores (``taskset -c 0,1`` with

@@ -67,8 +67,8 @@ configuration is named.
   the L2 within 24 cycles of its answer unless a fence covers it or a fence
   older than the last 8 since its stamp matches its hashed context (see
   known issues, `dv/unit/slice/test_slice_napot.py`).
-  Under steady traffic to NAPOT pages a slice looks up 0.888 misses per cycle
-  against 0.895 on 4 KiB pages, and no NAPOT page is walked again after
+  Under steady traffic to NAPOT pages a slice looks up 0.877 misses per cycle
+  against 0.866 on 4 KiB pages, and no NAPOT page is walked again after
   warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
   configuration, seed 1).
 - VS-stage-only translation with HLV and HLVX, G-stage-only Sv39x4 and
@@ -206,8 +206,8 @@ of up to 16 cycles.
 |---|---|---|---|
 | L1 hit latency | 2 cycles | 2 cycles | `make test` |
 | L1 miss, L2 hit, idle cluster | 12 cycles | 11 cycles | `make test` |
-| Broadcast by-address fence, done after acceptance | 96 cycles | 21 cycles (mean 14.9) | `make test` |
-| Full flush, done after acceptance | 128 cycles | 14 cycles (mean 9.8) | `make test` |
+| Broadcast by-address fence, done after acceptance | 96 cycles | 23 cycles (mean 15.1) | `make test` |
+| Full flush, done after acceptance | 128 cycles | 14 cycles (mean 9.7) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,084 reads for 1,500 misses) | `make test` |
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
@@ -500,4 +500,4 @@ with 4 threads (4.3 GB peak).
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=8` on 8 cores, with nothing else running) passed in 2,098 s: lint 117 s, test 984 s (207 passed, 4 expected failures), elab 137 s, coverage 3 s, formal 118 s, mutants 710 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`) `.ci/run` took 4,338 s (72 minutes) on an older tree, before the stamp age tests, the NAPOT slice cases and the formal tasks on the formal top. The current tree has not been run on two cores, and its time there was not measured. |
+| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=8` on 8 cores, with nothing else running, on commit 0b081ad) passed in 2,616 s: lint 110 s, test 1,172 s (210 passed, 4 expected failures), elab 152 s, coverage 4 s, formal 294 s (37 tasks), mutants 881 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`) `.ci/run` took 4,338 s (72 minutes) on an older tree, before the stamp age tests, the NAPOT slice cases, the formal tasks on the formal top, the unit proofs and the simulation twins. The current tree has not been run on two cores, and its time there was not measured. |
