@@ -55,3 +55,4 @@ rtl/sva/bsw_formal_twin_l2_stamp.sv
 rtl/sva/bsw_formal_twin_l2_fenced.sv
 rtl/sva/bsw_formal_twin_mshr_stamp.sv
 rtl/sva/bsw_formal_twin_bind_fence.sv
+rtl/sva/bsw_formal_twin_bind_l2_fenced.sv

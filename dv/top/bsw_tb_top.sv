@@ -215,6 +215,7 @@ module bsw_tb_top #(
 );
 
   `include "bsw_defs.vh"
+  `include "bsw_l2.vh"
 
   localparam int MAX_SLICES = 4;
 
@@ -547,6 +548,21 @@ module bsw_tb_top #(
       assign obs_walk_rsp_kind[s*2+:2] =
           u_top.g_slice[s].u_slice.walk_rsp_msg[BSW_WRSP_FILL_LSB+BSW_FILL_KIND_LSB+:2];
       assign obs_walk_fence_finish[s] = u_top.g_slice[s].u_slice.u_walk.sf_finish_q;
+    end
+  endgenerate
+
+  // Fill in P2 of each slice's L2 and its page, read by the fence timing test to count the fence
+  // starts that meet a fill in that cycle. The count only shows that the case reached the cycle.
+  wire [NUM_SLICES-1:0] obs_fill_p2;
+  wire [NUM_SLICES*BSW_VPN_W-1:0] obs_fill_p2_vpn;
+
+  generate
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_obs_fill
+      assign obs_fill_p2[s] = u_top.g_slice[s].u_slice.u_l2.p2_valid &&
+          (u_top.g_slice[s].u_slice.u_l2.p2_op == BSW_L2_OP_FILL ||
+           u_top.g_slice[s].u_slice.u_l2.p2_op == BSW_L2_OP_INSTALL ||
+           u_top.g_slice[s].u_slice.u_l2.p2_op == BSW_L2_OP_CAMFILL);
+      assign obs_fill_p2_vpn[s*BSW_VPN_W+:BSW_VPN_W] = u_top.g_slice[s].u_slice.u_l2.p2_vpn;
     end
   endgenerate
 

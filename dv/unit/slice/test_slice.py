@@ -1442,9 +1442,11 @@ def run_slice_unit(test_module, run_name, testcase=None):
     sources += [REPO / "rtl" / "chk" / "bsw_chk.v"]
     sources += sorted((REPO / "rtl" / "common").glob("*.v"))
 
-    # Fail rather than run without the checkers, which hold the single-match, answer and contract checks
+    # Fail rather than run without the checkers, which hold the single-match, answer, contract and
+    # fence removal checks
     sva = [REPO / "rtl" / "sva" / name for name in ("bsw_l2_sva.sv", "bsw_mshr_sva.sv", "bsw_bind_l2.sv",
-                                                    "bsw_contract_slice.sv")]
+                                                    "bsw_contract_slice.sv", "bsw_formal_twin_l2_fenced.sv",
+                                                    "bsw_formal_twin_bind_l2_fenced.sv")]
     sva.append(HERE / "bsw_slice_unit_bind.sv")
     missing = [path.name for path in sva if not path.exists()]
     assert not missing, f"slice checkers missing: {missing}"
