@@ -463,6 +463,21 @@ Test files
        fails unless one return met its start in the same cycle, and every
        answer after done and a read of both pages on every port after done
        must give the new pages (see `Start judgement of the walk engines`_)
+   * - ``dv/top/test_top_fence_timing.py``
+     - An SFENCE.VMA of hart 0 whose start at the home slice meets the L2
+       fill of a miss of hart 1 to the same page. The miss's leaf read is
+       held while the leaf is rewritten to a new page, so the walk result
+       carries the old PTE. A calibration round with a fence of another ASID
+       measures the fence's start and the fill's P2 cycle, and the start is
+       then placed from two cycles before the fill's P2 cycle to two after
+       it, in each slice, for a fence by ASID over a 4 KiB page and by
+       address over a 2 MiB and a 4 KiB page (``FenceStartAcrossFill``). The
+       cycles are counted from ``obs_fence_start``, ``obs_fill_p2`` and
+       ``obs_fill_p2_vpn`` of the testbench wrapper, and the case fails
+       unless some start met the fill of its page in the fill's P2 cycle.
+       The miss, when it is answered after done, and a read on every port
+       after done must match the reference model's new translation (see
+       `Fence start across the L2 fill`_)
    * - ``dv/top/test_top_twin.py``
      - Marked leaves for the cluster fence twin. For every local fence form a
        page is mapped into the marked region, read on both L1s of hart 0,
@@ -668,7 +683,7 @@ each case, except that ``test_top_ad`` runs every case of its file but
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 214 pytest items.
+parametrized. ``make test`` collects 215 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -706,7 +721,8 @@ parametrized. ``make test`` collects 214 pytest items.
        ``test_range_hash_collision``
    * - ``dv/unit/slice/test_slice_pipeline.py``
      - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
-       ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``
+       ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``,
+       ``test_fence_start_around_fill_p2``
    * - ``dv/unit/mem/test_mem.py``
      - ``test_random_traffic``, ``test_atomic_orders``,
        ``test_errors_and_denial``, ``test_fence_hold_and_abandon``,
@@ -730,6 +746,8 @@ parametrized. ``make test`` collects 214 pytest items.
    * - ``dv/top/test_top_faults.py``
      - ``PteRuleFaults``, ``GuestPageFaults``, ``AccessFaults``,
        ``NonCanonical``
+   * - ``dv/top/test_top_fence_timing.py``
+     - ``FenceStartAcrossFill``
    * - ``dv/top/test_top_fences.py``
      - ``FenceSweepAcrossWalk``, ``AsidReuseInFlight``,
        ``AsidReuseOtherVmid``, ``VmidReuseInFlight``,
@@ -905,9 +923,13 @@ above.
        one cycle before or after P2 passes. The by-address fence over a
        4 KiB fill passes, because its probe waits for the fill to leave P3
        and then removes the entry. ``a_twin_l2_rule2``, which the slice
-       testbench does not bind, fails in the P2 round of the first form
-       when it is bound on the copy, and stays silent in every round when
-       it is bound on an unchanged copy.
+       testbench did not bind then, failed in the P2 round of the first
+       form when it was bound on the copy, and stayed silent in every round
+       when it was bound on an unchanged copy. The slice testbench now binds
+       it (see `Simulation twins`_), and on a copy of that tree with the
+       same change the case stops at 925 ns on ``a_twin_l2_rule2`` in the P2
+       round of the first form, with a fill stamped 2 installed after
+       covering fence 3 started.
 
 Walk result port tests
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1004,6 +1026,51 @@ after the walk cache has been cleared, and the page next to the walked one
 answers its old translation on every port after done. The case passes on
 the design and on commit 8207dcc, from before the boundary registers, and
 its simulation takes about 2 s on the reduced build.
+
+Fence start across the L2 fill
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A covering fence that starts at a slice in a fill's P2 cycle is seen only by
+the fill's P3 register (rule 2). ``FenceStartAcrossFill`` in
+``dv/top/test_top_fence_timing.py`` places that start at the top level, with
+a fence from hart 0 and a miss from hart 1, and memory that answers every
+read after 8 cycles. At seed 1 on the reduced build, the calibration rounds
+measured the start 3 cycles after the fence is presented and the fill's P2
+cycle 11 cycles after the leaf read is released. Each of the 30 rounds
+started its fence exactly at its target, so six starts met the fill in its
+P2 cycle, one for each form and slice, and the scoreboard checked 165
+responses. The simulation takes about 17 s, besides the build of the reduced
+top that the other top-level files share.
+
+The case was run twice against the deliberate test bug below, applied to a
+copy of the tree and never to the design, on the reduced build at seed 1.
+For the second run the copy's testbench raised the simulator's error limit
+to 20 (``+verilator+error+limit+20``), so that the case ran to its end.
+
+.. list-table:: Fence start across the L2 fill against a deliberate test bug
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Change on the copy
+     - Run
+     - Result
+   * - ``p3_covered`` takes ``p2_covered`` alone, so a fence that starts in
+       the fill's P2 cycle does not count for it
+     - As in CI
+     - The case stops at 1,256 ns on ``a_twin_l2_rule2`` in slice 0, with a
+       fill stamped 3 installed after covering fence 4 started. The log
+       shows the first start that met the fill in its P2 cycle one cycle
+       earlier, at edge 627 in the round by ASID at target 0.
+   * - The same change
+     - Error limit 20
+     - The case fails. It counts all six starts in the fill's P2 cycle, and
+       ``a_twin_l2_rule2`` fails in each of those rounds. In the rounds by
+       ASID and by address over a 2 MiB page, ``a_sa_fenced`` or
+       ``a_cam_fenced`` also fails, and the miss and the four reads after
+       done get the old page, so the scoreboard rejects 20 answers and the
+       case reports each of the four rounds. The rounds by address over a
+       4 KiB page give the new page, because the fence's probe removes the
+       entry once the fill has left P3.
 
 Contracts in the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3800,11 +3867,16 @@ twin of their own yet. The twins written for the proofs are in
 ``rtl/sva/bsw_formal_twins.sv``, ``rtl/sva/bsw_formal_twin_bind_top.sv``,
 ``rtl/sva/bsw_formal_twin_bind_net.sv``,
 ``rtl/sva/bsw_formal_twin_bind_shoot.sv``,
-``rtl/sva/bsw_formal_twin_bind_slice.sv`` and
-``rtl/sva/bsw_formal_twin_bind_fence.sv``, which ``rtl/bsw_sva.f`` lists, so
-they run in every top-level test but the reset smoke test. The unit
-testbenches of the L1 and the slice list their own checkers file by file and
-do not bind the twins.
+``rtl/sva/bsw_formal_twin_bind_slice.sv``,
+``rtl/sva/bsw_formal_twin_bind_fence.sv`` and
+``rtl/sva/bsw_formal_twin_bind_l2_fenced.sv``, which ``rtl/bsw_sva.f`` lists,
+so they run in every top-level test but the reset smoke test. The unit
+testbenches of the L1 and the slice list their own checkers file by file.
+The L1 testbench binds no twin. The slice testbench builds the L2 removal
+twin (``rtl/sva/bsw_formal_twin_l2_fenced.sv``) with the binding file that
+the top-level tests use, so ``a_twin_l2_bank_removed``,
+``a_twin_l2_cam_removed`` and ``a_twin_l2_rule2`` run in every case of
+``dv/unit/slice``. The other slice fence twins are not bound there.
 
 .. list-table::
    :header-rows: 1
@@ -3953,6 +4025,7 @@ network proof (see `Results`_), applied to a copy of ``bsw_net``.
 and with that checker left out, at 674 ns on ``a_twin_net_fill``.
 
 The slice fence twins are bound by ``rtl/sva/bsw_formal_twin_bind_fence.sv``
+and, for the L2 removal twin, ``rtl/sva/bsw_formal_twin_bind_l2_fenced.sv``,
 to every sequencer, walk unit, walk cache, L2 and MSHR of the simulated
 build, at the build's own size. Where a proof watches one fence number chosen as a
 free constant (``walk``, ``pwc``, ``l2fence``), its twin watches every fence
@@ -3996,7 +4069,8 @@ checks in the same runs.
 On the design, ``dv/top/test_top_fences.py`` (6 cases),
 ``dv/top/test_top_walk_result.py`` (3), ``dv/top/test_top_taint.py`` (1)
 and ``dv/top/test_top_reuse.py`` (4) pass with these twins bound, on the
-reduced build at seed 1. The twins were also run against the deliberate test
+reduced build at seed 1, and so does ``dv/top/test_top_fence_timing.py`` (1).
+The twins were also run against the deliberate test
 bugs below, each applied to a copy of the tree and never to the design, with
 the same build and seed.
 
@@ -4036,6 +4110,11 @@ the same build and seed.
      - All six cases pass. Whether the file never starts a covering fence in
        a fill's P2 cycle or ``a_twin_l2_rule2`` misses it was not determined,
        so this row does not show that twin biting.
+   * - The same change
+     - ``dv/top/test_top_fence_timing.py``
+     - FenceStartAcrossFill stops at 1,256 ns on ``a_twin_l2_rule2`` in
+       slice 0, with a fill stamped 3 installed after covering fence 4
+       started (see `Fence start across the L2 fill`_).
    * - In ``bsw_l2``, ``p2_covered`` keeps only a fence that starts in the
        fill's P1 cycle, so a fill is never judged against fences started
        before it
