@@ -373,6 +373,14 @@ Test files
        fence's probe one cycle behind, and the one in P2 in the probe's
        finish cycle must answer the old translation with the count before
        the fence.
+   * - ``dv/unit/slice/test_slice_pwc.py``
+     - The whole ``bsw_slice`` in the slice walk testbench, with models of
+       the memory, the PMA/PMP checker, the L1s and the fence broadcast. A
+       walk-cache lookup of a single-stage Sv48 walk, and a G-stage
+       non-leaf lookup of a G-stage-only Sv48x4 walk, meets the start of a
+       covering fence one cycle before, in and one cycle after its cycle,
+       with the deepest cached pointer at each level. See `Walk-cache
+       lookups at a fence start`_.
    * - ``dv/top/test_top_smoke.py``
      - Reset and register smoke test of ``bsw_top`` with the cluster checkers
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
@@ -668,7 +676,7 @@ each case, except that ``test_top_ad`` runs every case of its file but
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 214 pytest items.
+parametrized. ``make test`` collects 215 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -707,6 +715,9 @@ parametrized. ``make test`` collects 214 pytest items.
    * - ``dv/unit/slice/test_slice_pipeline.py``
      - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
        ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``
+   * - ``dv/unit/slice/test_slice_pwc.py``
+     - ``test_vs_lookup_meets_fence_start``,
+       ``test_gnode_lookup_meets_fence_start``
    * - ``dv/unit/mem/test_mem.py``
      - ``test_random_traffic``, ``test_atomic_orders``,
        ``test_errors_and_denial``, ``test_fence_hold_and_abandon``,
@@ -1005,6 +1016,92 @@ answers its old translation on every port after done. The case passes on
 the design and on commit 8207dcc, from before the boundary registers, and
 its simulation takes about 2 s on the reduced build.
 
+Walk-cache lookups at a fence start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/slice/test_slice_pwc.py`` runs the whole ``bsw_slice`` in the slice
+walk testbench (``dv/unit/slice/bsw_slice_walk_tb.v``) with two walk engines,
+a 16-row L2 and eight entries in each walk cache. The testbench stands in for
+the memory, which answers every read with one beat six cycles after its
+address, for the PMA/PMP checker, which allows every check in the next
+cycle, and for the L1s and the shootdown unit. It writes four-level page
+tables into its own memory image and computes from them the PTE addresses
+that each walk must read. Every leaf has A and D set, so an AtomicCompare
+fails the case. The L2, MSHR, walk, walk-cache and memory port checkers, the
+network and memory contracts and the six slice fence twins are bound.
+
+Each case runs nine rounds, each under a new ASID
+(``test_vs_lookup_meets_fence_start``, single-stage Sv48 walks and SFENCE.VMA
+by ASID) or a new VMID (``test_gnode_lookup_meets_fence_start``,
+G-stage-only Sv48x4 walks and HFENCE.GVMA by VMID). A round walks one page
+and expects all four reads. It then walks a second page that shares the table
+of one level with the first and expects the walk to start at that table, which
+shows that the pointer is cached. The root entry of a third page, which shares
+that table too, is then pointed at a new subtree, and the third page's miss is
+sent with a covering fence timed to start one cycle before its walk-cache
+lookup, in the lookup cycle, or one cycle after it. The rounds cover the
+deepest cached pointer at level 2 (from the root entry), level 1 and level 0.
+The lookup cycle is taken from ``pwc_lookup_valid`` or ``pwc_glookup_valid``
+at the walk-cache port and the start from ``sf_start_valid`` and the number on
+``sf_msg``, and the round fails unless they are exactly that far apart.
+
+A lookup made in the start cycle or later must miss every entry that the
+fence removes, so every PTE address that the walk presents at the PMA/PMP
+port or on AR after its lookup must follow the new tables from the root. Only
+a lookup made one cycle before the start may also take the cached table. The
+answer must be a RETRY or the new translation, or the old one after a lookup
+before the start. After done, a walk of the page must read all four levels of
+the new subtree and answer the new translation.
+
+Every fence that removes walk-cache entries is a flash fence, so it finishes
+two cycles after its start. The walk of the third page is covered by it and
+is abandoned in the cycle after the finish. A walk whose lookup is in the
+start cycle presents its first PTE request in that cycle, and the request is
+taken as an orphan, checked at the PMA/PMP port and never issued on AXI. That
+check is the only sign at the ports of the table the lookup chose, so a
+start-cycle round fails if no check follows the lookup. A lookup one cycle
+after the start leaves the walk no time for a request, and one cycle before
+it gives one check at the cached table. On the design every round was
+answered with a RETRY, and the start-cycle rounds were checked at the root
+entry. Each case takes about 4 s on its build.
+
+The cases were run against the deliberate test bug below, applied to copies
+of the tree and never to the product.
+
+.. list-table:: Walk-cache lookups at a fence start against a deliberate test bug
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Change on the copy
+     - Checkers
+     - Result
+   * - ``hit_live`` in ``bsw_pwc_node`` leaves out ``pwc_valid``, so the
+       second cycle of a lookup compared in a start cycle still hits the
+       removed entry
+     - As bound in the product
+     - ``a_twin_pwc_vs_no_hit`` fails in the start-cycle round of the level 2
+       pointer, the first one, of ``test_vs_lookup_meets_fence_start`` and
+       stops the simulation. ``a_twin_pwc_gnode_no_hit`` fails in the same
+       round of ``test_gnode_lookup_meets_fence_start`` when it runs alone.
+   * - The same change
+     - ``bsw_formal_twin_pwc_fence`` not bound, and each round's failure
+       logged instead of ending the case
+     - All six start-cycle rounds fail, because the only PTE check of the
+       walk is at the cached table of the removed pointer, not at the root
+       entry. The twelve rounds one cycle before and after the start pass,
+       and no AXI read follows the stale lookup in any round.
+
+The same change had earlier passed ``dv/top/test_top_fences.py``,
+``dv/top/test_top_taint.py`` and ``dv/top/test_top_reuse.py``, where the twin
+is bound as well. The twin's cover terms for the VS-stage and G-stage
+non-leaf arrays are those of the arrays' own fence match, and on the copy
+``hit_live`` differs from the design only for an entry that matched a lookup
+compared in the cycle that removed it. So by this reasoning those top-level
+runs made no lookup in a start cycle that matched an entry the fence removed,
+and the twin did not miss one. Such a lookup would not have failed their
+scoreboards either, because the walk that takes the removed entry is
+abandoned before it issues a read and is answered with a RETRY.
+
 Contracts in the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1036,6 +1133,12 @@ of each broadcast and the last acknowledged fence), never from the design.
      - ``bsw_contract_mem`` by ``dv/unit/mem/bsw_mem_unit_bind.sv``, on
        ``bsw_mem``
      - The AXI subordinate and the PMA/PMP checker (MEM)
+   * - Slice walk (``dv/unit/slice``)
+     - ``bsw_contract_slice`` by ``dv/unit/slice/bsw_slice_walk_bind.sv``,
+       as in the slice pipeline testbench, and ``bsw_contract_mem`` by
+       ``rtl/sva/bsw_bind_contract_mem.sv``, on ``bsw_slice``
+     - The testbench's misses and fence broadcast (NET), and its AXI
+       subordinate and PMA/PMP checker (MEM)
 
 The slice pipeline testbench has no memory port, because it stands in for
 the walk unit at the walk request and result ports, so the memory contract
@@ -1624,9 +1727,8 @@ finds its line by the old text. The drawn line number is used while it still
 holds that text, otherwise the line that now holds it, or the nearest one if
 several do. Rows of the units
 that have their own testbench name a unit test file. Rows of ``bsw_walk``,
-``bsw_pwc``, ``bsw_mem`` and ``bsw_shoot``, which are tested only at the top
-level, name one case of a top-level file as ``file::Case`` and run on the
-reduced top build. The runner also runs every row's test on the unmutated
+``bsw_pwc``, ``bsw_mem`` and ``bsw_shoot`` name one case of a top-level file
+as ``file::Case`` and run on the reduced top build. The runner also runs every row's test on the unmutated
 tree, and a failure there turns a kill into ``baseline-failed``. Set
 ``MUTANT_IDS`` to run only some rows.
 
@@ -3954,7 +4056,8 @@ and with that checker left out, at 674 ns on ``a_twin_net_fill``.
 
 The slice fence twins are bound by ``rtl/sva/bsw_formal_twin_bind_fence.sv``
 to every sequencer, walk unit, walk cache, L2 and MSHR of the simulated
-build, at the build's own size. Where a proof watches one fence number chosen as a
+build, at the build's own size, in the top-level tests and in the slice walk
+testbench. Where a proof watches one fence number chosen as a
 free constant (``walk``, ``pwc``, ``l2fence``), its twin watches every fence
 at once. The walk-cache and L2 twins mark, at each start, every entry that
 the fence covers by the coverage table of the interface specification, read
