@@ -12,8 +12,9 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
 DEFAULT_FILES = ("traffic", "fences", "spaces", "modes", "ad", "corners")
-UNIT_FILES = ("unit/l1/test_l1", "unit/l1/test_chk", "unit/mem/test_mem", "unit/slice/test_slice",
-              "unit/slice/test_slice_napot", "unit/slice/test_slice_pipeline", "unit/slice/test_slice_range")
+UNIT_FILES = ("unit/l1/test_l1", "unit/l1/test_chk", "unit/mem/test_mem", "unit/net/test_net",
+              "unit/slice/test_slice", "unit/slice/test_slice_napot", "unit/slice/test_slice_pipeline",
+              "unit/slice/test_slice_range")
 ERROR_PATTERN = re.compile(r"( ERROR |%Error|Assertion failed|AssertionError)")
 
 
