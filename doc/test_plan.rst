@@ -2,8 +2,8 @@ Test plan
 =========
 
 Bandsaw-TLB is verified in simulation with cocotb and pyuvm on Verilator, at
-two levels. Unit testbenches drive the L1 TLB and the slice pipeline on their
-own, and the top-level testbench drives ``bsw_top`` through every translation
+two levels. Unit testbenches drive the L1 TLB, the miss and fill network and
+the slice pipeline on their own, and the top-level testbench drives ``bsw_top`` through every translation
 port, hart port, AXI port and the APB registers. Every expected value comes
 from the Python reference model in ``dv/model``, which is written from the
 interface specification and is checked by its own tests and against QEMU.
@@ -621,6 +621,17 @@ Test files
        and after issue, ID reuse, eight reads on consecutive cycles, the
        fence hold, and reset in mid-traffic. The slice and memory contract
        is bound to ``bsw_mem``.
+   * - ``dv/unit/net/test_net.py``
+     - ``bsw_net`` against the network model of ``dv/unit/net/net_model.py``,
+       at 16 L1s and 4 slices and at 4 L1s and 2 slices. Reset and the first
+       cycle after it, the home fold of every VPN bit, miss and fill
+       latency, every L1 presenting to one slice at once, a stalled slice,
+       every slice presenting a fill to one L1 at once, random traffic with
+       hot slices, hot L1s and fence streams, outputs that must not move
+       when the inputs change within a cycle, the aged flag on presented and
+       waiting misses, and reset in mid-traffic. The L1, slice and count
+       contracts are bound to every port with both sides asserted, with the
+       network checkers and its stamp age checks. See `Network testbench`_.
    * - ``dv/env/test_memory_rules.py``
      - The memory model's AtomicCompare checks and fence rules, driven pin
        by pin.
@@ -668,7 +679,7 @@ each case, except that ``test_top_ad`` runs every case of its file but
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 214 pytest items.
+parametrized. ``make test`` collects 216 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -711,6 +722,14 @@ parametrized. ``make test`` collects 214 pytest items.
      - ``test_random_traffic``, ``test_atomic_orders``,
        ``test_errors_and_denial``, ``test_fence_hold_and_abandon``,
        ``test_ids_and_throughput``, ``test_reset_mid_traffic``
+   * - ``dv/unit/net/test_net.py``
+     - ``test_reset_first_cycle``, ``test_home_fold``,
+       ``test_miss_latency``, ``test_miss_collision``,
+       ``test_miss_backpressure``, ``test_fill_latency``,
+       ``test_fill_collision``, ``test_random_traffic``,
+       ``test_outputs_from_flops``, ``test_aged_presented``,
+       ``test_aged_waiting``, ``test_reset_mid_traffic``, run by
+       ``test_net_unit_full`` and ``test_net_unit_small``
    * - ``dv/top/test_top_ad.py``
      - ``SingleStageUpdates``, ``NestedUpdates``, ``CompareLost``,
        ``ConcurrentUpdates``, ``ImplicitWriteProtected``,
@@ -1008,8 +1027,8 @@ its simulation takes about 2 s on the reduced build.
 Contracts in the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The L1, slice pipeline and memory port testbenches bind the contract of
-their own boundary with both sides asserted. In a unit testbench the
+The L1, network, slice pipeline and memory port testbenches bind the
+contracts of their own boundaries with both sides asserted. In a unit testbench the
 neighbour is the testbench itself, so the neighbour's side of the contract
 checks the stimulus, and a failure there is a testbench fault. The contracts
 read the fence numbers from the fence port that the testbench drives, and
@@ -1036,6 +1055,12 @@ of each broadcast and the last acknowledged fence), never from the design.
      - ``bsw_contract_mem`` by ``dv/unit/mem/bsw_mem_unit_bind.sv``, on
        ``bsw_mem``
      - The AXI subordinate and the PMA/PMP checker (MEM)
+   * - Network (``dv/unit/net``)
+     - ``bsw_contract_l1`` on every L1 port, ``bsw_contract_slice`` on
+       every slice port and ``bsw_contract_count``, by
+       ``dv/unit/net/bsw_net_unit_bind.sv``
+     - The testbench's misses and fills, its fence broadcast and
+       ``fence_next_seq`` (L1, SLICE, SHOOT)
 
 The slice pipeline testbench has no memory port, because it stands in for
 the walk unit at the walk request and result ports, so the memory contract
@@ -1045,8 +1070,10 @@ cluster of one slice, where every miss is home. The two limits that depend
 on ``NUM_SLICES`` (see `Network proof`_) are therefore checked at their
 one-slice values, one fence looser than on the reduced build. The window
 around the miss's stamp (77 fences behind, four ahead of the last
-broadcast) does not depend on it. The fence and count contracts need the
-shootdown unit and the network and are bound in the top-level tests only.
+broadcast) does not depend on it. The fence contract needs the shootdown unit and a
+fence target and is bound in the top-level tests only. The count contract
+is bound in the top-level tests and in the network testbench, whose fence
+broadcast stands in for the shootdown unit.
 
 Binding the slice contract found two testbench faults, both fixed in the
 testbench.
@@ -1091,6 +1118,177 @@ bound.
        allows
      - The contract passes. The testbench's stamp check rejects the answer,
        and the case fails on its join check.
+
+Network testbench
+~~~~~~~~~~~~~~~~~
+
+``dv/unit/net/test_net.py`` drives ``bsw_net`` through the wrapper
+``dv/unit/net/bsw_net_unit_tb.v`` and stands in for every L1, every slice and
+the fence broadcast. Each L1 stand-in has four miss slots and reuses a slot
+only after its fill has arrived. Each slice stand-in raises ``miss_ready`` at
+random or as a case forces it, and answers each miss it takes with one fill
+after a random delay, with random payload and a count inside the window of
+``p_fill_count``. The fence broadcast numbers fences from 1, drives
+``fence_next_seq`` one past the last, and holds fences while ``miss_aged``
+was high in the current or either of the two cycles before, or while a
+further fence would leave an open miss more than 71 fences behind. The
+seed comes from ``BSW_SEED`` as in the other unit testbenches, the clock of
+the network is held until reset has been asserted, and each case stops
+with an error after 20,000 cycles.
+
+The model in ``dv/unit/net/net_model.py`` is written from the interface
+specification (Answer bound, Sequence-number limit and Reset) and from the
+design document ("Cluster units", Miss and fill network and Stamp age).
+Because each ready is low exactly while its skid register is full, the
+model reads from the ready of the next cycle whether each miss or fill that
+was handed over won its arbiter, and from that knows the contents of every
+skid register, slice buffer and fill register. It then checks these rules
+in every cycle:
+
+* Every miss is taken by the slice of the XOR fold of VPN bits 37 to 9,
+  exactly once and unchanged, and every fill reaches the L1 named by bits 5
+  to 2 of its ID exactly once and unchanged.
+* The misses of one L1 to one slice arrive in handover order, the fills of
+  one slice to one L1 likewise, and a slice is presented the oldest entry of
+  its buffer.
+* A ready falls only in the cycle after a handover that lost, at most one
+  miss enters a slice buffer per cycle and none past two entries, a buffer
+  with room takes one of its candidates, and every L1 with fills waiting
+  takes one of them.
+* No waiting miss or fill loses its round robin twice to the same L1 or
+  slice.
+* A miss that enters an empty buffer is presented to the slice
+  ``MISS_MIN_DELAY`` cycles after its handover, and a miss is taken by its
+  slice within ``NUM_L1 + MISS_WAIT_EXTRA`` cycles while the slice's
+  ``miss_ready`` stays high.
+* A fill that wins its L1's round robin is presented ``FILL_MIN_DELAY``
+  cycles later, and every fill within ``NUM_SLICES + FILL_WAIT_EXTRA``
+  cycles of its handover.
+* ``miss_aged`` in each cycle is the OR, over the misses presented by the
+  L1s, the skid registers and both entries of every slice buffer in the
+  cycle before, of a stamp more than 64 behind ``fence_next_seq`` of that
+  cycle.
+* Every ready and valid output, and ``miss_aged``, is low in reset and in
+  the first cycle after it, and the readies are high in the second cycle.
+
+The latency figures are constants at the top of the model, so that a change
+of the specification changes only them.
+
+.. list-table:: Latency constants of the network model
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Constant
+     - Value
+     - Source
+   * - ``FILL_MIN_DELAY``
+     - 1
+     - The path without waiting in the interface specification (Answer
+       bound, "answer to L1 fill 1"), and the design document's fill
+       register, which the fill reaches one cycle after it is taken
+   * - ``FILL_WAIT_EXTRA``
+     - 0
+     - The interface specification (Answer bound): a fill is presented to
+       its L1 at most ``NUM_SLICES`` cycles after the slice hands it over
+   * - ``MISS_MIN_DELAY``
+     - 1
+     - The path without waiting (Answer bound, "network 1"), and the design
+       document: a miss that wins into a buffer with room reaches the slice
+       one cycle after the L1 presents it
+   * - ``MISS_WAIT_EXTRA``
+     - 1
+     - The interface specification (Answer bound): a miss is taken by its
+       home slice at most ``L + 1`` cycles after the handover while the
+       slice's ``miss_ready`` is high
+
+The directed cases add their own checks. ``test_home_fold`` compares the
+slice of each VPN bit alone, and of random VPNs, with a fold computed bit by
+bit apart from the model. ``test_miss_collision`` requires every L1's miss
+to one ready slice to be taken in ``NUM_L1`` consecutive cycles.
+``test_fill_collision`` requires the worst fill wait to reach
+``NUM_SLICES + FILL_WAIT_EXTRA`` when every slice presents to one L1 at
+once. ``test_outputs_from_flops`` drives random values on every input for
+part of each cycle and requires every output to stay unchanged.
+``test_aged_presented`` presents misses 63, 64, 65 and 71 fences behind the
+last broadcast, and ``test_aged_waiting`` holds misses in the skid registers
+and a slice buffer while fences are broadcast in every cycle until the flag
+rises, then drains them.
+
+The file runs every case at 16 L1s and 4 slices (``test_net_unit_full``)
+and at 4 L1s and 2 slices (``test_net_unit_small``). The L1, slice and count
+contracts are bound with both sides asserted (see `Contracts in the unit
+testbenches`_), together with ``bsw_net_sva``, ``bsw_formal_twin_net`` and
+the network's stamp age checks. Both sizes pass at the default seed. Their
+cases took 47 s and 10 s of simulation with coverage on, on a shared machine
+at low priority.
+
+The model leaves three things open. Whether a full slice buffer that its
+slice empties in the same cycle takes a new miss is not stated, so the
+model accepts either. No stamp ahead of ``fence_next_seq`` is driven,
+because none can reach the network. Sizes with one or eight slices, and L1
+counts other than 4 and 16, are not run.
+
+To show that the testbench finds faults, five deliberate test bugs were
+applied to copies of the tree, one at a time and never to the design. Each
+copy ran the whole file at 4 L1s and 2 slices (``test_net_unit_small``,
+seed 12345, coverage off) twice: as shipped, and with every checker left
+out of the copy's build, so that the model alone judges it. With the
+checkers bound, the first failing assertion stops the simulation, and every
+case after it fails without running.
+
+.. list-table:: Network testbench against deliberate test bugs
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Change on the copy
+     - With the checkers
+     - Model alone
+   * - The home fold leaves out VPN bit 37 (``b < FOLD_BITS - 1``)
+     - ``test_reset_first_cycle`` fails. The model reports slice 0
+       presented miss ID 0x2 while its oldest buffer entry is ID 0x4, and
+       ``p_miss_home`` of ``bsw_contract_slice`` stops the simulation at
+       21 ns.
+     - All 12 cases fail. In ``test_home_fold`` the miss with only bit 37
+       set (VPN 0x2000000000) reaches slice 0 instead of slice 1, which both
+       the model and the case's own fold report.
+   * - A fill that loses its L1's round robin is not kept in the fill skid
+       register, so it is dropped when two slices collide
+     - ``a_fill_count`` of ``bsw_net_sva`` (fills lost or invented) stops
+       the simulation at 59 ns, in ``test_reset_first_cycle``.
+     - ``test_reset_first_cycle``, ``test_fill_collision``,
+       ``test_random_traffic``, ``test_outputs_from_flops`` and
+       ``test_reset_mid_traffic`` fail, each on a fill that won its L1 by
+       the ready of its slice and was not presented a cycle later. The
+       cases without collisions pass.
+   * - A skid register that wins stays full for one more cycle, so its
+       miss is offered twice
+     - ``test_reset_first_cycle`` fails. The model reports ``miss_ready``
+       of L1 2 falling without a handover, and ``p_miss_fresh`` of
+       ``bsw_contract_slice`` stops the simulation at 43 ns.
+     - Eight cases fail, among them ``test_miss_collision``,
+       ``test_miss_backpressure``, ``test_random_traffic`` and
+       ``test_aged_waiting``, on a ready that fell without a handover, a
+       slice presented a miss that is not its oldest entry, or a buffer
+       with room that took no candidate.
+   * - ``miss_ready`` of each L1 is computed from the candidate of the
+       next L1
+     - ``test_reset_first_cycle`` fails on a slice presented a miss that is
+       not its oldest entry, and ``a_miss_count`` of ``bsw_net_sva``
+       (misses lost or invented) stops the simulation at 61 ns.
+     - Eight cases fail, among them ``test_miss_collision``,
+       ``test_random_traffic`` and ``test_outputs_from_flops``, on a slice
+       presented the wrong miss or a ready that fell without a handover.
+   * - A presented miss is aged at 64 behind ``fence_next_seq`` instead of
+       more than 64 (``>=`` for ``>``)
+     - ``test_aged_presented`` fails on the miss 63 fences behind the last
+       broadcast, with ``miss_aged`` 1 where 0 is expected, and
+       ``a_twin_net_aged`` of ``bsw_formal_twin_net`` stops the simulation,
+       so ``test_aged_waiting`` and ``test_reset_mid_traffic`` fail without
+       running.
+     - ``test_aged_presented`` and ``test_aged_waiting`` fail on the same
+       rule. ``test_random_traffic`` passes, because only a miss presented
+       exactly 63 fences behind the last broadcast shows the change, and
+       the skid and buffer compares are untouched.
 
 Cover points
 ------------
@@ -2146,8 +2344,9 @@ so the unit that drives the signals proves its side and its neighbour assumes
 the same text. Each rule is a clocked property of one expression, so the same
 file is the proof obligation in SymbiYosys and a concurrent assertion in
 Verilator. Every top-level test but the reset smoke test binds every
-contract with both sides asserted. The L1, slice and memory port testbenches
-also bind the contract of their own boundary with both sides asserted, so a
+contract with both sides asserted. The L1, network, slice and memory port
+testbenches also bind the contracts of their own boundaries with both sides
+asserted, so a
 case that only a unit testbench reaches is checked against the same text (see
 `Contracts in the unit testbenches`_).
 
@@ -2163,13 +2362,14 @@ case that only a unit testbench reaches is checked against the same text (see
      - L1, NET
      - One L1 and the network: the miss port, the fill port and the fence
        broadcast that the L1 sees
-     - Every top-level test, and both L1s of the L1 testbench
+     - Every top-level test, both L1s of the L1 testbench, and every L1
+       port of the network testbench
    * - ``bsw_contract_slice``
      - NET, SLICE
      - The network and one slice: miss and fill handshakes and the fence
        broadcast
-     - Every top-level test, and the slice pipeline testbench at
-       ``NUM_SLICES`` 1
+     - Every top-level test, every slice port of the network testbench,
+       and the slice pipeline testbench at ``NUM_SLICES`` 1
    * - ``bsw_contract_fence``
      - SHOOT, TARGET
      - The shootdown unit and one fence target (an L1 or a slice), with the
@@ -2179,7 +2379,7 @@ case that only a unit testbench reaches is checked against the same text (see
      - SHOOT, NET
      - The shootdown unit and the network: the fence numbers and the aged
        hold against ``miss_aged``
-     - Every top-level test only
+     - Every top-level test, and the network testbench
    * - ``bsw_contract_mem``
      - SLICE, MEM
      - One slice and its AXI5 and PMA/PMP ports. MEM is the testbench's
