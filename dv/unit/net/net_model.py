@@ -42,7 +42,6 @@ def read_defs(path=DEFS_FILE):
 D = read_defs()
 MISS_W = D["BSW_MISS_W"]
 FILL_W = D["BSW_FILL_W"]
-FMSG_W = D["BSW_FMSG_W"]
 SEQ_W = D["BSW_SEQ_W"]
 SLOT_W = D["BSW_SLOT_W"]
 ID_W = D["BSW_MISS_ID_W"]

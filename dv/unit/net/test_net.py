@@ -335,10 +335,10 @@ class NetBench:
         await Timer(300, unit="ps")
         self.dut.rst_n.value = 0
         await Timer(200, unit="ps")
-        ready = self.outputs()
-        if ready[0] or ready[1] or ready[3] or ready[4] or ready[6]:
-            self.error(f"outputs not low as soon as reset is asserted: readies {ready[0]:#x} {ready[3]:#x}, "
-                       f"valids {ready[1]:#x} {ready[4]:#x}, aged {ready[6]}")
+        held = self.outputs()
+        if held[0] or held[1] or held[3] or held[4] or held[6]:
+            self.error(f"outputs not low as soon as reset is asserted: readies {held[0]:#x} {held[3]:#x}, "
+                       f"valids {held[1]:#x} {held[4]:#x}, aged {held[6]}")
         self.in_reset = True
         self.clear()
         await self.run(cycles)
@@ -373,10 +373,6 @@ class NetBench:
         assert not errors, f"{self.name}: {len(errors)} errors, first: {errors[0]}"
 
 
-def bench_for(dut, seed, name):
-    return NetBench(dut, seed, name)
-
-
 # Helpers for directed cases
 
 def delivered_misses(bench, since):
@@ -394,7 +390,7 @@ def delivered_misses(bench, since):
 @cocotb.test()
 async def test_reset_first_cycle(dut):
     """Readies low in reset and in the first cycle after it, and a miss of that cycle taken in the second."""
-    bench = bench_for(dut, 1, "reset and first cycle")
+    bench = NetBench(dut, 1, "reset and first cycle")
     home = bench.num_slices - 1
     for round_index in range(2):
         if round_index == 0:
@@ -450,7 +446,7 @@ async def watch_homes(bench, cases):
 @cocotb.test()
 async def test_home_fold(dut):
     """Every VPN bit alone and random VPNs reach the slice that an independent fold names."""
-    bench = bench_for(dut, 2, "home fold")
+    bench = NetBench(dut, 2, "home fold")
     await bench.start()
     width = nm.log2(bench.num_slices)
     cases = []
@@ -473,7 +469,7 @@ async def test_home_fold(dut):
 @cocotb.test()
 async def test_miss_latency(dut):
     """Misses of one L1 to an idle, ready slice reach it one cycle after the handover, one per cycle."""
-    bench = bench_for(dut, 4, "miss latency")
+    bench = NetBench(dut, 4, "miss latency")
     await bench.start()
     for port in bench.slices:
         port.latency = (1, 1)
@@ -498,7 +494,7 @@ async def test_miss_latency(dut):
 @cocotb.test()
 async def test_miss_collision(dut):
     """Every L1 presents to one ready slice in one cycle, over many rounds and every slice."""
-    bench = bench_for(dut, 5, "miss collision")
+    bench = NetBench(dut, 5, "miss collision")
     await bench.start()
     for port in bench.slices:
         port.latency = (1, 3)
@@ -528,7 +524,7 @@ async def test_miss_collision(dut):
 @cocotb.test()
 async def test_miss_backpressure(dut):
     """A slice that is not ready fills its buffer and every skid register, then drains in order."""
-    bench = bench_for(dut, 6, "miss backpressure")
+    bench = NetBench(dut, 6, "miss backpressure")
     await bench.start()
     for round_index in range(4):
         home = round_index % bench.num_slices
@@ -553,7 +549,7 @@ async def test_miss_backpressure(dut):
 @cocotb.test()
 async def test_fill_latency(dut):
     """A fill alone reaches its L1 the minimum delay after the handover, for every L1 and slice."""
-    bench = bench_for(dut, 7, "fill latency")
+    bench = NetBench(dut, 7, "fill latency")
     await bench.start()
     for port in bench.slices:
         port.latency = (2, 2)
@@ -572,7 +568,7 @@ async def test_fill_latency(dut):
 @cocotb.test()
 async def test_fill_collision(dut):
     """Several slices present fills for one L1 in one cycle, over random subsets and L1s."""
-    bench = bench_for(dut, 8, "fill collision")
+    bench = NetBench(dut, 8, "fill collision")
     await bench.start()
     for port in bench.slices:
         port.latency = (1, 1)
@@ -639,7 +635,7 @@ async def traffic(bench, cycles, phase_cycles=500):
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random misses, fills, slice readiness and fences, with collisions on hot slices and hot L1s."""
-    bench = bench_for(dut, 9, "random traffic")
+    bench = NetBench(dut, 9, "random traffic")
     await bench.start()
     await traffic(bench, 2000 if bench.num_l1 > 8 else 3000)
     await bench.drain()
@@ -649,7 +645,7 @@ async def test_random_traffic(dut):
 @cocotb.test()
 async def test_outputs_from_flops(dut):
     """Inputs changed within a cycle move no output, under random traffic."""
-    bench = bench_for(dut, 10, "outputs from flops")
+    bench = NetBench(dut, 10, "outputs from flops")
     await bench.start()
     bench.glitch = True
     await traffic(bench, 400, phase_cycles=100)
@@ -660,7 +656,7 @@ async def test_outputs_from_flops(dut):
 @cocotb.test()
 async def test_aged_presented(dut):
     """Misses presented 63, 64 and 65 fences behind the last broadcast, while their slice waits."""
-    bench = bench_for(dut, 11, "aged presented")
+    bench = NetBench(dut, 11, "aged presented")
     await bench.start()
     bench.fence_rate = 1.0
     await bench.run(80)
@@ -687,7 +683,7 @@ async def test_aged_presented(dut):
 async def test_aged_waiting(dut):
     """Misses in skid registers and slice buffers age while fences are broadcast, and the flag
     falls once they leave."""
-    bench = bench_for(dut, 12, "aged waiting")
+    bench = NetBench(dut, 12, "aged waiting")
     await bench.start()
     for round_index in range(3):
         home = round_index % bench.num_slices
@@ -717,7 +713,7 @@ async def test_aged_waiting(dut):
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Reset in mid-traffic drops every miss and fill, and traffic starts again in the first cycle."""
-    bench = bench_for(dut, 13, "reset mid-traffic")
+    bench = NetBench(dut, 13, "reset mid-traffic")
     await bench.start()
     for round_index in range(2):
         await traffic(bench, 250, phase_cycles=125)
