@@ -1218,9 +1218,9 @@ The file runs every case at 16 L1s and 4 slices (``test_net_unit_full``)
 and at 4 L1s and 2 slices (``test_net_unit_small``). The L1, slice and count
 contracts are bound with both sides asserted (see `Contracts in the unit
 testbenches`_), together with ``bsw_net_sva``, ``bsw_formal_twin_net`` and
-the network's stamp age checks. Both sizes pass at the default seed. Their
-cases took 47 s and 10 s of simulation with coverage on, on a shared machine
-at low priority.
+the network's stamp age checks. Both sizes pass at the default seed. In two
+runs with coverage on, on a shared machine at low priority, their cases took
+47 to 52 s and 9 to 10 s of simulation.
 
 The model leaves three things open. Whether a full slice buffer that its
 slice empties in the same cycle takes a new miss is not stated, so the
