@@ -433,7 +433,10 @@ Park order and short-form review
        ``AsidReuseOtherVmid`` in ``dv/top/test_top_fences.py`` checks
        lookups end to end, but the L1 and ``bsw_shoot`` send VMID 0 in every
        V=0 miss and fence, so it also passes with a slice that compares the
-       VMID for V=0. Lookups have no slice case (known issue)
+       VMID for V=0. ``dv/unit/slice/test_slice.py`` test_v0_other_vmid
+       sends V=0 misses and fences with differing nonzero VMID fields and
+       checks lookups, every V=0 fence form, and rule 3 in full and by
+       short forms
    * - 6
      - The room rule did not say whether the parked head needs room in the
        park buffer. Read that way, a full park buffer could never issue its

@@ -325,7 +325,10 @@ Test files
        NAPOT installs, CAM
        superpages, ASID reuse, a fence storm, a full MSHR, the order in which
        two parked misses and a new one take MSHR entries when one entry
-       frees, and reset under traffic. An answer stamped before its miss's
+       frees, reset under traffic, the aged output while a hit waits at the
+       head of the L2 response queue (see `Stamp age checks`_), and V=0
+       misses and fences whose VMID fields differ (see `V=0 messages with
+       another VMID field`_). An answer stamped before its miss's
        number is accepted only from such a join. The network and slice
        contract is bound to the testbench's ports in every slice file.
    * - ``dv/unit/slice/test_slice_napot.py``
@@ -695,7 +698,8 @@ parametrized. ``make test`` collects 214 pytest items.
        ``test_napot_install_bound``, ``test_cam_superpages``,
        ``test_cam_full_overlap``, ``test_asid_reuse``, ``test_fence_storm``,
        ``test_parked_full_mshr``, ``test_park_arrival_order``,
-       ``test_reset_mid_traffic``
+       ``test_reset_mid_traffic``, ``test_aged_response_head``,
+       ``test_v0_other_vmid``
    * - ``dv/unit/slice/test_slice_napot.py``
      - ``test_napot_back_to_back``, ``test_napot_full_queue``,
        ``test_napot_fence_mid_scrub``, ``test_napot_over_l2_4k``,
@@ -985,6 +989,64 @@ None of these changes is in the design.
    * - Old ``bsw_mshr.v`` and old checker
      - The miss stamped with the fence joins the waiting result in the
        first round, and the case fails on its join check
+
+V=0 messages with another VMID field
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A V=0 translation does not depend on ``hgatp``, and the interface
+specification (Forms and coverage) makes every V=0 fence form cover V=0
+translations whatever ``fence_vmid`` holds. The L1s and ``bsw_shoot`` send
+VMID 0 in every V=0 miss and fence, so the top-level tests cannot show a slice
+that compares the field for V=0. The slice ignores the VMID and ALL_VMID
+fields of V=0 misses, fills and fences ("L2 TLB, MSHR and slice fence
+sequencing", sections Fills and Fence sequencing), and the slice model does
+the same. No contract requires the field to be 0.
+
+``test_v0_other_vmid`` in ``dv/unit/slice/test_slice.py`` uses two V=0
+contexts of one ASID, root and SPACE that differ only in the VMID field of
+their misses (0x15 and 0x2A, with VMID hashes 4 and 8). It checks the
+following against the slice model:
+
+* A miss with the second field hits the 4 KiB, 64 KiB and 2 MiB entries
+  that a miss with the first field installed, and walks no page.
+* Each of the four V=0 SFENCE.VMA forms with the second field, sent after
+  the page was remapped, removes the entry filled under the first field. The
+  next miss walks and gets the new translation.
+* A miss with the first field, stamped before a V=0 fence with rs1 x0 and
+  the second field, with or without the ASID, is answered RETRY (rule 3).
+  So is the same fence with the first field. A V=0 by-address fence with
+  the second field and a V=1 fence with rs1 x0 and the first field do not
+  retry it.
+* The two retried rounds with the second field are repeated with nine V=1
+  fences of another VMID after the covering fence, so that the slice judges
+  it by its short form. The miss must again be answered RETRY.
+
+The case was run by hand against the deliberate test bugs below, each applied
+to a copy of the tree and never to the design, at stimulus seed 39.
+
+.. list-table:: V=0 cases against deliberate test bugs
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Change on the copy
+     - Result
+   * - In ``bsw_l2_cover_miss.v``, ``vmid_ok`` compares the VMID for V=0
+       too (the rule 3 check of the L2, which the MSHR's abandonment
+       shares)
+     - The first rule 3 round fails. The miss is answered with an entry
+       where the model expects a retry. No checker fires, and the
+       scoreboard accepts the entry, because the page did not change.
+   * - In ``bsw_l2_sa.v``, ``look_match`` compares the VMID for V=0 too
+     - The first lookup round fails. The 4 KiB miss with the second field
+       misses the L2.
+   * - In ``bsw_l2_fence.v``, the rule 3 check of a lookup by short forms
+       compares the VMID hash for V=0 too
+     - The first short-form round fails. The miss is answered with an entry
+       where the model expects a retry.
+   * - In ``bsw_l2_sa.v``, the flash clear compares the VMID hash for V=0
+       too
+     - ``a_sa_fenced`` fails in the first fence round (an entry still valid
+       after fence 1), and the simulation stops.
 
 Start judgement of the walk engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1416,6 +1478,30 @@ stamp trails the finished count by no more than the 70 fences that the
 interface specification derives for a reporting place, even when the
 queue's own report is missing. Only a wrong stamp can reach the window.
 
+The queue's own report is therefore checked at the slice boundary, by
+``test_aged_response_head`` in ``dv/unit/slice/test_slice.py``. The
+testbench's ``aged`` output is the OR of ``l2_aged`` and ``mshr_aged``, as in
+``bsw_slice`` without the walk unit, which the testbench models. The case
+first moves the count to 200 with fences of an unused ASID, so the head ages
+across the wrap of the sequence numbers. It holds ``fill_ready`` low, sends
+two misses that hit, and opens ``fill_ready`` for exactly one cycle once the
+MSHR shows the answer of a walk that the walker model restamped with eight
+fences. The first hit leaves, the walk answer (stamp 208) takes the output
+register and the second hit (stamp 200) waits at the head of the queue. The
+case checks from its own counts that both hits were looked up, that only the
+first was answered, and that 63 and then 64 fences finished with the head
+still open. Fences of the unused ASID then finish one at a time. The
+expected flag of every cycle comes from the slice model. It is high when an
+answer held in the place in the cycle before is 64 to 127 fences behind the
+finished count of that cycle, and the count takes a fence's number in the
+cycle after ``sf_finish_valid``. So the flag must stay low while the head is
+63 behind, rise two cycles after the finish that makes it 64 behind, and
+fall two cycles after the cycle in which the head's answer is taken. The
+hold, one cycle later, then meets the two cycles of Sequence-number limit in
+the interface specification. At stimulus seed 38 the flag rose in cycle
+1060 after the finish in cycle 1058, and fell in cycle 1103 after the
+answer was taken in cycle 1101.
+
 The ring and network checkers were run by hand against the deliberate test bugs below,
 each applied to a copy of the tree and never to the product. Every run was
 on the reduced build at seed 1.
@@ -1439,7 +1525,12 @@ on the reduced build at seed 1.
    * - In ``bsw_l2_rsp``, ``rsp_aged`` leaves out the head of the queue
      - ``dv/top/test_top_age.py``
      - All three cases pass and no checker fires, as the reasoning above
-       expects. This test bug is not caught.
+       expects. This test bug is not caught there.
+   * - The same change
+     - ``test_aged_response_head`` in ``dv/unit/slice/test_slice.py``
+     - The case fails. The aged output is low from cycle 1060, when the
+       model expects it high, until the head reaches the output register
+       in cycle 1101, 42 cycles in all.
    * - In ``bsw_net``, the tail entry of each slice buffer stores its miss
        with the stamp 100 fences back
      - ``dv/top/test_top_age.py``, AgedMissInNetworkBuffer

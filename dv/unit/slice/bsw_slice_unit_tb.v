@@ -29,7 +29,8 @@ module bsw_slice_unit_tb #(
     output wire                  walk_rsp_ready,
     input  wire [BSW_WRSP_W-1:0] walk_rsp_msg,
     output wire                  cnt_l2_hit,
-    output wire                  cnt_l2_miss
+    output wire                  cnt_l2_miss,
+    output wire                  aged
 );
 
   `include "bsw_defs.vh"
@@ -46,6 +47,8 @@ module bsw_slice_unit_tb #(
   wire                        mshr_rsp_valid;
   wire                        mshr_rsp_ready;
   wire [      BSW_FILL_W-1:0] mshr_rsp_msg;
+  wire                        l2_aged;
+  wire                        mshr_aged;
 
   // Hold the clock of the slice low until reset has been asserted
   // The simulator starts clk from a random value and can take it as a rising edge at time 0, before
@@ -90,7 +93,8 @@ module bsw_slice_unit_tb #(
       .mshr_rsp_ready  (mshr_rsp_ready),
       .mshr_rsp_msg    (mshr_rsp_msg),
       .cnt_l2_hit      (cnt_l2_hit),
-      .cnt_l2_miss     (cnt_l2_miss)
+      .cnt_l2_miss     (cnt_l2_miss),
+      .l2_aged         (l2_aged)
   );
 
   bsw_mshr #(
@@ -118,8 +122,12 @@ module bsw_slice_unit_tb #(
       .walk_rsp_msg    (walk_rsp_msg),
       .sf_finish_valid (sf_finish_valid),
       .sf_msg          (sf_msg),
-      .sf_seq          (sf_seq)
+      .sf_seq          (sf_seq),
+      .mshr_aged       (mshr_aged)
   );
+
+  // Report aged stamps as bsw_slice does, without the walk unit, which the testbench models
+  assign aged = l2_aged || mshr_aged;
 
 endmodule
 

@@ -117,6 +117,9 @@ WALK_WINDOW = 300
 # Fences an L1 judges a fill against in full; it drops a fill stamped further behind its count
 L1_FENCE_HISTORY = 8
 
+# Fences behind its place's count at which a waiting number is aged
+AGE_LIMIT = 64
+
 # Miss fields that must match for a miss to join another's walk
 WALK_KEY = ("vpn", "virt", "s1_mode", "s1_ppn", "asid", "s2_mode", "s2_ppn", "vmid", "s1_adue", "s1_pbmte",
             "s2_adue", "s2_pbmte", "space")
@@ -246,6 +249,18 @@ def fence_may_retry(fence, req):
     if fence["use_asid"] and not fence["gstage"] and not fence["use_addr"] and fence["asid"] != req["asid"]:
         return False
     return True
+
+
+def fence_retries_lookup(fence, req):
+    """Rule 3: an rs1=x0 fence of the miss's V, for V=1 its VMID, and its ASID retries a miss stamped before it.
+    By-address forms never do."""
+    return not fence["use_addr"] and fence_may_retry(fence, req)
+
+
+def stamp_aged(count, stamp):
+    """A number AGE_LIMIT or more fences behind the count is aged, and a number ahead of it never is."""
+    behind = (count - stamp) % SEQ_MOD
+    return AGE_LIMIT <= behind < SEQ_MOD // 2
 
 
 def fence_covers_fill(fence, fill, req):

@@ -1433,6 +1433,263 @@ async def test_reset_mid_traffic(dut):
     fresh.finish("reset mid-traffic")
 
 
+class AgeWatch:
+    """Samples the aged output and every fence finish in each cycle, before the bench drives its inputs. When armed,
+    it opens the answer channel for exactly the first cycle in which the MSHR shows an answer."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.aged = {}
+        self.finishes = []
+        self.armed = False
+        self.pulsed_at = None
+        step = bench.step
+
+        def watched():
+            self.sample()
+            step()
+
+        bench.step = watched
+
+    def sample(self):
+        bench, dut = self.bench, self.bench.dut
+        now = bench.cycle
+        self.aged[now] = value(dut.aged)
+        if value(dut.sf_finish_valid):
+            self.finishes.append((now, FMSG.unpack(value(dut.sf_msg))["seq"]))
+        if self.pulsed_at is not None and now == self.pulsed_at + 1:
+            bench.fill_ready_rate = 0.0
+        if self.armed and self.pulsed_at is None and value(dut.mshr_rsp_valid):
+            self.pulsed_at = now
+            bench.fill_ready_rate = 1.0
+
+    def count(self, cycle):
+        """The slice's finished count in a cycle, which takes a fence's number in the cycle after its finish."""
+        done = [seq for at, seq in self.finishes if at < cycle]
+        return done[-1] if done else 0
+
+    def finish_of(self, seq, since):
+        return next(at for at, number in self.finishes if number == seq and at >= since)
+
+
+async def fences_done(bench, limit=400):
+    for _ in range(limit):
+        if not bench.fences and not bench.unacked:
+            return
+        await bench.cycles(1)
+    raise AssertionError(f"fences {bench.unacked} not acknowledged within {limit} cycles")
+
+
+def answer_of(bench, miss_id, since=0):
+    """Return (cycle, fill) of the first answer to a miss ID taken at or after a cycle, or None."""
+    return next(((now, fill) for now, _, fill in bench.answer_log if fill["id"] == miss_id and now >= since), None)
+
+
+@cocotb.test()
+async def test_aged_response_head(dut):
+    """A hit waits at the head of the L2 response queue, behind a walk answer with a newer stamp in the output
+    register, while fences of an unused ASID finish. The aged output must stay low while the head is 63 fences
+    behind the finished count, rise in the cycle after the head becomes 64 behind, and fall in the cycle after
+    the head's answer has left the output register."""
+    bench = SliceBench(dut, 38)
+    await bench.start()
+    bench.fill_ready_rate = 1.0
+    bench.walker.nocache_rate = 0.0
+    watch = AgeWatch(bench)
+    unused = dict(use_asid=1, asid=7)
+    hot = bench.map_page(CTX_A, 0x720000, SIZE_4K, 0x4100000)
+    slow = bench.map_page(CTX_A, 0x730002, SIZE_4K, 0x4200000)
+
+    # Bring the count close to its wrap, so the head ages across it
+    for _ in range(200):
+        bench.send_fence(**unused)
+    await fences_done(bench, limit=4000)
+
+    # Warm the L2 with the page that the held hits look up
+    bench.send_miss(CTX_A, hot.vpn)
+    await bench.drain()
+    await bench.cycles(sm.INSTALL_BOUND)
+
+    # Start a walk that ends only when told
+    bench.walker.fixed = {slow.vpn: 100000}
+    sent_at = bench.cycle
+    bench.send_miss(CTX_A, slow.vpn)
+    walk_id = bench.misses[-1]["id"]
+    await hold_walks(bench, [slow.vpn], [bench.cycle + 100000])
+    walk = next(w for w in bench.walker.engines if w["req"]["vpn"] == slow.vpn)
+
+    # Hold the answers and send two hits, the first for the output register and the second for the queue
+    bench.fill_ready_rate = 0.0
+    hits = bench.hits
+    stamp = bench.finished
+    bench.send_miss(CTX_A, hot.vpn)
+    bench.send_miss(CTX_A, hot.vpn)
+    first_id, head_id = bench.misses[-2]["id"], bench.misses[-1]["id"]
+    await bench.cycles(20)
+    assert bench.hits == hits + 2 and not bench.misses, \
+        f"the two held misses were not both accepted and looked up as hits ({bench.hits - hits} hits)"
+
+    # Restamp the walk with eight fences, then end it and let its answer into the output register
+    for _ in range(8):
+        bench.send_fence(**unused)
+    await fences_done(bench)
+    walk_stamp = walk["stamp"]
+    assert walk_stamp == (stamp + 8) % sm.SEQ_MOD, f"the walk model holds stamp {walk_stamp}, not {stamp + 8}"
+    walk["end"] = bench.cycle
+    watch.armed = True
+    await bench.cycles(30)
+    assert watch.pulsed_at is not None, "the MSHR never showed the walk answer"
+    first = answer_of(bench, first_id, sent_at)
+    assert first is not None and first[0] == watch.pulsed_at, \
+        f"the first hit was not taken in the one open cycle {watch.pulsed_at} ({first})"
+    assert walk_id in bench.board.outstanding and head_id in bench.board.outstanding, \
+        "the walk answer or the queued hit was taken in the one open cycle"
+    bench.log.info(f"cycle {bench.cycle}: hit ID {head_id} stamped {stamp} waits at the queue head behind walk "
+                   f"ID {walk_id} stamped {walk_stamp} in the output register")
+
+    # Finish fences until the head is 63 behind and hold there
+    while (bench.finished - stamp) % sm.SEQ_MOD < sm.AGE_LIMIT - 1:
+        bench.send_fence(**unused)
+        await fences_done(bench)
+    await bench.cycles(40)
+    under_until = bench.cycle
+    assert (bench.finished - stamp) % sm.SEQ_MOD == sm.AGE_LIMIT - 1
+    assert not any(watch.aged[n] for n in range(watch.pulsed_at + 1, under_until + 1)), \
+        f"aged output high with the head {sm.AGE_LIMIT - 1} fences behind"
+    bench.log.info(f"cycle {bench.cycle}: head {sm.AGE_LIMIT - 1} fences behind, aged output low")
+
+    # One more fence makes the head 64 behind
+    bench.send_fence(**unused)
+    await fences_done(bench)
+    await bench.cycles(40)
+    aged_seq = (stamp + sm.AGE_LIMIT) % sm.SEQ_MOD
+    finish = watch.finish_of(aged_seq, sent_at)
+    assert head_id in bench.board.outstanding and walk_id in bench.board.outstanding, \
+        "an answer left while the answer channel was held"
+    assert (bench.finished - stamp) % sm.SEQ_MOD == sm.AGE_LIMIT
+    bench.log.info(f"fence {aged_seq} finished in cycle {finish}, aged output "
+                   f"{[watch.aged[n] for n in range(finish, finish + 4)]} from that cycle")
+
+    # Release the answers
+    bench.fill_ready_rate = 1.0
+    await bench.drain()
+    await bench.cycles(5)
+    walk_taken, walk_fill = answer_of(bench, walk_id, sent_at)
+    head_taken, head_fill = answer_of(bench, head_id, sent_at)
+    assert walk_fill["seq"] == walk_stamp and head_fill["seq"] == stamp, \
+        f"answers stamped {walk_fill['seq']} and {head_fill['seq']}, the model {walk_stamp} and {stamp}"
+    assert walk_taken < head_taken, "the queued hit left before the walk answer ahead of it"
+
+    # Expect the flag of every cycle from the stamps in the place in the cycle before
+    held = [(stamp, head_taken), (walk_stamp, walk_taken)]
+    wrong = []
+    for cycle in range(watch.pulsed_at + 2, head_taken + 4):
+        count = watch.count(cycle - 1)
+        expect = int(any(sm.stamp_aged(count, number) for number, taken in held if cycle - 1 <= taken))
+        if watch.aged[cycle] != expect:
+            wrong.append((cycle, watch.aged[cycle], expect))
+    bench.log.info(f"head taken in cycle {head_taken}, aged output "
+                   f"{[watch.aged[n] for n in range(head_taken - 1, head_taken + 4)]} from the cycle before")
+    assert not wrong, f"aged output against the model (cycle, seen, expected): {wrong[:6]}"
+    assert watch.aged[finish + 2] and not watch.aged[finish + 1], "the case never reached the aged head"
+    bench.finish("aged response head")
+
+
+# Two V=0 contexts that differ only in the VMID field of their misses, and in its hash
+CTX_VMID_A = Context(space=3, virt=0, vmid=0x15, asid=3)
+CTX_VMID_B = Context(space=3, virt=0, vmid=0x2A, asid=3)
+
+
+@cocotb.test()
+async def test_v0_other_vmid(dut):
+    """V=0 misses and fences whose VMID fields differ and are nonzero. A V=0 lookup hits the V=0 entry that a miss
+    with another VMID field installed, every V=0 fence form removes V=0 entries whatever its VMID field holds, and
+    an rs1=x0 V=0 fence retries a V=0 miss stamped before it under another VMID field (rule 3)."""
+    bench = SliceBench(dut, 39)
+    await bench.start()
+    bench.fill_ready_rate = 1.0
+    bench.walker.nocache_rate = 0.0
+    own, other = CTX_VMID_A, CTX_VMID_B
+    asid = own.fields["asid"]
+
+    # Lookups of every array under the other VMID field
+    for size, vpn in ((SIZE_4K, 0x740000), (SIZE_64K, 0x741000), (SIZE_2M, 0x7400000)):
+        bench.map_page(own, vpn, size, 0x4300000)
+        bench.send_miss(own, vpn)
+        await bench.drain()
+        await bench.cycles(sm.INSTALL_BOUND)
+        hits, walks = bench.hits, bench.walker.walked.count(vpn)
+        bench.send_miss(other, vpn)
+        await bench.drain()
+        bench.log.info(f"size {size}: V=0 miss with VMID field {other.fields['vmid']:#x} after a fill with "
+                       f"{own.fields['vmid']:#x}, {bench.hits - hits} L2 hit")
+        assert bench.hits == hits + 1 and bench.walker.walked.count(vpn) == walks, \
+            f"size {size}: the V=0 miss under another VMID field missed the V=0 entry"
+
+    # Every V=0 fence form with another VMID field removes the entry
+    forms = [("rs1 x0, rs2 x0", lambda vpn: dict()),
+             ("rs1 x0, rs2 ASID", lambda vpn: dict(use_asid=1, asid=asid)),
+             ("rs1 VA, rs2 x0", lambda vpn: dict(use_addr=1, vpn=vpn)),
+             ("rs1 VA, rs2 ASID", lambda vpn: dict(use_addr=1, vpn=vpn, use_asid=1, asid=asid))]
+    for index, (name, fields) in enumerate(forms):
+        vpn = 0x750000 + 0x40 * index
+        page = bench.map_page(own, vpn, SIZE_4K, 0x4400000 + index)
+        bench.send_miss(own, vpn)
+        await bench.drain()
+        await bench.cycles(sm.INSTALL_BOUND)
+        page = bench.remap(page)
+        bench.send_fence(vmid=other.fields["vmid"], **fields(vpn))
+        await bench.drain()
+        walks = bench.walker.walked.count(vpn)
+        bench.send_miss(own, vpn)
+        miss_id = bench.misses[-1]["id"]
+        since = bench.cycle
+        await bench.drain()
+        taken = answer_of(bench, miss_id, since)
+        expect = page.fill_fields(vpn)["ppn"]
+        bench.log.info(f"V=0 fence {name} with VMID field {other.fields['vmid']:#x}: "
+                       f"{bench.walker.walked.count(vpn) - walks} walks of the page after it")
+        assert bench.walker.walked.count(vpn) == walks + 1, f"{name}: the fenced V=0 entry was still used"
+        assert taken is not None and taken[1]["kind"] == KIND_ENTRY and taken[1]["ppn"] == expect, \
+            f"{name}: answered {taken}, not the new translation {expect:#x}"
+        bench.unmap(page)
+
+    # Rule 3: a miss stamped before an rs1=x0 fence is retried when the fence's context covers it
+    vpn = 0x760000
+    page = bench.map_page(own, vpn, SIZE_4K, 0x4500000)
+    bench.resend = False
+    # Fences of another V=1 VMID after the covering one push it out of the last eight, to its short form
+    padding = dict(virt=1, vmid=0x33, type=1)
+    cases = [("V=0 rs1 x0 fence, other VMID field", dict(vmid=other.fields["vmid"]), 0),
+             ("V=0 rs1 x0 ASID fence, other VMID field", dict(vmid=other.fields["vmid"], use_asid=1, asid=asid), 0),
+             ("V=0 rs1 x0 fence, same VMID field", dict(vmid=own.fields["vmid"]), 0),
+             ("V=0 by-address fence, other VMID field", dict(vmid=other.fields["vmid"], use_addr=1, vpn=vpn), 0),
+             ("V=1 rs1 x0 fence of the same VMID", dict(virt=1, vmid=own.fields["vmid"], type=1), 0),
+             ("V=0 rs1 x0 fence, other VMID field, 9 fences old", dict(vmid=other.fields["vmid"]), 9),
+             ("V=0 rs1 x0 ASID fence, other VMID field, 9 fences old",
+              dict(vmid=other.fields["vmid"], use_asid=1, asid=asid), 9)]
+    for name, fields, pad in cases:
+        stamp = bench.finished
+        bench.send_fence(**fields)
+        for _ in range(pad):
+            bench.send_fence(**padding)
+        await bench.drain()
+        fences = [bench.board.fences[(stamp + 1 + k) % sm.SEQ_MOD][0] for k in range(pad + 1)]
+        bench.send_miss(own, vpn, seq=stamp)
+        req = bench.misses[-1]
+        since = bench.cycle
+        await bench.drain()
+        taken = answer_of(bench, req["id"], since)
+        expect = any(sm.fence_retries_lookup(fence, req) for fence in fences)
+        kind = {KIND_ENTRY: "an entry", KIND_FAULT: "a fault", KIND_RETRY: "a retry"}.get(taken[1]["kind"]) \
+            if taken else "nothing"
+        bench.log.info(f"{name}: miss stamped {stamp} after fence {bench.finished} answered with {kind}, the model "
+                       f"expects {'a retry' if expect else 'no retry'}")
+        assert taken is not None and (taken[1]["kind"] == KIND_RETRY) == expect, \
+            f"{name}: answered {taken}, the model expects {'a retry' if expect else 'no retry'}"
+    bench.finish("V=0 across VMID fields")
+
+
 def run_slice_unit(test_module, run_name, testcase=None):
     """Build the slice pipeline testbench with its bound checkers and run the cases of one module."""
     from bsw_runner import REPO, build_root, run
