@@ -5,7 +5,7 @@ module bsw_formal_net #(
     parameter NUM_L1 = 2,
     parameter NUM_SLICES = 2,
     parameter MISS_BOUND = NUM_L1 + 1,
-    parameter FILL_BOUND = NUM_SLICES
+    parameter FILL_BOUND = 2 * NUM_SLICES
 ) (
     input wire                             clk,
     input wire                             rst_n,
@@ -28,8 +28,12 @@ module bsw_formal_net #(
     input wire [         2*NUM_SLICES-1:0] buf_valid,
     input wire [NUM_SLICES*BSW_MISS_W-1:0] buf_head,
     input wire [NUM_SLICES*BSW_MISS_W-1:0] buf_tail,
-    input wire [           NUM_SLICES-1:0] fill_skid_valid,
-    input wire [NUM_SLICES*BSW_FILL_W-1:0] fill_skid_msg,
+    input wire [         2*NUM_SLICES-1:0] fill_buf_valid,
+    input wire [           NUM_SLICES-1:0] fill_buf_wr,
+    input wire [           NUM_SLICES-1:0] fill_buf_rd,
+    input wire [NUM_SLICES*BSW_FILL_W-1:0] fill_buf_msg0,
+    input wire [NUM_SLICES*BSW_FILL_W-1:0] fill_buf_msg1,
+    input wire [           NUM_SLICES-1:0] fill_pop,
     input wire [    NUM_L1*NUM_SLICES-1:0] fill_mask
 );
 
@@ -267,6 +271,49 @@ module bsw_formal_net #(
     end
   end
 
+  // Keep the number of every fill as it entered the network
+  reg [NUM_IDS*BSW_SEQ_W-1:0] fill_seq_q;
+
+  always @(posedge clk) begin
+    for (j = 0; j < NUM_IDS; j = j + 1) begin
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        if (sl_fill_valid[s] && sl_fill_ready[s] && (sl_fill_id[s*ID_W+:ID_W] == j)) begin
+          fill_seq_q[j*BSW_SEQ_W+:BSW_SEQ_W] <= fill_seq_of(sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W]);
+        end
+      end
+    end
+  end
+
+  // Find the fills that wait in a fill buffer, which are the fills on their way and not in an
+  // L1's fill register
+  reg [NUM_IDS-1:0] fill_waiting;
+
+  always @(*) begin
+    for (j = 0; j < NUM_IDS; j = j + 1) begin
+      fill_waiting[j] = fill_path_q[j];
+      for (i = 0; i < NUM_L1; i = i + 1) begin
+        if (l1_fill_valid[i] && (l1_fill_id[i*ID_W+:ID_W] == j)) fill_waiting[j] = 1'b0;
+      end
+    end
+  end
+
+  // Note whether each buffer head lost arbitration in the last cycle, and whether reset has
+  // been left for a cycle
+  reg [NUM_SLICES-1:0] head_waited_q;
+  reg reset_left_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_waited_q <= {NUM_SLICES{1'b0}};
+      reset_left_q  <= 1'b0;
+    end else begin
+      for (s = 0; s < NUM_SLICES; s = s + 1) begin
+        head_waited_q[s] <= (fill_buf_valid[2*s+:2] != 2'b00) && !fill_pop[s];
+      end
+      reset_left_q <= 1'b1;
+    end
+  end
+
   // Keep the watched miss and fill as they entered the network
   reg [BSW_MISS_W-1:0] watch_miss_q;
   reg [BSW_FILL_W-1:0] watch_fill_q;
@@ -328,7 +375,7 @@ module bsw_formal_net #(
 `endif
   end
 
-  // Raise the age flag for the aged misses the network holds
+  // Raise the age flag for the aged misses and fills the network holds
   reg aged_now;
   reg behind_now;
   reg aged_seen_q;
@@ -347,6 +394,10 @@ module bsw_formal_net #(
       if (miss_path_q[j]) begin
         aged_now   = aged_now || stamp_aged(l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]);
         behind_now = behind_now || stamp_behind(l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]);
+      end
+      if (fill_waiting[j]) begin
+        aged_now   = aged_now || stamp_aged(fill_seq_q[j*BSW_SEQ_W+:BSW_SEQ_W]);
+        behind_now = behind_now || stamp_behind(fill_seq_q[j*BSW_SEQ_W+:BSW_SEQ_W]);
       end
     end
   end
@@ -370,7 +421,7 @@ module bsw_formal_net #(
 `endif
   end
 
-  // Raise the age flag exactly for aged misses
+  // Raise the age flag exactly for aged misses and fills
   // This relies on the numbering and the aged hold of the count contract.
   always @(*) begin
 `ifdef BSW_CHECK_AGED_EXACT
@@ -423,10 +474,14 @@ module bsw_formal_net #(
 
   // Place and count lemmas that make the checks inductive
   reg [1:0] miss_places;
-  reg [1:0] fill_places;
+  reg [2:0] fill_places;
   reg [2:0] holders;
   reg [BSW_MISS_W-1:0] entry;
+  reg [BSW_FILL_W-1:0] fill_entry;
   reg [ID_W-1:0] dest;
+  reg fill_head;
+  reg [BSW_SEQ_W-1:0] fill_limit;
+  reg [3:0] fill_age_limit;
 
   always @(*) begin
 `ifdef BSW_CHECK_LEMMA
@@ -469,17 +524,58 @@ module bsw_formal_net #(
         end
       end
 
-      // Fill skid registers and fill registers
+      // Fill buffers and fill registers. Each position has its own lag limit, one fence tighter
+      // than the next position, because at most one fence is broadcast per cycle. These limits
+      // and the priority of a head that lost hold for two slices only.
       for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        assert (!(sl_fill_ready[s] && fill_skid_valid[s]));
-        if (fill_skid_valid[s]) begin
-          dest = fill_id_of(fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W]) >> BSW_SLOT_W;
-          assert (id_known(fill_id_of(fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W])));
-          assert (fill_path_q[fill_id_of(fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W])]);
-          assert (fill_fits(fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W], FENCE_LEAD_LIMIT - 8'd1));
+        if (!reset_left_q) begin
+          assert (!sl_fill_ready[s]);
+          assert (fill_buf_valid[2*s+:2] == 2'b00);
+          assert (!fill_buf_wr[s] && !fill_buf_rd[s]);
+        end else begin
+          assert (sl_fill_ready[s] == (fill_buf_valid[2*s+:2] != 2'b11));
+        end
+        if (fill_buf_valid[2*s] ^ fill_buf_valid[2*s+1]) begin
+          assert (fill_buf_valid[2*s+fill_buf_rd[s]]);
+          assert (fill_buf_wr[s] != fill_buf_rd[s]);
+        end else begin
+          assert (fill_buf_wr[s] == fill_buf_rd[s]);
+        end
+        if (fill_buf_valid[2*s+:2] == 2'b11) assert (head_waited_q[s]);
+        if (head_waited_q[s]) begin
+          assert (fill_buf_valid[2*s+:2] != 2'b00);
+          fill_entry = fill_buf_rd[s] ? fill_buf_msg1[s*BSW_FILL_W+:BSW_FILL_W] :
+              fill_buf_msg0[s*BSW_FILL_W+:BSW_FILL_W];
+          dest = fill_id_of(fill_entry) >> BSW_SLOT_W;
           assert (arb_first(fill_mask[dest*NUM_SLICES+:NUM_SLICES]) == (1 << s));
-          if (fill_id_of(fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W]) == watch) begin
-            assert (fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W] == watch_fill_q);
+        end
+        for (j = 0; j < 2; j = j + 1) begin
+          fill_entry = (j == 0) ? fill_buf_msg0[s*BSW_FILL_W+:BSW_FILL_W] :
+              fill_buf_msg1[s*BSW_FILL_W+:BSW_FILL_W];
+          fill_head = (j == fill_buf_rd[s]);
+          if (!fill_head) begin
+            fill_limit = FENCE_LEAD_LIMIT - 8'd3;
+            fill_age_limit = 4'd1;
+          end else if (!head_waited_q[s]) begin
+            fill_limit = FENCE_LEAD_LIMIT - 8'd2;
+            fill_age_limit = 4'd2;
+          end else begin
+            fill_limit = FENCE_LEAD_LIMIT - 8'd1;
+            fill_age_limit = 4'd3;
+          end
+          if (fill_buf_valid[2*s+j]) begin
+            assert (id_known(fill_id_of(fill_entry)));
+            assert (fill_path_q[fill_id_of(fill_entry)]);
+            assert (fill_seq_of(
+                fill_entry
+            ) == fill_seq_q[fill_id_of(
+                fill_entry
+            )*BSW_SEQ_W+:BSW_SEQ_W]);
+            assert (fill_fits(fill_entry, fill_limit));
+            if (fill_id_of(fill_entry) == watch) begin
+              assert (fill_entry == watch_fill_q);
+              assert (fill_age_q <= fill_age_limit);
+            end
           end
         end
       end
@@ -495,14 +591,14 @@ module bsw_formal_net #(
       // Every open miss is in exactly one place
       for (j = 0; j < NUM_IDS; j = j + 1) begin
         miss_places = 2'd0;
-        fill_places = 2'd0;
+        fill_places = 3'd0;
         holders = {2'd0, miss_path_q[j]} + {2'd0, fill_path_q[j]};
         for (i = 0; i < NUM_L1; i = i + 1) begin
           if (skid_valid[i] && (miss_id_of(skid_msg[i*BSW_MISS_W+:BSW_MISS_W]) == j)) begin
             miss_places = miss_places + 2'd1;
           end
           if (l1_fill_valid[i] && (l1_fill_id[i*ID_W+:ID_W] == j)) begin
-            fill_places = fill_places + 2'd1;
+            fill_places = fill_places + 3'd1;
           end
         end
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
@@ -512,10 +608,15 @@ module bsw_formal_net #(
           if (buf_valid[2*s+1] && (miss_id_of(buf_tail[s*BSW_MISS_W+:BSW_MISS_W]) == j)) begin
             miss_places = miss_places + 2'd1;
           end
-          if (fill_skid_valid[s] && (fill_id_of(
-                  fill_skid_msg[s*BSW_FILL_W+:BSW_FILL_W]
+          if (fill_buf_valid[2*s] && (fill_id_of(
+                  fill_buf_msg0[s*BSW_FILL_W+:BSW_FILL_W]
               ) == j)) begin
-            fill_places = fill_places + 2'd1;
+            fill_places = fill_places + 3'd1;
+          end
+          if (fill_buf_valid[2*s+1] && (fill_id_of(
+                  fill_buf_msg1[s*BSW_FILL_W+:BSW_FILL_W]
+              ) == j)) begin
+            fill_places = fill_places + 3'd1;
           end
           holders = holders + {2'd0, sl_open[s*NUM_IDS+j]};
           if (sl_open[s*NUM_IDS+j]) begin
@@ -524,7 +625,7 @@ module bsw_formal_net #(
           end
         end
         assert (miss_places == {1'b0, miss_path_q[j]});
-        assert (fill_places == {1'b0, fill_path_q[j]});
+        assert (fill_places == {2'b0, fill_path_q[j]});
         assert (holders == {2'd0, l1_open[j]});
       end
     end

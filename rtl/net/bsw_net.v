@@ -233,52 +233,98 @@ module bsw_net #(
     end
   end
 
-  reg net_aged_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      net_aged_q <= 1'b0;
-    end else begin
-      net_aged_q <= |net_l1_aged_s0 || |net_buf_aged;
-    end
-  end
-
-  assign miss_aged = net_aged_q;
-
-  // Offer each slice's parked fill, or else the one presented now
-  reg  [           NUM_SLICES-1:0] net_fill_ready_q;
-  reg  [           NUM_SLICES-1:0] net_fill_skid_valid_q;
-  reg  [NUM_SLICES*BSW_FILL_W-1:0] net_fill_skid_msg_q;
-  reg  [           NUM_SLICES-1:0] net_fill_cand_valid_s0;
-  reg  [NUM_SLICES*BSW_FILL_W-1:0] net_fill_cand_msg_s0;
+  // Take every fill into a two-entry buffer per slice. The fill inputs reach flops only, so
+  // the hold padding that the port needs stays off the destination compare and the arbiters.
+  wire [           NUM_SLICES-1:0] net_fill_ready;
+  wire [           NUM_SLICES-1:0] net_fill_buf_aged;
+  wire [           NUM_SLICES-1:0] net_fill_head_valid_s0;
+  wire [NUM_SLICES*BSW_FILL_W-1:0] net_fill_head_msg_s0;
   wire [    NUM_SLICES*NUM_L1-1:0] net_fill_grant_s0;
   reg  [           NUM_SLICES-1:0] net_fill_taken_s0;
 
-  always @* begin : p_fill_cand
-    integer s;
-    for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      if (net_fill_skid_valid_q[s]) begin
-        net_fill_cand_valid_s0[s] = 1'b1;
-        net_fill_cand_msg_s0[s*BSW_FILL_W+:BSW_FILL_W] =
-            net_fill_skid_msg_q[s*BSW_FILL_W+:BSW_FILL_W];
-      end else begin
-        net_fill_cand_valid_s0[s] = sl_fill_valid[s] && net_fill_ready_q[s];
-        net_fill_cand_msg_s0[s*BSW_FILL_W+:BSW_FILL_W] = sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W];
-      end
-    end
-  end
+  generate
+    for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_fill_buf
+      reg [1:0] net_fill_buf_valid_q;
+      reg net_fill_buf_ready_q;
+      reg net_fill_buf_wr_q;
+      reg net_fill_buf_rd_q;
+      reg [BSW_FILL_W-1:0] net_fill_buf_msg0_q;
+      reg [BSW_FILL_W-1:0] net_fill_buf_msg1_q;
+      wire net_fill_buf_push = sl_fill_valid[g] && net_fill_buf_ready_q;
+      wire net_fill_buf_pop = net_fill_taken_s0[g];
+      wire net_fill_buf_one = net_fill_buf_valid_q[0] ^ net_fill_buf_valid_q[1];
+      wire net_fill_buf_full = &net_fill_buf_valid_q;
+      wire [1:0] net_fill_buf_write = {
+        net_fill_buf_push && net_fill_buf_wr_q, net_fill_buf_push && !net_fill_buf_wr_q
+      };
+      wire [1:0] net_fill_buf_read = {
+        net_fill_buf_pop && net_fill_buf_rd_q, net_fill_buf_pop && !net_fill_buf_rd_q
+      };
 
-  // Find the L1 named by each fill
+      // Raise the ready after reset or a pop from full, and drop it when the second entry fills
+      wire net_fill_buf_ready_flip =
+          (!net_fill_buf_ready_q && (net_fill_buf_pop || !net_fill_buf_full)) ||
+          (net_fill_buf_push && net_fill_buf_one && !net_fill_buf_pop);
+
+      // Toggle the state flops under an enable, so the fill valid reaches them only as an
+      // enable. A push and a pop never meet on one entry, because a push writes an empty entry
+      // and a pop reads a full one.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          net_fill_buf_valid_q <= 2'b00;
+          net_fill_buf_wr_q    <= 1'b0;
+          net_fill_buf_rd_q    <= 1'b0;
+          net_fill_buf_ready_q <= 1'b0;
+        end else begin
+          if (net_fill_buf_write[0] || net_fill_buf_read[0]) begin
+            net_fill_buf_valid_q[0] <= !net_fill_buf_valid_q[0];
+          end
+          if (net_fill_buf_write[1] || net_fill_buf_read[1]) begin
+            net_fill_buf_valid_q[1] <= !net_fill_buf_valid_q[1];
+          end
+          if (net_fill_buf_push) net_fill_buf_wr_q <= !net_fill_buf_wr_q;
+          if (net_fill_buf_pop) net_fill_buf_rd_q <= !net_fill_buf_rd_q;
+          if (net_fill_buf_ready_flip) net_fill_buf_ready_q <= !net_fill_buf_ready_q;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (net_fill_buf_write[0]) net_fill_buf_msg0_q <= sl_fill_msg[g*BSW_FILL_W+:BSW_FILL_W];
+        if (net_fill_buf_write[1]) net_fill_buf_msg1_q <= sl_fill_msg[g*BSW_FILL_W+:BSW_FILL_W];
+      end
+
+      // Offer the older entry
+      assign net_fill_head_valid_s0[g] = |net_fill_buf_valid_q;
+      assign net_fill_head_msg_s0[g*BSW_FILL_W+:BSW_FILL_W] =
+          net_fill_buf_rd_q ? net_fill_buf_msg1_q : net_fill_buf_msg0_q;
+      assign net_fill_ready[g] = net_fill_buf_ready_q;
+
+      // Flag an aged fill in either entry. A fill can lead the last number broadcast by a few
+      // fences, so only 64 to 127 fences behind counts as aged.
+      wire [BSW_SEQ_W-1:0] msg0_behind =
+          fence_next_seq - 1'b1 - net_fill_buf_msg0_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+      wire [BSW_SEQ_W-1:0] msg1_behind =
+          fence_next_seq - 1'b1 - net_fill_buf_msg1_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+
+      assign net_fill_buf_aged[g] = (net_fill_buf_valid_q[0] && !msg0_behind[BSW_SEQ_W-1] &&
+          (msg0_behind >= BSW_AGE_LIMIT)) || (net_fill_buf_valid_q[1] &&
+          !msg1_behind[BSW_SEQ_W-1] && (msg1_behind >= BSW_AGE_LIMIT));
+    end
+  endgenerate
+
+  assign sl_fill_ready = net_fill_ready;
+
+  // Find the L1 named by each buffer head
   wire [NUM_SLICES*BSW_L1_IDX_W-1:0] net_dest_s0;
 
   generate
     for (g = 0; g < NUM_SLICES; g = g + 1) begin : g_dest
       assign net_dest_s0[g*BSW_L1_IDX_W+:BSW_L1_IDX_W] =
-          net_fill_cand_msg_s0[g*BSW_FILL_W+BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
+          net_fill_head_msg_s0[g*BSW_FILL_W+BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
     end
   endgenerate
 
-  // Response path: per-L1 round robin among slices into the fill register
+  // Response path: per-L1 round robin among buffer heads into the fill register
   generate
     for (g = 0; g < NUM_L1; g = g + 1) begin : g_fill
       reg  [NUM_SLICES-1:0] net_req_s0;
@@ -291,7 +337,7 @@ module bsw_net #(
       always @* begin : p_req
         integer s;
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
-          net_req_s0[s] = net_fill_cand_valid_s0[s] &&
+          net_req_s0[s] = net_fill_head_valid_s0[s] &&
               (net_dest_s0[s*BSW_L1_IDX_W+:BSW_L1_IDX_W] == g[BSW_L1_IDX_W-1:0]);
         end
       end
@@ -312,7 +358,7 @@ module bsw_net #(
         net_msg_s0 = {BSW_FILL_W{1'b0}};
         for (s = 0; s < NUM_SLICES; s = s + 1) begin
           net_msg_s0 = net_msg_s0 |
-              ({BSW_FILL_W{net_grant_s0[s]}} & net_fill_cand_msg_s0[s*BSW_FILL_W+:BSW_FILL_W]);
+              ({BSW_FILL_W{net_grant_s0[s]}} & net_fill_head_msg_s0[s*BSW_FILL_W+:BSW_FILL_W]);
         end
       end
 
@@ -336,7 +382,7 @@ module bsw_net #(
     end
   endgenerate
 
-  // Find the fills that moved into an L1's fill register
+  // Find the heads that moved into an L1's fill register
   always @* begin : p_fill_taken
     integer i;
     integer s;
@@ -348,30 +394,18 @@ module bsw_net #(
     end
   end
 
-  // Park a fill that lost arbitration, so each slice's fill ready comes from a flop
-  always @(posedge clk or negedge rst_n) begin : p_fill_skid
-    integer s;
+  // Raise the age flag for any aged miss or fill
+  reg net_aged_q;
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      net_fill_skid_valid_q <= {NUM_SLICES{1'b0}};
-      net_fill_ready_q      <= {NUM_SLICES{1'b0}};
+      net_aged_q <= 1'b0;
     end else begin
-      for (s = 0; s < NUM_SLICES; s = s + 1) begin
-        net_fill_skid_valid_q[s] <= net_fill_cand_valid_s0[s] && !net_fill_taken_s0[s];
-        net_fill_ready_q[s]      <= !(net_fill_cand_valid_s0[s] && !net_fill_taken_s0[s]);
-      end
+      net_aged_q <= |net_l1_aged_s0 || |net_buf_aged || |net_fill_buf_aged;
     end
   end
 
-  always @(posedge clk) begin : p_fill_skid_data
-    integer s;
-    for (s = 0; s < NUM_SLICES; s = s + 1) begin
-      if (!net_fill_skid_valid_q[s] && net_fill_cand_valid_s0[s] && !net_fill_taken_s0[s]) begin
-        net_fill_skid_msg_q[s*BSW_FILL_W+:BSW_FILL_W] <= sl_fill_msg[s*BSW_FILL_W+:BSW_FILL_W];
-      end
-    end
-  end
-
-  assign sl_fill_ready = net_fill_ready_q;
+  assign miss_aged = net_aged_q;
 
 endmodule
 

@@ -1,4 +1,4 @@
-// Stamp age checker for the network slice buffers
+// Stamp age checker for the network buffers
 `default_nettype none
 
 module bsw_age_net_sva #(
@@ -23,6 +23,20 @@ module bsw_age_net_sva #(
         .age_count(age_count),
         .age_valid(g_req[s].net_buf_valid_q[1]),
         .age_msg  (g_req[s].net_buf_tail_q)
+    );
+
+    // Check both entries of each fill buffer
+    bsw_age_sva #(
+        .NUM    (2),
+        .PLACE  ("fill buffer entry"),
+        .MSG_W  (BSW_FILL_W),
+        .SEQ_LSB(BSW_FILL_SEQ_LSB)
+    ) u_age_fill (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .age_count(age_count),
+        .age_valid(g_fill_buf[s].net_fill_buf_valid_q),
+        .age_msg  ({g_fill_buf[s].net_fill_buf_msg1_q, g_fill_buf[s].net_fill_buf_msg0_q})
     );
   end
 

@@ -60,7 +60,7 @@ bind bsw_l1_slots bsw_age_sva #(
     .age_msg  (fill_msg)
 );
 
-// Network: misses presented by the L1s, skid registers and slice buffers
+// Network: misses presented by the L1s, skid registers, slice buffers and fill buffers
 bind bsw_net bsw_age_sva #(
     .NUM    (NUM_L1),
     .PLACE  ("presented miss"),

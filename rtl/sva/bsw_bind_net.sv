@@ -17,5 +17,5 @@ bind bsw_net bsw_net_sva #(
     .l1_fill_valid (l1_fill_valid),
     .l1_fill_msg   (l1_fill_msg),
     .fence_next_seq(fence_next_seq),
-    .fill_parked   (net_fill_skid_valid_q)
+    .fill_pop      (net_fill_taken_s0)
 );

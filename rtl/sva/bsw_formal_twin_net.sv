@@ -29,7 +29,7 @@ module bsw_formal_twin_net #(
   localparam ID_W = BSW_MISS_ID_W;
   localparam FOLD_LSB = 9;
   localparam [5:0] MISS_BOUND = NUM_L1[5:0] + 6'd1;
-  localparam [5:0] FILL_BOUND = NUM_SLICES[5:0];
+  localparam [5:0] FILL_BOUND = 2 * NUM_SLICES[5:0];
 
   // Fold VPN[37:9] into a slice number
   function automatic [SLICE_W-1:0] home_of(input [BSW_MISS_W-1:0] miss);
@@ -168,7 +168,12 @@ module bsw_formal_twin_net #(
         if (fill_in) fill_q <= fill_new;
       end
 
-      assign held_aged[g] = miss_path_q && stamp_aged(miss_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]);
+      // A fill that is not in an L1's fill register waits in its slice's fill buffer
+      assign held_aged[g] = (miss_path_q && stamp_aged(
+          miss_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W]
+      )) || (fill_path_q && !fill_out && stamp_aged(
+          fill_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W]
+      ));
 
       a_twin_net_miss :
       assert property (@(posedge clk) !rst_n || !miss_wrong)
@@ -189,7 +194,7 @@ module bsw_formal_twin_net #(
     end
   endgenerate
 
-  // Compare the age flag with the misses held in the last cycle
+  // Compare the age flag with the misses and fills held in the last cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aged_seen_q <= 1'b0;
@@ -202,7 +207,7 @@ module bsw_formal_twin_net #(
   assert property (@(posedge clk) !rst_n || (miss_aged == aged_seen_q))
   else
     $error(
-        "bsw_net: miss_aged is %0d, but an aged miss was %0sheld",
+        "bsw_net: miss_aged is %0d, but an aged miss or fill was %0sheld",
         miss_aged,
         aged_seen_q ? "" : "not "
     );

@@ -17,7 +17,7 @@ module bsw_net_sva #(
     input logic [               NUM_L1-1:0] l1_fill_valid,
     input logic [    NUM_L1*BSW_FILL_W-1:0] l1_fill_msg,
     input logic [            BSW_SEQ_W-1:0] fence_next_seq,
-    input logic [           NUM_SLICES-1:0] fill_parked
+    input logic [           NUM_SLICES-1:0] fill_pop
 );
 
   `include "bsw_defs.vh"
@@ -117,6 +117,43 @@ module bsw_net_sva #(
     else $error("bsw_net: slice %0d sent a fill to a missing L1", s);
   end
 
+  // Check each slice's fill buffer
+  // The buffers are generate blocks of the network, reached from the bound checker by name.
+  logic fill_started_q;
+  logic [2*NUM_SLICES-1:0] fill_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_started_q <= 1'b0;
+    else fill_started_q <= 1'b1;
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_buffer
+    wire [1:0] held = g_fill_buf[s].net_fill_buf_valid_q;
+    int unsigned wait_q;
+
+    assign fill_held[2*s+:2] = held;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wait_q <= 0;
+      else if (!(|held) || fill_pop[s]) wait_q <= 0;
+      else wait_q <= wait_q + 1;
+    end
+
+    a_fill_ready_reset :
+    assert property (@(posedge clk) disable iff (!rst_n) !fill_started_q |-> !sl_fill_ready[s])
+    else $error("bsw_net: slice %0d fill ready high in the first cycle after reset", s);
+
+    a_fill_ready_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_started_q |-> sl_fill_ready[s] == !(&held))
+    else $error("bsw_net: slice %0d fill ready %0d, buffer %b", s, sl_fill_ready[s], held);
+
+    // A head loses its L1's round robin at most once to each other slice
+    a_fill_head_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q < NUM_SLICES)
+    else $error("bsw_net: slice %0d fill buffer head waited %0d cycles", s, wait_q);
+  end
+
   // Count misses and fills through the network
   int unsigned miss_in;
   int unsigned miss_out;
@@ -137,8 +174,8 @@ module bsw_net_sva #(
     end
   end
 
-  // Each slice buffer holds two misses and each skid register one. A fill spends one
-  // cycle in a fill register, or waits in its slice's skid register before that.
+  // Each slice buffer holds two misses and each skid register one. A fill waits in its slice's
+  // fill buffer and then spends one cycle in a fill register.
   a_miss_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       miss_in - miss_out <= 2 * NUM_SLICES + NUM_L1)
@@ -146,7 +183,7 @@ module bsw_net_sva #(
 
   a_fill_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_out + $countones(l1_fill_valid) + $countones(fill_parked) == fill_in)
+      fill_out + $countones(l1_fill_valid) + $countones(fill_held) == fill_in)
   else $error("bsw_net: fills lost or invented");
 
 endmodule
