@@ -477,6 +477,9 @@ broadcasts nor accepts fences.
    * - Network: misses presented by an L1, skid registers, slice buffers
      - The miss's number
      - The last number broadcast
+   * - Network fill buffers
+     - The fill's number
+     - The last number broadcast
    * - Slice park buffer
      - The miss's number
      - The slice's finished count
@@ -535,8 +538,9 @@ first.
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
 No aged entry needs a new fence to leave its place: a miss waits only for a
-slot, an MSHR entry, a park slot, a walk, its answer or the network, a RETRY
-and a miss ahead of its slice wait only for fences already broadcast, a fill buffer
+slot, an MSHR entry, a park slot, a walk, its answer or the network, a fill
+in the network waits only for the fills of other slices, a RETRY
+and a miss ahead of its slice wait only for fences already broadcast, an L1 fill buffer
 waits only for the L1's fence queue to empty and the core to take a
 response, and A/D update turns start while the hold is raised (see `A/D
 updates and fences`_). The starvation guard closes the fence ports only, so
@@ -1471,9 +1475,13 @@ slice at most ``L + 1`` cycles later, provided that the slice's
 ``miss_ready`` is high from the handover until the slice takes it. The miss
 may find both buffer entries full and lose the round robin once to each of
 the other ``L - 1`` L1s. A fill that a slice hands over is presented to its
-L1 at most ``NUM_SLICES`` cycles later, because the L1 takes a fill in every
-cycle and the fill loses the L1's round robin at most once to each other
-slice. With two L1s and two slices these bounds are 3 and 2 cycles.
+L1 two cycles later when no other slice sends a fill to that L1, and at most
+``2 * NUM_SLICES`` cycles later in every case. The fill enters a two-entry
+buffer of its slice and competes from the head of that buffer. The L1 takes a
+fill in every cycle, so a head loses the L1's round robin at most once to each
+other slice and leaves within ``NUM_SLICES`` cycles. A fill that finds another
+fill in the buffer waits for that head first. With two L1s and two slices
+these bounds are 3 and 4 cycles.
 
 The table gives what one attempt can spend outside page-table walks.
 
@@ -1487,11 +1495,11 @@ The table gives what one attempt can spend outside page-table walks.
      - Reduced
    * - Path without waiting: L1 lookup to miss 2, network 1, slice P1 to P3
        3, MSHR entry to walk request 2, walk end to answer 4 (one of them in
-       the walk unit's output register), answer to L1 fill 1, fill to
-       ``trsp_valid`` 3
-     - 16
-     - 16
-     - 16
+       the walk unit's output register), answer to L1 fill 2 (one of them in
+       the network's fill buffer), fill to ``trsp_valid`` 3
+     - 17
+     - 17
+     - 17
    * - Slice intake: the misses that the network's round robin grants first
        and the two in its buffer take one lookup slot each, walk results
        take two slots each and fence probes one
@@ -1510,15 +1518,16 @@ The table gives what one attempt can spend outside page-table walks.
      - 1
      - 1
    * - Answer: the other waiters of the walk leave the MSHR one per cycle,
-       and each answer in the slice's six-entry response queue can wait
-       for the other slices at the L1's fill register
-     - ``Q - 1 + 6 * NUM_SLICES``
-     - 39
-     - 19
+       and each answer in the slice's six-entry response queue and each fill
+       in the network's two-entry fill buffer can hold the head of that
+       buffer for ``NUM_SLICES`` cycles
+     - ``Q - 1 + 8 * NUM_SLICES``
+     - 47
+     - 23
    * - Total
-     - ``60 + L + 2 * E + Q + 6 * NUM_SLICES``
-     - 124
-     - 88
+     - ``61 + L + 2 * E + Q + 8 * NUM_SLICES``
+     - 133
+     - 93
 
 The last part of the path is the L1's own. Take a fill that arrives at an
 L1 in cycle *f* while the L1's fence queue is empty, and suppose that no
@@ -1532,13 +1541,13 @@ instead. The table counts this part with *c* = 0.
 
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and
-L2 hits wait as well. The total is at most 128 cycles at every size up to the
+L2 hits wait as well. The total is at most 133 cycles at every size up to the
 full configuration. One attempt therefore takes at most::
 
-   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 128
+   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 133
 
-That is ``16 * Twalk + 128`` for the full configuration and
-``15 * Twalk + 128`` for the reduced build of the top-level tests (``L`` 4,
+That is ``16 * Twalk + 133`` for the full configuration and
+``15 * Twalk + 133`` for the reduced build of the top-level tests (``L`` 4,
 ``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most

@@ -1043,7 +1043,7 @@ is bound to the memory port testbench instead. The slice testbench sends
 misses to addresses of every home, so its contract instance describes a
 cluster of one slice, where every miss is home. The two limits that depend
 on ``NUM_SLICES`` (see `Network proof`_) are therefore checked at their
-one-slice values, one fence looser than on the reduced build. The window
+one-slice values, two fences looser than on the reduced build. The window
 around the miss's stamp (77 fences behind, four ahead of the last
 broadcast) does not depend on it. The fence and count contracts need the
 shootdown unit and the network and are bound in the top-level tests only.
@@ -1368,7 +1368,8 @@ one fence at a time, a stamp cannot wrap without first failing the check.
 ``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
 response queue from their head pointer and fill count, and
 ``bsw_age_net_sva`` reaches the tail entry of each network slice buffer,
-which the slice port does not show. The instances are listed below.
+which the slice port does not show, and both entries of each network fill
+buffer. The instances are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1387,7 +1388,7 @@ which the slice port does not show. The instances are listed below.
    * - ``u_age_l1_sva``, ``u_age_skid_sva``, ``u_age_buf_sva``,
        ``u_age_tail_sva``
      - Network: presented misses, skid registers, both entries of each
-       slice buffer
+       slice buffer and of each fill buffer
      - The last number broadcast
    * - ``u_age_park_sva``
      - Every parked miss
@@ -2025,24 +2026,26 @@ other than ``ci``. Each is described with its proof below.
      - smtbmc, bitwuzla
      - k-induction, depth 3
    * - ``miss_aged`` is high in the cycle after a miss presented by an L1 or
-       held in the network is 64 to 127 fences behind the last number
-       broadcast, and high only in the cycle after some such miss is at
-       least 64 fences behind it, modulo 256.
+       held in the network, or a fill held in a fill buffer, is 64 to 127
+       fences behind the last number broadcast, and high only in the cycle
+       after some such miss or fill is at least 64 fences behind it, modulo
+       256.
      - ``bsw_net``, 2 L1s, 2 slices
      - ``net aged``
      - smtbmc, bitwuzla
      - k-induction, depth 3
    * - ``miss_aged`` is high exactly in the cycle after a miss presented by
-       an L1 or held in the network is 64 to 127 fences behind the last
-       number broadcast, and every miss held in the network is less than 100
-       fences behind the last fence broadcast.
+       an L1 or held in the network, or a fill held in a fill buffer, is 64
+       to 127 fences behind the last number broadcast, and every miss held
+       in the network is less than 100 fences behind the last fence
+       broadcast.
      - ``bsw_net``, 2 L1s, 2 slices
      - ``net exact``
      - smtbmc, bitwuzla
      - k-induction, depth 4
    * - A miss is taken by its home slice at most 3 cycles after an L1 hands
        it over, if that slice's ``miss_ready`` is high meanwhile, and a fill
-       reaches its L1 at most 2 cycles after a slice hands it over.
+       reaches its L1 at most 4 cycles after a slice hands it over.
      - ``bsw_net``, 2 L1s, 2 slices
      - ``net bound``
      - smtbmc, bitwuzla
@@ -2862,8 +2865,8 @@ fence broadcast to all of them. The table lists every assumption.
      - The fill's count is at most 77 fences behind the miss's stamp and at
        most four fences past the last fence broadcast, as ``p_fill_window``
        of the L1 contract has it, and that fence is less than
-       ``124 - NUM_SLICES`` fences past the stamp. The count is less than
-       ``96 - NUM_SLICES`` fences behind the last fence broadcast.
+       ``124 - 2 * NUM_SLICES`` fences past the stamp. The count is less
+       than ``96 - 2 * NUM_SLICES`` fences behind the last fence broadcast.
    * - ``bsw_contract_l1``, L1 side
      - ``p_miss_stable``
      - A presented miss stays presented and unchanged until it is taken.
@@ -2904,10 +2907,17 @@ free constant, so the proofs cover every ID. The checker follows every ID
 through the network with one bit for the miss path and one for the fill
 path, and the lemmas state where each open ID is. An ID open at its L1 is in
 exactly one of the miss path, a slice and the fill path, and within a path
-in exactly one skid register, buffer entry or fill register, with the stamp
-recorded at its L1. A skid register holds a miss of its own L1 for its home
-slice. A fill skid register is first in its L1's round robin, so it waits one
-cycle at the most. The bound task needs depth 6 because a miss that meets a
+in exactly one skid register, buffer entry, fill buffer entry or fill
+register, with the stamp recorded at its L1. A skid register holds a miss of
+its own L1 for its home slice. The checker also records the count of every
+fill as the network takes it, and the ``net aged`` and ``net exact`` tasks
+compare the fill buffer entries with those records. In a fill buffer, a head
+that lost its L1's round robin in the last cycle is first in that round
+robin, so it leaves in this cycle, and a full buffer always has such a head.
+Each position therefore has its own limit on the fences since the fill was
+taken and on the age of the watched fill: one cycle in the second entry,
+two at a head that has not lost, three at a head that has, and four at the
+L1's fill register. The bound task needs depth 6 because a miss that meets a
 full buffer and a lost round robin stays in the network for three cycles.
 
 The network and slice contract ``rtl/sva/bsw_contract_slice.sv`` covers the
@@ -2959,9 +2969,10 @@ binds one instance to the ports of the slice pipeline testbench.
      - SLICE
      - The fill's count is at most 77 fences behind the stamp of its miss
        and at most four fences past the last fence broadcast, and that fence
-       is less than ``124 - NUM_SLICES`` fences past the stamp. The count is
-       less than ``96 - NUM_SLICES`` fences behind the last fence broadcast,
-       one fence less for each cycle that a fill can spend in the network.
+       is less than ``124 - 2 * NUM_SLICES`` fences past the stamp. The count
+       is less than ``96 - 2 * NUM_SLICES`` fences behind the last fence
+       broadcast, one fence less for each cycle that a fill can spend in the
+       network.
 
 ``p_miss_age`` and ``p_open_age`` use the limit of ``p_open_age`` in the L1
 contract (``OPEN_AGE`` is 72 in both). The network tasks prove them from that
@@ -3887,7 +3898,7 @@ do not bind the twins.
      - ``a_twin_net_aged`` (the exact form of ``net exact``)
    * - Network bounds
      - ``a_twin_net_miss_bound`` and ``a_twin_net_fill_bound``, with the
-       bounds ``NUM_L1 + 1`` and ``NUM_SLICES`` of the simulated build
+       bounds ``NUM_L1 + 1`` and ``2 * NUM_SLICES`` of the simulated build
    * - Slice exactly-once answers
      - ``a_slice_held_once``, ``a_slice_fill_open`` and
        ``a_slice_alloc_closed`` in ``bsw_formal_twin_slice_l2``,

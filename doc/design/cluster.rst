@@ -127,16 +127,34 @@ after it. No combinational path runs from the miss input or from the slice's
 its priority past the winner only when the winner is taken. The two buffer
 entries are separate registers, because the age check below reads both.
 
-Every L1 has a round-robin arbiter over the slices and a fill register. A fill
-is addressed by bits 5 to 2 of its ID (the L1 index), and bits 1 to 0 name the
-miss slot. The L1 takes a fill in every cycle, so the fill register is loaded
-whenever any slice presents a fill for that L1, and the fill reaches the L1
-one cycle after it is taken from the slice. When several slices present fills
-for one L1 in the same cycle, the losers move into a one-entry fill skid
-register of their slice and compete from there, so they wait at most
-``NUM_SLICES - 1`` cycles. ``fill_ready`` of a slice is a flop that is low
-exactly while its fill skid register is full, in reset and in the first cycle
-after it.
+Every slice has a two-entry fill buffer, and every fill that the network
+takes enters it. A fill is addressed by bits 5 to 2 of its ID (the L1 index),
+and bits 1 to 0 name the miss slot. Every L1 has a round-robin arbiter over
+the heads of the fill buffers and a fill register. The L1 takes a fill in
+every cycle, so the fill register is loaded whenever a head is addressed to
+that L1, and the fill reaches the L1 two cycles after it is taken from the
+slice. Each slice can still send one fill per cycle while the L1s do not
+collide. When several heads are addressed to one L1, the losers stay at the
+head of their buffers, so a head leaves within ``NUM_SLICES`` cycles and a
+fill that found another fill in its buffer reaches its L1 at most
+``2 * NUM_SLICES`` cycles after it was taken. Fills of one slice leave in the
+order they arrived. ``fill_ready`` of a slice is a flop that is high while the
+buffer will have room for a fill in the next cycle, and low in reset and in
+the first cycle after it.
+
+The fill buffer is there for timing. ``sl_fill_valid`` and ``sl_fill_msg``
+reach flops only, with nothing but a load enable in between, and the
+destination compare, the arbiters and the select start at the buffer's
+flops. The ports carry a minimum input delay that needs hold padding on every
+short path from an input to a flop, and before the buffer that padding sat
+on the long path from the L1 index bits of the fill ID into the fill
+registers as well. The valid bits, the write pointer and ``fill_ready``,
+which the fill valid reaches, therefore toggle under an enable rather than
+load a computed value. The read pointer chooses the head, which puts one
+2-to-1 select in front of the destination compare. A structure with less
+latency would have to decode the destination or arbitrate before the first
+flop, which is the logic the buffer takes off the input, so the extra cycle
+stays.
 
 Both readies of the network are flop outputs. Its timing is given in
 `Timing <cluster-timing_>`_.
@@ -150,9 +168,16 @@ holds with its own count, marks an entry aged when it is 64
 (``BSW_AGE_LIMIT``) or more fences behind, and drives the OR of its aged
 entries from a flop. In the L1s and the slice units the compare is an 8-bit
 subtraction whose two top bits are ``01``, so numbers ahead of the count are
-never aged. The network subtracts each stamp from ``fence_next_seq`` and flags
-a difference above 64. No stamp there can be ahead of that number, so the
-top-bit check is not needed.
+never aged. The network subtracts each miss stamp from ``fence_next_seq`` and
+flags a difference above 64. No miss stamp there can be ahead of that
+number, so the top-bit check is not needed. A fill's number can lead the last
+number broadcast by up to four fences, so the fill buffers use the same
+compare as the slices, against ``fence_next_seq - 1``.
+
+The fill buffer must report, because a fill can wait there for up to
+``2 * NUM_SLICES - 1`` cycles behind the fills of other slices, which is more
+than the four cycles that the interface document allows a place that does not
+report (Sequence-number limit).
 
 .. list-table:: Aged flags
    :header-rows: 1
@@ -166,7 +191,8 @@ top-bit check is not needed.
    * - ``miss_aged`` of ``bsw_net``
      - Misses presented by an L1, skid registers and both entries of every
        slice buffer against ``fence_next_seq``, the next number of
-       ``bsw_shoot``
+       ``bsw_shoot``, and both entries of every fill buffer against the last
+       number broadcast
    * - ``aged`` of each ``bsw_slice``
      - The OR of ``l2_aged`` (park buffer and response queue),
        ``mshr_aged`` (the result being answered and the answer register) and
@@ -405,7 +431,15 @@ on the current RTL are listed in "Timing at the unit boundaries".
 ``bsw_shoot`` and ``bsw_regs`` have since been laid out at full size, with
 every net routed, no DRC violation, and setup and hold met at both corners.
 The layout of ``bsw_net`` was run at ``NUM_L1 8``. It reached +0.02 ps of
-setup slack after clock tree synthesis and was stopped in global route.
+setup slack after clock tree synthesis and missed setup by 51 ps at the slow
+corner after global route. The failing path ran from the L1 index bits of
+``sl_fill_msg`` through the fill skid select, the destination compare, an
+L1's round robin, the grant fan-out of about 75 loads and the select into
+``net_fill_msg_q``, and about 680 ps of it were hold buffers. The same input
+bits also went straight to flops (the fill skid register and the data leg of
+that select), so the padding for those short paths landed on the long one.
+The fill buffer above removes every such path. The network has not been
+synthesized or laid out again since.
 
 Checkers
 --------
@@ -437,7 +471,9 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        by the fold, miss IDs naming their own L1, fills at the L1 named by
        their ID, no miss or fill lost or invented, nothing taken in reset,
        every miss taken by a slice less than 128 fences behind the last
-       broadcast
+       broadcast. ``fill_ready`` low in the first cycle after reset and
+       afterwards high exactly while a fill buffer entry is free, and every
+       fill buffer head taken by its L1 within ``NUM_SLICES`` cycles
    * - ``bsw_shoot_sva``
      - Broadcast messages equal to an independent decode of the accepted
        fences in per-hart order, sequence numbers consecutive from 1, at most
