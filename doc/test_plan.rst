@@ -549,6 +549,57 @@ Test files
        every port must then get the new leaves. The scoreboard rejects the
        old VS-stage leaves after done, and the case also compares with the
        model on memory as it is now.
+   * - ``dv/top/test_top_gvma.py``
+     - The broad guest fences and faults under random nested traffic (Sv39
+       over Sv39x4), one pytest function per case. In
+       ``GvmaWholeForms`` and ``GvmaAddressForms`` two guests, VMID 9 and
+       VMID 10 with the same ASID and the same guest physical addresses, run
+       on their own harts while the hypervisor changes one of them and fences
+       the change with HFENCE.GVMA alone. The changes are a VS-stage leaf, a
+       VS-stage pointer (the level 0 table copied to another guest page with
+       three leaves changed), a G-stage leaf of a data page, the G-stage leaf
+       of a VS-stage table page (the table moved to a new host page with three
+       leaves changed) and a G-stage pointer (the G-stage level 0 table copied
+       with two leaves remapped). ``GvmaWholeForms`` fences each of them with
+       rs1 ``x0`` for every VMID and for one VMID, and ``GvmaAddressForms`` by
+       GPA for every VMID and for one VMID, so the two cases take each pair of
+       change and form once. About a third of the one-VMID fences name the
+       other guest, and a quarter are issued locally by every hart. After done
+       the changed addresses are read on the ports of the changed guest. Where
+       the form covers the change, every read must match the model on the new
+       tables. Where the interface lets the old translation stay (another
+       VMID named, a by-address form on a VS-stage change or a G-stage
+       pointer), the reads are left to the scoreboard and counted, then a
+       covering HFENCE.VVMA, SFENCE.VMA with V 1 or HFENCE.GVMA follows and
+       the reads must match. A page that a move frees is then filled with
+       leaves to an unmapped page, and three pages of the other guest are read
+       and compared every round. ``FaultsNeverCachedSv39`` builds fifteen
+       kinds of faulting guest page with hardware A/D update off: an invalid
+       VS-stage leaf or pointer, a VS-stage leaf without W, U, A or D, an
+       invalid G-stage leaf or pointer of the final GPA, a G-stage leaf
+       without W, A or D, an invalid G-stage leaf or one without A of a
+       VS-stage level 0 table page, and an invalid or execute-only G-stage leaf
+       of a VS-stage level 1 table page, whose faults come from the G-stage
+       walk of the VS-stage pointer read. Each page is requested only with
+       access types that fault, alongside valid pages that stay cached. Five
+       kinds at a time join the traffic of every port, and once each of their
+       pages has faulted twice each is made valid by a PTE write with no
+       fence. A request to the page accepted after the fix, while no request
+       to it from before the fix or joined to one is outstanding, must get
+       the new translation, and a final read on every port must too. The
+       model alone would accept the old fault until a fence. The case also
+       requires L1 hits on the valid pages. ``MixedGuestFencesSv39``: each hart
+       runs host traffic on its ITLB port and guest traffic on its DTLB port.
+       Fifteen rounds remap a VS-stage leaf (HFENCE.VVMA or SFENCE.VMA with V
+       1 by address), remap a G-stage leaf (HFENCE.GVMA by GPA), give VMID 9 to
+       the other guest image (HFENCE.GVMA by VMID or for every VMID), give
+       guest ASID 4 to another VS-stage root (HFENCE.VVMA or SFENCE.VMA with V
+       1 by ASID or for every ASID) or give host ASID 1 to another root
+       (SFENCE.VMA by ASID). Each round's fence comes from a random hart while
+       the other hart presents HFENCE.GVMA, HFENCE.VVMA and SFENCE.VMA forms
+       that cover none of the change, and after every done the changed
+       addresses are read on their ports and compared with the model on
+       memory as it is now.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host
@@ -662,13 +713,13 @@ Test cases
 The unit and top-level files hold cocotb cases (pyuvm tests at the top
 level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
-``test_top_reuse.py`` and ``test_slice_napot.py`` have a pytest item for
+``test_top_reuse.py``, ``test_top_gvma.py`` and ``test_slice_napot.py`` have a pytest item for
 each case, except that ``test_top_ad`` runs every case of its file but
 ``RandomAdue``, which ``test_top_ad_random`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 214 pytest items.
+parametrized. ``make test`` collects 218 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -738,6 +789,9 @@ parametrized. ``make test`` collects 214 pytest items.
      - ``GuestRewriteSv39``, ``GuestRewriteSv48``, ``GuestRewriteAdue``,
        ``GuestRewriteReset``, ``HotPageRewrite``, ``FaultsNotKept``,
        ``GvmaRemovesGuestEntries``
+   * - ``dv/top/test_top_gvma.py``
+     - ``GvmaWholeForms``, ``GvmaAddressForms``, ``FaultsNeverCachedSv39``,
+       ``MixedGuestFencesSv39``
    * - ``dv/top/test_top_initial.py``
      - ``test_top_initial_state``
    * - ``dv/top/test_top_modes.py``
