@@ -208,6 +208,11 @@ state of the run's seed, and "state 1" means ``BSW_VERILATOR_SEED=1``.
      - 2 to 7, own state and state 1
      - All pass
 
+Each case of ``dv/top/test_top_gvma.py`` has run at seeds 1, 2 and 3 from
+the initial state of its seed, one case at a time with pytest, and every run
+passed. At seed 2 (memory latency of 60 to 120 cycles) a case took 160 to
+175 s of simulation, at seed 1 75 to 105 s and at seed 3 47 to 65 s.
+
 At seed 6, ``RandomAdue`` in ``dv/top/test_top_ad.py`` failed from both
 initial states at the same edge, because the check of landed AtomicCompares
 found one that no request in flight needed. It set A on a VS-stage leaf for a
@@ -1328,6 +1333,14 @@ walk unit's output register, ``c_fence_at_walk_fill`` was hit by
 GuestRewriteAdue, GuestRewriteReset and HotPageRewrite),
 ``dv/top/test_top_walk_result.py`` and, once, by FenceSweepAcrossWalk of
 ``dv/top/test_top_fences.py``.
+
+At seed 1, ``dv/top/test_top_gvma.py`` reaches the nested mode with a PA
+and with load and store page faults and guest-page faults, and HFENCE.GVMA
+with every operand form. Its fence cases hit ``c_held_fenced``,
+``c_addr_fence_walk``, ``c_orphan_read`` and ``c_rsp_held_finish``, and
+``MixedGuestFencesSv39`` also hits ``c_fence_at_walk_fill``,
+``c_rsp_load_finish`` and ``c_rsp_taken_finish``. ``FaultsNeverCachedSv39``
+hits ``c_implicit_guest_fault``.
 
 Answer bound of the checkers
 ----------------------------
