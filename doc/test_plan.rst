@@ -761,7 +761,7 @@ each case, except that ``test_top_ad`` runs every case of its file but
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 218 pytest items.
+parametrized. ``make test`` collects 222 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
