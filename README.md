@@ -134,11 +134,37 @@ configuration is named.
 - A covering fence that starts one cycle before, in or one cycle after a
   fill's P2 cycle leaves no old entry once it is done, for flash and probe
   fence forms (`test_fence_start_around_fill_p2` in
-  `dv/unit/slice/test_slice_pipeline.py`).
-- Unit testbenches of the L1 (`dv/unit/l1`), of the slice pipeline with the L2
-  and MSHR (`dv/unit/slice`), of the memory port (`dv/unit/mem`) and of the
-  permission check. The first three bind the contract of their own boundary
-  with both sides asserted.
+  `dv/unit/slice/test_slice_pipeline.py`). At the top level, a covering
+  SFENCE.VMA by ASID or by address, over 4 KiB and 2 MiB pages, that starts
+  at the home slice from two cycles before a walk result's L2 fill reaches
+  P2 to two cycles after it, with the miss from another hart, leaves no old
+  translation once it is done (`dv/top/test_top_fence_timing.py`, which
+  counts the starts in the fill's P2 cycle and fails if there are none).
+- A walk-cache lookup in the cycle before, in or after the start of a
+  covering fence, at each pointer level and in the G-stage node cache, never
+  lets a removed pointer serve the walk (`dv/unit/slice/test_slice_pwc.py`,
+  on the whole `bsw_slice` with its walk unit and walk caches).
+- HFENCE.GVMA in every form under random nested traffic, against VS-stage
+  leaf and pointer changes and G-stage leaf, table-page and pointer changes,
+  mixed with HFENCE.VVMA and SFENCE.VMA and with VMID and ASID reuse. Fifteen
+  kinds of fault at both stages, including the G-stage walk of a VS-stage
+  pointer, walk again and succeed after a fix with no fence
+  (`dv/top/test_top_gvma.py`, Sv39 over Sv39x4).
+- The aged report of the L2 response queue's head is checked at the slice
+  boundary (`test_aged_response_head` in `dv/unit/slice/test_slice.py`), and
+  V=0 misses and fences with differing nonzero VMID fields are judged as the
+  specification states, in lookups, every V=0 fence form and rule 3 in full
+  and by short forms (`test_v0_other_vmid`).
+- The network takes every fill into a two-entry buffer per slice, so its
+  fill inputs reach flops only. A fill reaches its L1 two cycles after the
+  slice hands it over, and at most `2 * NUM_SLICES` cycles later.
+- Unit testbenches of the L1 (`dv/unit/l1`), of the miss and fill network
+  (`dv/unit/net`, at 16 L1s and 4 slices and at 4 L1s and 2 slices), of the
+  slice pipeline with the L2 and MSHR and of the whole slice with its walk
+  unit (`dv/unit/slice`), of the memory port (`dv/unit/mem`) and of the
+  permission check. All but the last bind the contracts of their own
+  boundaries with both sides asserted, and the slice testbench also binds
+  the L2 fence removal twins, `a_twin_l2_rule2` among them.
 
 The reference model in `dv/model` predicts every response. Its scoreboard
 judges each fence by the forms and coverage of the interface specification,
@@ -484,11 +510,8 @@ with 4 threads (4.3 GB peak).
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. A busy L1 slot reports its count from acceptance until the answer, so while a slice is saturated with walks the hold stays raised for most of a fence stream. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, 160 local fences of an unused ASID) the hold was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and the fences that met it reached done up to 2,412, 2,253 and 4,056 cycles after acceptance. Without the cycles of the hold, every fence was done within 33 cycles of its presentation, against 258 from the interface specification (Fence wait and recovery). |
 | Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (23,372 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,565 cycles after the release. A third case holds misses 64 fences in the network itself. |
-| Removing the aged report of the L2 response queue's head is caught by no test | The L1 slot of every queued answer reports its own count until the answer arrives, and a queued answer's stamp is never older than its miss's number, so the head's report only backs up the slot's. A planted fault that dropped it passed `dv/top/test_top_age.py`. The answers behind the head are not a reporting place in the interface specification, and their checker uses the general window (less than 96 fences behind, at most 8 ahead). |
-| The top-level fence tests miss one planted fault of the L2's rule 2 | With `p3_covered` made to ignore a fence start in the fill's P2 cycle, on a copy of the RTL, `dv/top/test_top_fences.py` passed. The slice case `test_fence_start_around_fill_p2` in `dv/unit/slice/test_slice_pipeline.py` catches it (`a_sa_fenced`, and the scoreboard with the checkers off), in four of its five fence forms; its by-address 4 KiB form cannot see it. `a_twin_l2_rule2` fired when bound to the slice testbench on that copy, but the slice testbench does not bind it. |
-| The walk caches' no-hit twin has not been seen to fire | A deliberate test bug on a copy of the RTL that lets a walk-cache lookup in a fence's start cycle hit a removed entry (`hit_live` without `pwc_valid` in `bsw_pwc_node.v`) passed `dv/top/test_top_fences.py`, `test_top_taint.py` and `test_top_reuse.py`. Whether these tests never make such a lookup in a start cycle, or `a_twin_pwc_*_no_hit` misses it, was not found out. The sequencer, L2 stamp and L2 removal twins each caught their deliberate test bug. |
-| Rule 3 for V=0 lookups against another VMID has no slice case | `AsidReuseOtherVmid` in `dv/top/test_top_fences.py` checks V=0 requests against V=0 fences of another VMID end to end, and fails with rule 3 removed from a copy of the RTL. The L1 and `bsw_shoot` send VMID 0 in every V=0 miss and fence, so a slice that compared the VMID for V=0 lookups would also pass it. The slice cases cover this for fills only. |
-| Few direct checks of the broad guest fences | Only `GvmaRemovesGuestEntries` in `dv/top/test_top_hyper.py` and `GvmaCoversVsPointer` in `dv/top/test_top_review.py` fence VS-stage changes with HFENCE.GVMA alone, and the rule that faults are never cached is checked only by directed cases. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` on the exact model (seeds 2 to 11 of `traffic`, `fences`, `spaces`, `modes`, `ad` and `corners`, and seeds 2 to 7 of `hyper`, `reuse` and `age`, each from its own initial state and from `BSW_VERILATOR_SEED=1`, 156 runs on the reduced build) passed every run once the check of landed AtomicCompares also accepted updates from PTE versions between a request's acceptance and the update. No design fault was found. |
+| A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | With `hit_live` planted without `pwc_valid` in `bsw_pwc_node.v` on a copy of the RTL, `a_twin_pwc_vs_no_hit` and `a_twin_pwc_gnode_no_hit` fire in `dv/unit/slice/test_slice_pwc.py`. The top-level fence tests make no such lookup, and at the ports the stale hit shows only as one PMA/PMP check of a walk that is abandoned three cycles after the start, before any AXI read. The twin watches `hit_live`, not the entry the array picks, so a fault after `hit_live` is left to the cases' own checks. |
+| The broad guest fence cases cover Sv39 over Sv39x4 only | `dv/top/test_top_gvma.py` checks every HFENCE.GVMA form and faults that must not be kept under random traffic, on Sv39 over Sv39x4 on the reduced build, with no global pages. A request that joins a walk started before a fault's fix is left to the scoreboard, which accepts the old fault. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` on the exact model (seeds 2 to 11 of `traffic`, `fences`, `spaces`, `modes`, `ad` and `corners`, and seeds 2 to 7 of `hyper`, `reuse` and `age`, each from its own initial state and from `BSW_VERILATOR_SEED=1`, 156 runs on the reduced build) passed every run once the check of landed AtomicCompares also accepted updates from PTE versions between a request's acceptance and the update. No design fault was found. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py`, seed 7, 4,006 at seed 1), far inside the answer bound. The miss tracer (`BSW_MISS_TRACE=1`, see the test plan) breaks it down into waits for an L1 miss slot (384 cycles), the network while the park buffer was full (870), the park buffer (1,043), the MSHR for one of the two walk engines (1,462), six memory reads (396) and the walk itself, after a first walk was abandoned by a by-address HFENCE.GVMA of its VMID, which the interface allows. Every wait is queueing for the two walk engines of a reduced slice or memory latency. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The test plan (Composition of the invariants) pairs every contract assumption with the proof that asserts it. Open: the slice side `p_fill_count` of the slice contract (the fill's count window), which the network and L1 proofs assume; `slice_once contracts` fails by induction there, outside `make formal`, because the slice checker has no lemmas that bound the numbers held in the L2 pipeline, queues, MSHR and walk engine, and `slice_fence slice` checks it bounded to 17 cycles only. In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, response queue and park buffer, and the MSHR's held-result mark are not proved. That answers come at all, and within the bound, is not proved for the whole cluster; only the fixed waits of the L1 (`l1 answer`), the network (`net bound`) and the shootdown unit are. The bounded cluster checks on `bsw_top_formal` still reach 14 cycles in `make formal`, short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it by k-induction at 16 rows of 2 ways with one watched row per bank and a RAM stand-in that keeps that row, with the bank port rules from `top_match match`. At the full size (64 rows, 8 ways) its induction step did not finish in 13 minutes. |
