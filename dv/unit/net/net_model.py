@@ -6,10 +6,12 @@ from pathlib import Path
 DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "include" / "bsw_defs.vh"
 
 # Fill latency of the current interface specification
-# A fill that wins its L1's round robin is presented to the L1 this many cycles later.
-FILL_MIN_DELAY = 1
-# A fill is presented at most NUM_SLICES plus this many cycles after the slice hands it over.
-FILL_WAIT_EXTRA = 0
+# A fill that a slice hands over enters that slice's fill buffer and is presented to its L1 this
+# many cycles later when no other slice sends a fill to that L1.
+FILL_MIN_DELAY = 2
+# Every fill is presented at most this many times NUM_SLICES cycles after the handover.
+FILL_WAIT_FACTOR = 2
+FILL_BUFFER_DEPTH = 2
 
 # Miss latency: a miss that enters an empty slice buffer is presented to the slice this many
 # cycles after the handover, and one taken from an L1 reaches its slice by NUM_L1 plus
@@ -120,8 +122,13 @@ def aged(next_seq, stamp):
     return behind(next_seq, stamp) > AGE_LIMIT
 
 
+def fill_aged(next_seq, count):
+    """A fill count is aged 64 to 127 fences behind the last number broadcast, and never when ahead of it."""
+    return AGE_LIMIT <= behind(next_seq - 1, count) < SEQ_MOD // 2
+
+
 def fill_worst_delay(num_slices):
-    return num_slices + FILL_WAIT_EXTRA
+    return FILL_WAIT_FACTOR * num_slices
 
 
 def miss_worst_delay(num_l1):
@@ -145,17 +152,19 @@ class Fill:
         self.slice = slice_index
         self.l1 = l1
         self.handed = handed
-        self.won = None
+        self.head_since = None
+        self.behind_other = False
+        self.late = False
         self.passed = set()
 
 
 class NetModel:
-    """Cycle model of bsw_net that infers each skid register from its ready flop.
+    """Cycle model of bsw_net.
 
-    Both readies are low exactly while their skid register is full, so the ready seen in the next
-    cycle says whether each miss or fill handed over won its arbiter. Every other check follows
-    from that: what enters each slice buffer, what each L1's fill register holds, and the aged
-    flag.
+    miss_ready is low exactly while its skid register is full, so the ready seen in the next cycle
+    says whether each miss handed over won its arbiter. A fill is matched to the head of its
+    slice's fill buffer when it reaches its L1, and any winner that the round robin allows is
+    accepted.
     """
 
     def __init__(self, num_l1, num_slices, log=None):
@@ -163,9 +172,10 @@ class NetModel:
         self.num_slices = num_slices
         self.log = log
         self.errors = []
-        self.counts = dict(misses=0, fills=0, miss_lost=0, fill_lost=0, miss_full=0, aged_cycles=0,
-                           fill_collisions=0, miss_collisions=0, miss_waits=0, fill_waits=0, worst_miss=0,
-                           worst_fill=0)
+        self.counts = dict(misses=0, fills=0, miss_lost=0, fill_lost=0, miss_full=0, fill_full=0,
+                           fill_full_leaving_ready=0, fill_full_leaving_low=0, fill_behind=0, aged_cycles=0, fill_aged_cycles=0, fill_collisions=0,
+                           miss_collisions=0, miss_waits=0, fill_waits=0, worst_miss=0, worst_fill=0)
+        self.aged_fills = set()
         self.reset()
 
     def reset(self):
@@ -174,8 +184,7 @@ class NetModel:
         self.since_reset = 0
         self.skid = [None] * self.num_l1
         self.buffer = [[] for _ in range(self.num_slices)]
-        self.fill_skid = [None] * self.num_slices
-        self.fill_due = {}
+        self.fill_buffer = [[] for _ in range(self.num_slices)]
         self.miss_order = {}
         self.fill_order = {}
         self.in_flight_misses = []
@@ -196,7 +205,7 @@ class NetModel:
         self.reset()
 
     def idle(self):
-        return not (any(self.skid) or any(self.buffer) or any(self.fill_skid) or self.fill_due)
+        return not (any(self.skid) or any(self.buffer) or any(self.fill_buffer))
 
     # One cycle
 
@@ -214,7 +223,6 @@ class NetModel:
             self.resolve_misses(self.prev, now)
             self.resolve_fills(self.prev, now)
             self.check_aged(self.prev, now)
-        self.check_fills(now)
         self.check_slice_ports(now)
         self.check_waits(now)
         self.prev = now
@@ -345,96 +353,114 @@ class NetModel:
     # Fill path
 
     def resolve_fills(self, prev, now):
+        """Match the fills presented to the L1s in this cycle with the heads of the cycle before."""
         p = prev["cycle"]
-        fresh = {}
+        c = now["cycle"]
+
+        # Heads of the fill buffers in the cycle before
+        heads = {}
+        for s in range(self.num_slices):
+            if self.fill_buffer[s]:
+                head = self.fill_buffer[s][0]
+                if head.head_since is None:
+                    head.head_since = p
+                heads.setdefault(head.l1, []).append(head)
+
+        # Match each presented fill with a head addressed to its L1
+        left = [False] * self.num_slices
+        for l1 in range(self.num_l1):
+            group = heads.get(l1, [])
+            if len(group) > 1:
+                self.counts["fill_collisions"] += 1
+            if not now["l1_fill_valid"] >> l1 & 1:
+                if group:
+                    self.error(f"L1 {l1} took none of the fill heads of slices {[fill.slice for fill in group]} "
+                               f"in cycle {p}")
+                continue
+            msg = now["l1_fill_msg"][l1]
+            winner = next((fill for fill in group if fill.msg == msg), None)
+            if winner is None:
+                self.stray_fill(l1, msg, p)
+                continue
+            left[winner.slice] = True
+            self.fill_buffer[winner.slice].pop(0)
+            for loser in group:
+                if loser is winner:
+                    continue
+                self.counts["fill_lost"] += 1
+                if winner.slice in loser.passed:
+                    self.error(f"the fill head of slice {loser.slice} to L1 {l1} lost the round robin twice to "
+                               f"slice {winner.slice}")
+                loser.passed.add(winner.slice)
+            self.arrive(winner, c)
+
+        # Check fill_ready of the cycle before against the entries held then
+        if self.since_reset > 2:
+            for s in range(self.num_slices):
+                held = len(self.fill_buffer[s]) + int(left[s])
+                ready = prev["sl_fill_ready"] >> s & 1
+                if held < FILL_BUFFER_DEPTH and not ready:
+                    self.error(f"fill_ready of slice {s} is low in cycle {p} with {held} of {FILL_BUFFER_DEPTH} "
+                               f"fill buffer entries held")
+                if held == FILL_BUFFER_DEPTH and not left[s] and ready:
+                    self.error(f"fill_ready of slice {s} is high in cycle {p} with both fill buffer entries held "
+                               f"and the head not leaving")
+                if held == FILL_BUFFER_DEPTH and not ready:
+                    self.counts["fill_full"] += 1
+                if held == FILL_BUFFER_DEPTH and left[s]:
+                    self.counts["fill_full_leaving_ready" if ready else "fill_full_leaving_low"] += 1
+
+        # Take the fills handed over in the cycle before into their buffers
         for s in range(self.num_slices):
             if prev["sl_fill_valid"] >> s & 1 and prev["sl_fill_ready"] >> s & 1:
                 msg = prev["sl_fill_msg"][s]
                 fill = Fill(msg, s, fill_l1(msg), p)
-                fresh[s] = fill
-                self.fill_order.setdefault((s, fill.l1), []).append(fill)
+                fill.behind_other = bool(self.fill_buffer[s])
+                if fill.behind_other:
+                    self.counts["fill_behind"] += 1
+                self.fill_buffer[s].append(fill)
                 self.in_flight_fills.append(fill)
                 self.counts["fills"] += 1
+                if len(self.fill_buffer[s]) > FILL_BUFFER_DEPTH:
+                    self.error(f"slice {s} handed over fill ID {fill_id(msg):#x} into a fill buffer that holds "
+                               f"{len(self.fill_buffer[s]) - 1} fills")
 
-        winners = {}
-        candidates = {}
+    def stray_fill(self, l1, msg, cycle):
         for s in range(self.num_slices):
-            ready_next = now["sl_fill_ready"] >> s & 1
-            waiting = self.fill_skid[s]
-            fill = fresh.get(s)
-            if waiting is not None and fill is not None:
-                self.error(f"slice {s} handed over a fill while its fill skid register held one")
-            candidate = waiting or fill
-            if candidate is None:
-                if not ready_next:
-                    self.error(f"fill_ready of slice {s} fell without a handover")
-                continue
-            candidates.setdefault(candidate.l1, []).append(candidate)
-            if ready_next:
-                self.fill_skid[s] = None
-                winners.setdefault(candidate.l1, []).append(candidate)
-            else:
-                if waiting is None:
-                    self.counts["fill_lost"] += 1
-                self.fill_skid[s] = candidate
-
-        for l1, group in candidates.items():
-            won = winners.get(l1, [])
-            if len(group) > 1:
-                self.counts["fill_collisions"] += 1
-            if not won:
-                self.error(f"L1 {l1} took none of the fills of slices {[fill.slice for fill in group]}")
-                continue
-            if len(won) > 1:
-                self.error(f"fills of slices {[fill.slice for fill in won]} all won L1 {l1} in one cycle")
-            winner = won[0]
-            winner.won = p
-            due = p + FILL_MIN_DELAY
-            if (l1, due) in self.fill_due:
-                self.error(f"two fills due at L1 {l1} in cycle {due}")
-            self.fill_due[(l1, due)] = winner
-            for loser in group:
-                if loser is winner:
+            for fill in self.fill_buffer[s]:
+                if fill.msg != msg:
                     continue
-                if winner.slice in loser.passed:
-                    self.error(f"the fill of slice {loser.slice} to L1 {l1} lost the round robin twice to slice "
-                               f"{winner.slice}")
-                loser.passed.add(winner.slice)
+                self.error(f"fill ID {fill_id(msg):#x} of slice {s} reached L1 {l1} from behind the head of its "
+                           f"fill buffer, ID {fill_id(self.fill_buffer[s][0].msg):#x}, or before its minimum "
+                           f"delay (handed over in cycle {fill.handed})")
+                self.fill_buffer[s].remove(fill)
+                self.retire(fill)
+                return
+            for fill in self.fill_buffer[s]:
+                if fill.l1 == l1 and fill_id(fill.msg) == fill_id(msg):
+                    self.error(f"L1 {l1} was presented fill ID {fill_id(msg):#x} {msg:#x}, slice {s} sent "
+                               f"{fill.msg:#x}")
+                    self.fill_buffer[s].remove(fill)
+                    self.retire(fill)
+                    return
+        self.error(f"L1 {l1} was presented fill ID {fill_id(msg):#x} that no fill buffer head held in cycle "
+                   f"{cycle}: lost, duplicated, altered or sent to the wrong L1")
 
-    def check_fills(self, now):
-        c = now["cycle"]
-        for l1 in range(self.num_l1):
-            valid = now["l1_fill_valid"] >> l1 & 1
-            expected = self.fill_due.pop((l1, c), None)
-            if expected is None:
-                if valid:
-                    self.error(f"L1 {l1} was presented fill ID {fill_id(now['l1_fill_msg'][l1]):#x} that no "
-                               f"slice sent there")
-                continue
-            if not valid:
-                self.error(f"fill ID {fill_id(expected.msg):#x} of slice {expected.slice} won L1 {l1} in cycle "
-                           f"{expected.won} and was not presented {FILL_MIN_DELAY} cycles later")
-                self.retire(expected)
-                continue
-            msg = now["l1_fill_msg"][l1]
-            if msg != expected.msg:
-                self.error(f"L1 {l1} was presented fill ID {fill_id(msg):#x} {msg:#x}, expected ID "
-                           f"{fill_id(expected.msg):#x} {expected.msg:#x} of slice {expected.slice}")
-            order = self.fill_order[(expected.slice, l1)]
-            if order[0] is not expected:
-                self.error(f"fill ID {fill_id(expected.msg):#x} of slice {expected.slice} reached L1 {l1} before "
-                           f"the earlier fill ID {fill_id(order[0].msg):#x}")
-                order.remove(expected)
-            else:
-                order.pop(0)
-            self.retire(expected)
-            wait = c - expected.handed
-            self.counts["worst_fill"] = max(self.counts["worst_fill"], wait)
-            if wait > fill_worst_delay(self.num_slices):
-                self.error(f"fill ID {fill_id(msg):#x} of slice {expected.slice} reached L1 {l1} {wait} cycles "
-                           f"after its handover, more than {fill_worst_delay(self.num_slices)}")
-            if wait > FILL_MIN_DELAY:
-                self.counts["fill_waits"] += 1
+    def arrive(self, fill, cycle):
+        self.retire(fill)
+        wait = cycle - fill.handed
+        self.counts["worst_fill"] = max(self.counts["worst_fill"], wait)
+        if wait > FILL_MIN_DELAY:
+            self.counts["fill_waits"] += 1
+        if wait < FILL_MIN_DELAY:
+            self.error(f"fill ID {fill_id(fill.msg):#x} of slice {fill.slice} reached L1 {fill.l1} {wait} cycles "
+                       f"after its handover, fewer than {FILL_MIN_DELAY}")
+        if not fill.late and wait > fill_worst_delay(self.num_slices):
+            self.error(f"fill ID {fill_id(fill.msg):#x} of slice {fill.slice} reached L1 {fill.l1} {wait} cycles "
+                       f"after its handover, more than {fill_worst_delay(self.num_slices)}")
+        if not fill.late and cycle - fill.head_since > self.num_slices:
+            self.error(f"fill ID {fill_id(fill.msg):#x} of slice {fill.slice} left the head of its fill buffer "
+                       f"{cycle - fill.head_since - 1} cycles after it got there, more than {self.num_slices - 1}")
 
     def retire(self, fill):
         if fill in self.in_flight_fills:
@@ -445,13 +471,16 @@ class NetModel:
     def check_waits(self, now):
         c = now["cycle"]
         fill_limit = fill_worst_delay(self.num_slices)
-        for fill in list(self.in_flight_fills):
-            if c - fill.handed >= fill_limit:
+        for fill in self.in_flight_fills:
+            if fill.late:
+                continue
+            head_late = fill.head_since is not None and c + 1 - fill.head_since > self.num_slices
+            if c + 1 - fill.handed > fill_limit or head_late:
+                fill.late = True
                 self.error(f"fill ID {fill_id(fill.msg):#x} handed over by slice {fill.slice} in cycle "
-                           f"{fill.handed} is not at L1 {fill.l1} after {fill_limit} cycles")
-                self.retire(fill)
-                if fill.won is None and self.fill_skid[fill.slice] is fill:
-                    self.fill_skid[fill.slice] = None
+                           f"{fill.handed} (head since {fill.head_since}) is not at L1 {fill.l1} in cycle {c}, so "
+                           f"it cannot arrive within {fill_limit} cycles of the handover and {self.num_slices} "
+                           f"of reaching the head")
         miss_limit = miss_worst_delay(self.num_l1)
         for miss in self.in_flight_misses:
             if miss.ready_run and c - miss.handed > miss_limit and not getattr(miss, "late", False):
@@ -474,6 +503,13 @@ class NetModel:
             for miss in entries:
                 stamps.append(("buffer", s, miss_stamp(miss.msg)))
         old = [(place, index, stamp) for place, index, stamp in stamps if aged(next_seq, stamp)]
+        for s, entries in enumerate(self.fill_buffer_before):
+            for fill in entries:
+                count = field(fill.msg, FILL_SEQ_LSB, SEQ_W)
+                if fill_aged(next_seq, count):
+                    old.append(("fill buffer", s, count))
+                    self.aged_fills.add(fill.msg)
+                    self.counts["fill_aged_cycles"] += 1
         expected = int(bool(old))
         if expected:
             self.counts["aged_cycles"] += 1
@@ -485,3 +521,4 @@ class NetModel:
         """Record the skid registers and buffers of the current cycle for the aged check of the next."""
         self.skid_before = list(self.skid)
         self.buffer_before = [list(entries) for entries in self.buffer]
+        self.fill_buffer_before = [list(entries) for entries in self.fill_buffer]

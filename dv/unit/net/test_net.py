@@ -3,6 +3,7 @@
 import os
 import random
 import sys
+from collections import deque
 from pathlib import Path
 
 import cocotb
@@ -70,6 +71,9 @@ class SlicePort:
         self.latency = (1, 12)
         self.sync = 0
         self.forced = None
+        self.hold = False
+        self.prefer = None
+        self.count_mode = None
 
 
 class NetBench:
@@ -92,7 +96,8 @@ class NetBench:
         self.fence_rate = 0.0
         self.glitch = False
         self.in_reset = True
-        self.samples = []
+        self.fence_cap = None
+        self.samples = deque(maxlen=1024)
         self.clear()
 
     def clear(self):
@@ -131,14 +136,20 @@ class NetBench:
         """Queue a miss on an L1, which presents it once a slot is free."""
         self.l1s[l1_index].queue.append(fields)
 
-    def make_fill(self, miss):
+    def make_fill(self, miss, mode=None):
         rng = self.rng
         stamp = nm.miss_stamp(miss)
         msg = rng.getrandbits(nm.FILL_W)
         msg = nm.put(msg, 0, nm.ID_W, nm.miss_id(miss))
         msg = nm.put(msg, nm.FILL_KIND_LSB, 2, rng.randrange(3))
         pick = rng.random()
-        if pick < 0.4:
+        if mode == "stamp":
+            count = stamp
+        elif mode == "fresh":
+            count = self.last
+        elif mode == "ahead":
+            count = (self.last + 4) % nm.SEQ_MOD
+        elif pick < 0.4:
             count = self.last
         elif pick < 0.6:
             count = stamp
@@ -174,21 +185,29 @@ class NetBench:
                 port.ready = port.forced
             else:
                 port.ready = int(rng.random() < port.ready_chance)
-            if port.presented is not None:
+            if port.presented is not None or port.hold:
                 continue
             due = [item for item in port.held if item[0] <= self.cycle]
             if not due:
                 continue
             if port.sync and self.cycle % port.sync:
                 continue
-            item = rng.choice(due)
+
+            # Send the fills of the preferred L1s first, oldest first
+            if port.prefer is not None:
+                rank = {l1: order for order, l1 in enumerate(port.prefer)}
+                item = min(due, key=lambda entry: rank.get(nm.miss_id(entry[1]) >> nm.SLOT_W, len(rank)))
+            else:
+                item = rng.choice(due)
             port.held.remove(item)
-            port.presented = self.make_fill(item[1])
+            port.presented = self.make_fill(item[1], port.count_mode)
 
     def fence_allowed(self):
         if any(self.aged_history) or self.fence_now:
             return False
         new = (self.last + 1) % nm.SEQ_MOD
+        if self.fence_cap is not None and not self.fence_cap(new):
+            return False
         for stamp in self.tracked_stamps():
             if nm.behind(new, stamp) > OPEN_AGE:
                 return False
@@ -304,8 +323,6 @@ class NetBench:
         self.model.step(now)
         self.observe(now)
         self.samples.append(now)
-        if len(self.samples) > 64:
-            self.samples.pop(0)
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -351,6 +368,7 @@ class NetBench:
             port.forced = None
             port.ready_chance = 1.0
             port.sync = 0
+            port.hold = False
         for _ in range(limit):
             busy = any(l1.presented is not None or l1.open or l1.queue for l1 in self.l1s)
             busy = busy or any(port.held or port.presented is not None for port in self.slices)
@@ -374,6 +392,50 @@ class NetBench:
 
 
 # Helpers for directed cases
+
+def fill_trips(bench, since):
+    """Return (slice, handover cycle, arrival cycle or None, message) of every fill handed over since a cycle."""
+    trips = []
+    open_fills = {}
+    for now in bench.samples:
+        if now["cycle"] < since or now["in_reset"]:
+            continue
+        for l1 in range(bench.num_l1):
+            if now["l1_fill_valid"] >> l1 & 1:
+                index = open_fills.pop(now["l1_fill_msg"][l1], None)
+                if index is not None:
+                    trips[index][2] = now["cycle"]
+        for s in range(bench.num_slices):
+            if now["sl_fill_valid"] >> s & 1 and now["sl_fill_ready"] >> s & 1:
+                open_fills[now["sl_fill_msg"][s]] = len(trips)
+                trips.append([s, now["cycle"], None, now["sl_fill_msg"][s]])
+    return trips
+
+
+def check_trips(bench, trips, label):
+    """Check per-slice arrival order and the fill bound on a list of trips, apart from the model."""
+    bound = nm.fill_worst_delay(bench.num_slices)
+    for s in range(bench.num_slices):
+        mine = [trip for trip in trips if trip[0] == s]
+        arrived = sorted((trip for trip in mine if trip[2] is not None), key=lambda trip: trip[2])
+        if [trip[3] for trip in arrived] != [trip[3] for trip in mine if trip[2] is not None]:
+            bench.error(f"{label}: fills of slice {s} reached their L1s out of handover order")
+        for trip in mine:
+            if trip[2] is None or not nm.FILL_MIN_DELAY <= trip[2] - trip[1] <= bound:
+                bench.error(f"{label}: fill ID {nm.fill_id(trip[3]):#x} of slice {s} handed over in cycle "
+                            f"{trip[1]} arrived in cycle {trip[2]}, expected {nm.FILL_MIN_DELAY} to {bound} "
+                            f"cycles later")
+    return max((trip[2] - trip[1] for trip in trips if trip[2] is not None), default=0)
+
+
+async def gather_fills(bench, total, limit=400):
+    """Run until the held slices hold the given number of answers."""
+    for _ in range(limit):
+        if sum(len(port.held) for port in bench.slices) >= total:
+            return
+        await bench.cycle_once()
+    bench.error(f"the slices hold {sum(len(port.held) for port in bench.slices)} of {total} answers")
+
 
 def delivered_misses(bench, since):
     """Return (cycle, slice, message) of every miss taken by a slice since a cycle."""
@@ -584,15 +646,238 @@ async def test_fill_collision(dut):
         if other != target and bench.rng.random() < 0.5:
             bench.queue_miss(other, home=homes[0])
         await bench.run(16)
+    # One fill from each slice at once leaves the heads one per cycle, so the last waits NUM_SLICES - 1
     worst = bench.model.counts["worst_fill"]
-    bench.log.info(f"fill collisions {bench.model.counts['fill_collisions']}, worst wait {worst} of "
-                   f"{nm.fill_worst_delay(bench.num_slices)}")
-    if bench.num_slices > 1 and worst != nm.fill_worst_delay(bench.num_slices):
-        bench.error(f"the worst fill wait was {worst}, and {nm.fill_worst_delay(bench.num_slices)} was expected "
-                    f"when every slice presents to one L1 at once")
+    expect = nm.FILL_MIN_DELAY + bench.num_slices - 1
+    bench.log.info(f"fill collisions {bench.model.counts['fill_collisions']}, worst wait {worst}, "
+                   f"{expect} expected, bound {nm.fill_worst_delay(bench.num_slices)}")
+    if worst != expect:
+        bench.error(f"the worst fill wait was {worst}, and {expect} was expected when every slice presents one "
+                    f"fill to one L1 at once")
     await bench.drain()
     bench.finish(need=("fill_collisions", "fill_lost") if bench.num_slices > 1 else ())
 
+
+@cocotb.test()
+async def test_fill_buffer_full(dut):
+    """Every slice releases a burst of fills led by one L1's, so the losing fill buffers fill and
+    fill_ready drops and rises again."""
+    bench = NetBench(dut, 14, "fill buffer full")
+    await bench.start()
+    ns = bench.num_slices
+    dropped_total = 0
+    for round_index in range(8):
+        target = round_index % bench.num_l1
+        others = [l1 for l1 in range(bench.num_l1) if l1 != target]
+        bench.rng.shuffle(others)
+        others = others[:3]
+        for port in bench.slices:
+            port.hold = True
+            port.latency = (1, 1)
+            port.prefer = [target] + others
+
+        # Give every slice one answer of the target L1 and one of each other L1
+        for l1 in [target] + others:
+            for home in range(ns):
+                bench.queue_miss(l1, home=home, slot=home)
+        await gather_fills(bench, (len(others) + 1) * ns)
+
+        # Release every slice in one cycle
+        since = bench.cycle + 1
+        for port in bench.slices:
+            port.hold = False
+        await bench.run(4 * len(others) + 4 * ns + 12)
+        trips = fill_trips(bench, since)
+        check_trips(bench, trips, f"round {round_index}")
+        dropped = []
+        for s in range(ns):
+            levels = [now["sl_fill_ready"] >> s & 1 for now in bench.samples if now["cycle"] >= since]
+            if 0 in levels:
+                dropped.append(s)
+                if 1 not in levels[levels.index(0):]:
+                    bench.error(f"round {round_index}: fill_ready of slice {s} fell and did not rise again")
+        dropped_total += len(dropped)
+        if len(dropped) < ns - 1:
+            bench.error(f"round {round_index}: fill_ready fell on slices {dropped}, expected at least {ns - 1} "
+                        f"of {ns} after their heads lost L1 {target}")
+        bench.log.info(f"round {round_index}: {len(trips)} fills to {len(others) + 1} L1s, fill_ready fell on "
+                       f"slices {dropped}")
+    bench.log.info(f"fill_ready fell {dropped_total} times, {bench.model.counts['fill_full']} full cycles")
+    await bench.drain()
+    bench.finish(need=("fill_full", "fill_lost", "fill_behind") if ns > 1 else ())
+
+
+async def win_alone(bench, l1, home):
+    """Send one fill of an L1 from one slice alone, which leaves that slice the lowest priority at the L1."""
+    bench.queue_miss(l1, home=home, lag=0)
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_fill_order_bound(dut):
+    """Slice 0 sends fills back to back while the other slices send fills to the same L1s, checking
+    per-slice order and the 2 * NUM_SLICES bound."""
+    bench = NetBench(dut, 15, "fill order and bound")
+    await bench.start()
+    ns = bench.num_slices
+    group = list(range(min(bench.num_l1, 4)))
+    worst = 0
+
+    # Random rounds: every slice streams fills to the same four L1s, slice 0 one cycle after the others
+    for round_index in range(6):
+        for port in bench.slices:
+            port.hold = True
+            port.latency = (1, 1)
+            order = list(group)
+            bench.rng.shuffle(order)
+            port.prefer = order
+        for l1 in group:
+            for slot in range(SLOTS):
+                home = 0 if slot == 0 else 1 + bench.rng.randrange(max(ns - 1, 1)) if ns > 1 else 0
+                bench.queue_miss(l1, home=home, slot=slot)
+        await gather_fills(bench, len(group) * SLOTS)
+        since = bench.cycle + 1
+        for port in bench.slices[1:]:
+            port.hold = False
+        await bench.run(1)
+        bench.slices[0].hold = False
+        await bench.run(len(group) * SLOTS + 4 * ns + 8)
+        trips = fill_trips(bench, since)
+        round_worst = check_trips(bench, trips, f"round {round_index}")
+        worst = max(worst, round_worst)
+        handed = [trip[1] for trip in trips if trip[0] == 0]
+        bench.log.info(f"round {round_index}: slice 0 handed over fills in cycles {handed}, worst wait {round_worst}")
+
+    # Timed rounds: slice 0 sends a fill to L1 a and one to L1 b back to back. Every other slice sends one
+    # to a in the same cycle and one to b timed to meet the second at the head, after slice 0 has won
+    # a and b alone. Under round robin both fills of slice 0 lose to every other slice, so the second
+    # reaches its L1 2 * NUM_SLICES cycles after its handover.
+    timed_worst = []
+    for round_index in range(4 if ns > 1 else 0):
+        first, second = group[round_index % len(group)], group[(round_index + 1) % len(group)]
+        await win_alone(bench, first, 0)
+        await win_alone(bench, second, 0)
+        for port in bench.slices:
+            port.hold = True
+            port.latency = (1, 1)
+            port.prefer = [first, second]
+        for home in range(ns):
+            bench.queue_miss(first, home=home, slot=home)
+            bench.queue_miss(second, home=home, slot=home)
+        await gather_fills(bench, 2 * ns)
+        since = bench.cycle + 1
+        for port in bench.slices:
+            port.hold = False
+        await bench.run(1)
+        for port in bench.slices[1:]:
+            port.hold = True
+        await bench.run(ns - 1)
+        for port in bench.slices[1:]:
+            port.hold = False
+        await bench.run(4 * ns + 8)
+        trips = fill_trips(bench, since)
+        round_worst = check_trips(bench, trips, f"timed round {round_index}")
+        worst = max(worst, round_worst)
+        timed_worst.append(round_worst)
+        handed = [trip[1] - since for trip in trips]
+        bench.log.info(f"timed round {round_index}: L1s {first} and {second}, handovers at {handed} after the "
+                       f"release, worst wait {round_worst}")
+    bench.log.info(f"worst fill wait {worst} of {nm.fill_worst_delay(ns)}, {bench.model.counts['fill_behind']} "
+                   f"fills behind another, {bench.model.counts['fill_lost']} heads lost")
+    if ns > 1 and timed_worst != [nm.fill_worst_delay(ns)] * len(timed_worst):
+        bench.error(f"the timed rounds gave worst waits {timed_worst}, expected {nm.fill_worst_delay(ns)} in each")
+    await bench.drain()
+    bench.finish(need=("fill_behind", "fill_lost", "fill_collisions") if ns > 1 else ())
+
+
+@cocotb.test()
+async def test_aged_fill_buffer(dut):
+    """A fill held in a fill buffer behind a losing head: 63 and 64 fences behind the last broadcast
+    without fences, crossing from 63 to 64 while fences are broadcast, and four ahead."""
+    bench = NetBench(dut, 16, "aged fill buffer")
+    await bench.start()
+    ns = bench.num_slices
+    blocker_l1 = 1 % bench.num_l1
+    bench.fence_rate = 1.0
+    await bench.run(90)
+    bench.fence_rate = 0.0
+    await bench.drain()
+
+    # Each variant gives the count lag at release, whether fences go on, the expected flag and the count rule.
+    # With one fence per cycle the candidate enters its buffer three fences behind its release lag.
+    variants = [(63, False, False, "stamp"), (64, False, True, "stamp"), (60, True, True, "stamp"),
+                (55, False, False, "ahead"), (63, False, False, "stamp")]
+    for round_index, (lag, stream, expect, mode) in enumerate(variants):
+        # Let slice 0 win the blocking L1 alone, so its next head there has the lowest priority
+        bench.queue_miss(blocker_l1, home=0, lag=0)
+        await bench.drain()
+
+        # Hold the blocking fills, and the candidate behind slice 0's
+        for port in bench.slices:
+            port.hold = True
+            port.latency = (1, 1)
+            port.count_mode = "fresh"
+            port.prefer = [blocker_l1, 0]
+        bench.queue_miss(blocker_l1, home=0, lag=0, slot=0)
+        for home in range(1, ns):
+            bench.queue_miss(blocker_l1, home=home, lag=0, slot=home)
+        bench.queue_miss(0, home=0, lag=55, slot=0)
+        await gather_fills(bench, ns + 1)
+        candidate = next(item[1] for item in bench.slices[0].held if nm.miss_id(item[1]) >> nm.SLOT_W == 0)
+        stamp = nm.miss_stamp(candidate)
+
+        # Broadcast fences until the candidate's stamp is the chosen lag behind
+        bench.fence_cap = lambda new, stamp=stamp, lag=lag: nm.behind(new, stamp) <= lag
+        bench.fence_rate = 1.0
+        for _ in range(40):
+            if nm.behind(bench.last, stamp) == lag:
+                break
+            await bench.cycle_once()
+        if nm.behind(bench.last, stamp) != lag:
+            bench.error(f"round {round_index}: the candidate is {nm.behind(bench.last, stamp)} behind, not {lag}")
+
+        # Release, and keep broadcasting one fence per cycle in the stream variants
+        if stream:
+            bench.fence_cap = lambda new, stamp=stamp, lag=lag: nm.behind(new, stamp) <= lag + 6
+        else:
+            bench.fence_rate = 0.0
+        bench.slices[0].count_mode = mode
+        bench.model.aged_fills.clear()
+        since = bench.cycle + 1
+        aged_before = bench.model.counts["fill_aged_cycles"]
+        for port in bench.slices:
+            port.hold = False
+        await bench.run(4 * ns + 6)
+        bench.fence_rate = 0.0
+        bench.fence_cap = None
+        seen = [now["miss_aged"] for now in bench.samples if now["cycle"] >= since]
+        mine = [trip for trip in fill_trips(bench, since)
+                if trip[0] == 0 and nm.fill_id(trip[3]) == nm.miss_id(candidate)]
+        held = mine[0][2] - mine[0][1] - 1 if mine and mine[0][2] is not None else None
+        flagged = any(nm.fill_id(msg) == nm.miss_id(candidate) for msg in bench.model.aged_fills)
+        bench.log.info(f"round {round_index}: stamp {lag} behind at release, count rule {mode}, fences "
+                       f"{'on' if stream else 'off'}, held {held} cycles in the fill buffer, aged there {flagged}, "
+                       f"miss_aged {seen}")
+        if held is None or held < 2:
+            bench.error(f"round {round_index}: the candidate fill was held {held} cycles, expected at least 2 "
+                        f"behind the losing head of slice 0")
+        if flagged != expect or int(any(seen)) != int(expect):
+            bench.error(f"round {round_index}: a fill with stamp {lag} behind, count rule {mode}, fences "
+                        f"{'on' if stream else 'off'} gave miss_aged {seen}, expected it "
+                        f"{'to rise' if expect else 'to stay low'}")
+        aged_cycles = bench.model.counts["fill_aged_cycles"] - aged_before
+        if not expect and aged_cycles:
+            bench.error(f"round {round_index}: the model aged a fill buffer entry")
+
+        # Require the stream variant to cross the limit while the fill is held, not before it enters
+        if stream and held is not None and not 0 < aged_cycles < held:
+            bench.error(f"round {round_index}: the candidate was aged in {aged_cycles} of its {held} cycles in the "
+                        f"fill buffer, so it did not cross the limit while held")
+        for port in bench.slices:
+            port.count_mode = None
+            port.prefer = None
+        await bench.drain()
+    bench.finish(need=("fill_aged_cycles", "aged_cycles"))
 
 async def traffic(bench, cycles, phase_cycles=500):
     """Random traffic in phases: uniform, one hot slice, one hot L1 with fills in step, and fences."""
