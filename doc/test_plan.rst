@@ -708,10 +708,13 @@ Test files
        at 16 L1s and 4 slices and at 4 L1s and 2 slices. Reset and the first
        cycle after it, the home fold of every VPN bit, miss and fill
        latency, every L1 presenting to one slice at once, a stalled slice,
-       every slice presenting a fill to one L1 at once, random traffic with
-       hot slices, hot L1s and fence streams, outputs that must not move
-       when the inputs change within a cycle, the aged flag on presented and
-       waiting misses, and reset in mid-traffic. The L1, slice and count
+       every slice presenting a fill to one L1 at once, fill buffers that
+       fill and drop ``fill_ready``, back-to-back fills of one slice against
+       the fills of the others up to the ``2 * NUM_SLICES`` bound, random
+       traffic with hot slices, hot L1s and fence streams, outputs that must
+       not move when the inputs change within a cycle, the aged flag on
+       presented and waiting misses and on fills held in a fill buffer, and
+       reset in mid-traffic. The L1, slice and count
        contracts are bound to every port with both sides asserted, with the
        network checkers and its stamp age checks. See `Network testbench`_.
    * - ``dv/env/test_memory_rules.py``
@@ -813,8 +816,10 @@ parametrized. ``make test`` collects 222 pytest items.
      - ``test_reset_first_cycle``, ``test_home_fold``,
        ``test_miss_latency``, ``test_miss_collision``,
        ``test_miss_backpressure``, ``test_fill_latency``,
-       ``test_fill_collision``, ``test_random_traffic``,
-       ``test_outputs_from_flops``, ``test_aged_presented``,
+       ``test_fill_collision``, ``test_fill_buffer_full``,
+       ``test_fill_order_bound``, ``test_aged_fill_buffer``,
+       ``test_random_traffic``, ``test_outputs_from_flops``,
+       ``test_aged_presented``,
        ``test_aged_waiting``, ``test_reset_mid_traffic``, run by
        ``test_net_unit_full`` and ``test_net_unit_small``
    * - ``dv/top/test_top_ad.py``
@@ -1419,46 +1424,58 @@ the fence broadcast. Each L1 stand-in has four miss slots and reuses a slot
 only after its fill has arrived. Each slice stand-in raises ``miss_ready`` at
 random or as a case forces it, and answers each miss it takes with one fill
 after a random delay, with random payload and a count inside the window of
-``p_fill_count``. The fence broadcast numbers fences from 1, drives
-``fence_next_seq`` one past the last, and holds fences while ``miss_aged``
-was high in the current or either of the two cycles before, or while a
-further fence would leave an open miss more than 71 fences behind. The
-seed comes from ``BSW_SEED`` as in the other unit testbenches, the clock of
-the network is held until reset has been asserted, and each case stops
-with an error after 20,000 cycles.
+``p_fill_count``. A directed case can also hold a slice's fills and release
+them in a chosen L1 order, and set each count to the miss's stamp, to the
+last number broadcast or to four fences ahead of it. The fence broadcast
+numbers fences from 1, drives ``fence_next_seq`` one past the last, and holds
+fences while ``miss_aged`` was high in the current or either of the two
+cycles before, or while a further fence would leave an open miss more than 71
+fences behind, or past a limit that a case sets. The seed comes from
+``BSW_SEED`` as in the other unit testbenches, the clock of the network is
+held until reset has been asserted, and each case stops with an error after
+20,000 cycles.
 
 The model in ``dv/unit/net/net_model.py`` is written from the interface
 specification (Answer bound, Sequence-number limit and Reset) and from the
 design document ("Cluster units", Miss and fill network and Stamp age).
-Because each ready is low exactly while its skid register is full, the
-model reads from the ready of the next cycle whether each miss or fill that
-was handed over won its arbiter, and from that knows the contents of every
-skid register, slice buffer and fill register. It then checks these rules
-in every cycle:
+Because ``miss_ready`` is low exactly while its skid register is full, the
+model reads from the ready of the next cycle whether each miss that was
+handed over won its arbiter, and from that knows the contents of every skid
+register and slice buffer. On the fill side it keeps each slice's two-entry
+fill buffer in handover order and does not infer the winner of an L1's round
+robin. Instead it matches each fill presented to an L1 with a head of the
+cycle before that is addressed to that L1, and accepts any winner that the
+rules below allow. It then checks these rules in every cycle:
 
 * Every miss is taken by the slice of the XOR fold of VPN bits 37 to 9,
   exactly once and unchanged, and every fill reaches the L1 named by bits 5
   to 2 of its ID exactly once and unchanged.
-* The misses of one L1 to one slice arrive in handover order, the fills of
-  one slice to one L1 likewise, and a slice is presented the oldest entry of
-  its buffer.
-* A ready falls only in the cycle after a handover that lost, at most one
-  miss enters a slice buffer per cycle and none past two entries, a buffer
-  with room takes one of its candidates, and every L1 with fills waiting
-  takes one of them.
-* No waiting miss or fill loses its round robin twice to the same L1 or
+* The misses of one L1 to one slice arrive in handover order, a slice is
+  presented the oldest entry of its buffer, and the fills of one slice leave
+  in handover order, each from the head of its fill buffer.
+* ``miss_ready`` falls only in the cycle after a handover that lost, at most
+  one miss enters a slice buffer per cycle and none past two entries, and a
+  buffer with room takes one of its candidates.
+* Every L1 that has a fill buffer head addressed to it in a cycle is
+  presented one of those heads in the next cycle.
+* ``fill_ready`` is high in every cycle in which the fill buffer holds fewer
+  than two fills, and low in every cycle in which it holds two and the head
+  does not leave. No fill is handed over into a buffer without room.
+* No waiting miss or fill head loses its round robin twice to the same L1 or
   slice.
 * A miss that enters an empty buffer is presented to the slice
   ``MISS_MIN_DELAY`` cycles after its handover, and a miss is taken by its
   slice within ``NUM_L1 + MISS_WAIT_EXTRA`` cycles while the slice's
   ``miss_ready`` stays high.
-* A fill that wins its L1's round robin is presented ``FILL_MIN_DELAY``
-  cycles later, and every fill within ``NUM_SLICES + FILL_WAIT_EXTRA``
-  cycles of its handover.
-* ``miss_aged`` in each cycle is the OR, over the misses presented by the
-  L1s, the skid registers and both entries of every slice buffer in the
-  cycle before, of a stamp more than 64 behind ``fence_next_seq`` of that
-  cycle.
+* A fill is presented to its L1 at least ``FILL_MIN_DELAY`` and at most
+  ``FILL_WAIT_FACTOR * NUM_SLICES`` cycles after its handover, and at most
+  ``NUM_SLICES`` cycles after it reaches the head of its fill buffer.
+* ``miss_aged`` in each cycle is the OR, over the state of the cycle before,
+  of two compares. A miss presented by an L1, in a skid register or in
+  either entry of a slice buffer counts when its stamp is more than 64
+  behind ``fence_next_seq``. A fill in either entry of a fill buffer counts
+  when its count is 64 to 127 behind ``fence_next_seq - 1``, so a count
+  ahead of the last number broadcast never counts.
 * Every ready and valid output, and ``miss_aged``, is low in reset and in
   the first cycle after it, and the readies are high in the second cycle.
 
@@ -1473,14 +1490,19 @@ of the specification changes only them.
      - Value
      - Source
    * - ``FILL_MIN_DELAY``
-     - 1
-     - The path without waiting in the interface specification (Answer
-       bound, "answer to L1 fill 1"), and the design document's fill
-       register, which the fill reaches one cycle after it is taken
-   * - ``FILL_WAIT_EXTRA``
-     - 0
+     - 2
      - The interface specification (Answer bound): a fill is presented to
-       its L1 at most ``NUM_SLICES`` cycles after the slice hands it over
+       its L1 two cycles after the slice hands it over when no other slice
+       sends a fill to that L1, and the path without waiting counts one of
+       the two cycles in the fill buffer
+   * - ``FILL_WAIT_FACTOR``
+     - 2
+     - The interface specification (Answer bound): a fill is presented at
+       most ``2 * NUM_SLICES`` cycles after the handover
+   * - ``FILL_BUFFER_DEPTH``
+     - 2
+     - The design document (Miss and fill network): the two-entry fill
+       buffer of each slice
    * - ``MISS_MIN_DELAY``
      - 1
      - The path without waiting (Answer bound, "network 1"), and the design
@@ -1492,40 +1514,95 @@ of the specification changes only them.
        home slice at most ``L + 1`` cycles after the handover while the
        slice's ``miss_ready`` is high
 
-The directed cases add their own checks. ``test_home_fold`` compares the
-slice of each VPN bit alone, and of random VPNs, with a fold computed bit by
-bit apart from the model. ``test_miss_collision`` requires every L1's miss
-to one ready slice to be taken in ``NUM_L1`` consecutive cycles.
-``test_fill_collision`` requires the worst fill wait to reach
-``NUM_SLICES + FILL_WAIT_EXTRA`` when every slice presents to one L1 at
-once. ``test_outputs_from_flops`` drives random values on every input for
-part of each cycle and requires every output to stay unchanged.
-``test_aged_presented`` presents misses 63, 64, 65 and 71 fences behind the
-last broadcast, and ``test_aged_waiting`` holds misses in the skid registers
-and a slice buffer while fences are broadcast in every cycle until the flag
-rises, then drains them.
+The directed cases add their own checks, listed below.
+
+.. list-table:: Directed checks of the network testbench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus and check
+   * - ``test_home_fold``
+     - Compares the slice of each VPN bit alone, and of random VPNs, with a
+       fold computed bit by bit apart from the model.
+   * - ``test_miss_collision``
+     - Requires every L1's miss to one ready slice to be taken in
+       ``NUM_L1`` consecutive cycles.
+   * - ``test_fill_latency``
+     - Sends one fill at a time for every L1 and slice, and requires the
+       worst wait to be ``FILL_MIN_DELAY``.
+   * - ``test_fill_collision``
+     - Has two to ``NUM_SLICES`` slices present one fill each to one L1 in
+       the same cycle, and requires the worst wait to be
+       ``FILL_MIN_DELAY + NUM_SLICES - 1``, because the L1 takes one head
+       per cycle.
+   * - ``test_fill_buffer_full``
+     - Holds one fill of a target L1 and one of each of three other L1s in
+       every slice, then releases every slice in one cycle with the target
+       L1's fill first. The heads that lose the target L1 fill their buffers
+       with the next fill. At least ``NUM_SLICES - 1`` slices must drop
+       ``fill_ready``, and each must raise it again. Eight rounds.
+   * - ``test_fill_order_bound``
+     - Slice 0 streams fills back to back to the four L1s that the other
+       slices stream to, one cycle after them, in six random rounds. Four
+       timed rounds follow. Slice 0 first wins L1s *a* and *b* alone, so it
+       has the lowest priority at both under round robin. Then it sends a
+       fill to *a* and one to *b* back to back, every other slice sends one
+       to *a* in the same cycle, and every other slice sends one to *b*
+       ``NUM_SLICES`` cycles later, when the second fill of slice 0 reaches
+       its head. Per-slice order and the bound are checked from the port
+       samples apart from the model, and each timed round must reach
+       ``2 * NUM_SLICES``.
+   * - ``test_aged_fill_buffer``
+     - Holds a fill in slice 0's fill buffer for at least two cycles
+       behind a head that loses its L1 to every other slice, in five
+       rounds. With no fences, a count 63 behind the last broadcast must
+       leave ``miss_aged`` low and one 64 behind must raise it. With one
+       fence per cycle, the count enters the buffer 63 behind and must
+       raise the flag only after it crosses 64 there. A count four ahead
+       of the last broadcast must leave the flag low.
+   * - ``test_outputs_from_flops``
+     - Drives random values on every input for part of each cycle and
+       requires every output to stay unchanged.
+   * - ``test_aged_presented``
+     - Presents misses 63, 64, 65 and 71 fences behind the last broadcast.
+   * - ``test_aged_waiting``
+     - Holds misses in the skid registers and a slice buffer while fences
+       are broadcast in every cycle until the flag rises, then drains them.
 
 The file runs every case at 16 L1s and 4 slices (``test_net_unit_full``)
 and at 4 L1s and 2 slices (``test_net_unit_small``). The L1, slice and count
 contracts are bound with both sides asserted (see `Contracts in the unit
 testbenches`_), together with ``bsw_net_sva``, ``bsw_formal_twin_net`` and
-the network's stamp age checks. Both sizes pass at the default seed. In two
-runs with coverage on, on a shared machine at low priority, their cases took
-47 to 52 s and 9 to 10 s of simulation.
+the network's stamp age checks. Both sizes pass all 15 cases at the default
+seed. In one run of each with coverage on, on a shared machine at low
+priority, the cases took 60 s and 9 s of simulation.
 
-The model leaves three things open. Whether a full slice buffer that its
+The model leaves four things open. Whether a full slice buffer that its
 slice empties in the same cycle takes a new miss is not stated, so the
-model accepts either. No stamp ahead of ``fence_next_seq`` is driven,
-because none can reach the network. Sizes with one or eight slices, and L1
-counts other than 4 and 16, are not run.
+model accepts either. The design document says that ``fill_ready`` is high
+while the fill buffer "will have room for a fill in the next cycle", which
+does not settle a cycle in which both entries are held and the head leaves,
+so the model accepts either level there. In every run above the design held
+``fill_ready`` low in such cycles. The timed rounds of
+``test_fill_order_bound`` and ``test_aged_fill_buffer`` rely on the usual
+round robin, in which the last winner has the lowest priority, because the
+specification states only that a head loses at most once to each other
+slice. No stamp ahead of ``fence_next_seq`` is driven, because none can
+reach the network. Sizes with one or eight slices, and L1 counts other than
+4 and 16, are not run.
 
-To show that the testbench finds faults, five deliberate test bugs were
-applied to copies of the tree, one at a time and never to the design. Each
-copy ran the whole file at 4 L1s and 2 slices (``test_net_unit_small``,
-seed 12345, coverage off) twice: as shipped, and with every checker left
-out of the copy's build, so that the model alone judges it. With the
-checkers bound, the first failing assertion stops the simulation, and every
-case after it fails without running.
+To show that the testbench finds faults, deliberate test bugs were applied
+to copies of the tree, one at a time and never to the design. Each copy ran
+the whole file at 4 L1s and 2 slices (``test_net_unit_small``, seed 12345,
+coverage off) twice: as shipped, and with every checker left out of the
+copy's build, so that the model alone judges it. With the checkers bound,
+the first failing assertion stops the simulation, and every case after it
+fails without running. The first five rows were run on the design before
+the fill buffer, with the twelve cases that the file had then, and the fill
+skid register of the second row was replaced by the fill buffer. The last
+three rows were run on the design with the fill buffer and the 15 cases
+above.
 
 .. list-table:: Network testbench against deliberate test bugs
    :header-rows: 1
@@ -1580,6 +1657,39 @@ case after it fails without running.
        rule. ``test_random_traffic`` passes, because only a miss presented
        exactly 63 fences behind the last broadcast shows the change, and
        the skid and buffer compares are untouched.
+   * - ``fill_ready`` of a slice is never dropped when the second entry
+       of its fill buffer fills, so a third fill is handed over into a
+       full buffer
+     - ``a_fill_ready_room`` of ``bsw_net_sva`` stops the simulation at
+       123 ns, in ``test_reset_first_cycle``, and all 15 cases fail.
+     - Six cases fail: ``test_reset_first_cycle``,
+       ``test_fill_buffer_full``, ``test_fill_order_bound`` (on the
+       watchdog), ``test_random_traffic``, ``test_outputs_from_flops`` and
+       ``test_reset_mid_traffic``. In the first case the model reports an
+       L1 that took none of the fill heads addressed to it, then a fill
+       past its bound, ``fill_ready`` high with both entries held and the
+       head not leaving, and a fill handed over into a buffer that holds
+       two. The cases whose fill buffers never fill pass.
+   * - The read pointer of each fill buffer stops toggling once it reaches
+       the second entry, so after the first wrap every head is taken from
+       the second entry
+     - ``test_reset_first_cycle`` fails. The model reports L1 0 presented
+       fill ID 0x2 that no fill buffer head held, and ``p_fill_open`` of
+       ``bsw_contract_l1`` stops the simulation at 37 ns.
+     - All 15 cases fail. In the first case the model reports, from cycle
+       18 on, a fill that no fill buffer head held and a head that its L1
+       never took. The cases end with L1s still waiting for fills after the
+       drain, and ``test_fill_order_bound`` on the watchdog.
+   * - The aged compare of each fill buffer leaves out the second entry
+     - The first nine cases pass. ``test_aged_fill_buffer`` fails in its
+       second round, the fill 64 behind, with ``miss_aged`` 0 where the
+       model expects 1 for the fill held in slice 0's buffer, and
+       ``a_twin_net_aged`` of ``bsw_formal_twin_net`` stops the simulation
+       at 6,047 ns.
+     - ``test_aged_fill_buffer``, ``test_random_traffic`` and
+       ``test_aged_waiting`` fail, each with ``miss_aged`` 0 where an aged
+       fill in a fill buffer is expected. ``test_aged_fill_buffer`` also
+       fails its own check that a fill 64 behind raises the flag.
 
 Cover points
 ------------
