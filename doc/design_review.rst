@@ -14,6 +14,8 @@ been written. The fifth table holds the output register of the walk unit,
 which moved the cycle in which a fence meets a finished walk. The sixth table
 holds the review of the boundary registers on the fence events of the walk
 unit and on the MSHR lookup, made from the documents and the RTL after the
+RTL had been written. The seventh table holds the review of the network's
+fill buffer, made from the documents, the RTL and the contracts after the
 RTL had been written.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
@@ -690,3 +692,156 @@ registers the P1 lookup for its P2 compare. In the table, *s* is the cycle of
        ``seq``, ``pwc``, ``l2``, ``l2fence`` and ``mshr`` of
        ``slice_fence``, ``slice``, ``walk`` and ``mshr`` of
        ``slice_once``, and ``ci`` of ``top``
+
+Network fill buffer
+-------------------
+
+Every fill enters a two-entry buffer of its slice, and only the buffer heads
+reach the L1 round robins, so that ``sl_fill_valid`` and ``sl_fill_msg``
+reach flops only. A fill takes one more cycle, the network bound for a fill
+is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
+133. In the table, *h* is the cycle in which a slice hands a fill over and
+*N* is ``NUM_SLICES``. The proofs named below were not run in this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Two slices. In *h* - 1 slice 0 hands over fill A for L1 1, and in
+       *h* fill B for L1 0, which no other slice addresses. In *h* the head
+       A loses L1 1 to slice 1 and wins in *h* + 1, B is head in *h* + 2
+       and reaches L1 0 in *h* + 3. The interface specification said that a
+       fill is presented two cycles after the handover whenever no other
+       slice sends a fill to its L1, so a model written from it would flag
+       this design.
+     - low
+     - Fixed in the interface specification (Answer bound) and the design
+       document (Miss and fill network). The two-cycle case now requires an
+       empty buffer, or a head that leaves in *h*, and no other head for the
+       L1 in *h* + 1. The bound of ``2 * N`` cycles was right. The
+       Sequence-number limit now says that a fill in the network waits for
+       other fills, not only for those of other slices.
+     - Worked by hand. ``formal/net.sby`` task ``bound`` covers the bound
+       only
+   * - 2
+     - One fill in the buffer, a push and no pop in *h*. ``fill_ready`` is
+       high in *h* and low in *h* + 1, because the buffer is then full. The
+       design document said that the ready is high while the buffer will
+       have room in the next cycle, which is false in *h*.
+     - low
+     - Fixed in the design document. The ready is high exactly while an
+       entry is free, as ``a_fill_ready_room`` checks.
+     - ``a_fill_ready_room`` of ``bsw_net_sva``
+   * - 3
+     - At two slices a fill waits in the buffer for at most three cycles,
+       not more than the four that the interface allows a place that does
+       not report. The design document gave ``2 * N - 1`` cycles as always
+       more than four.
+     - low
+     - Fixed in the design document, which now gives seven cycles at four
+       slices. The buffer reports at every size, which is harmless.
+     - None needed
+   * - 4
+     - The idle path of an L1 miss that hits in the L2 is now 2 + 1 + 4 +
+       2 + 3 = 12 cycles by the path of the answer bound (L1 to miss,
+       network, L2 hit, answer to L1 fill, fill to ``trsp_valid``). That is
+       the whole 12-cycle target, and the measured figure in the README
+       (11 cycles) predates the fill buffer.
+     - medium
+     - Open. The target is still met by the count, with no cycle to spare.
+       ``dv/top/test_top_targets.py`` must be run again and the measured
+       figure updated.
+     - ``dv/top/test_top_targets.py`` HitLatencies, not run in this review
+   * - 5
+     - The attempt constant 133 equals the table total at full size. With
+       128 over a total of 124 there were four cycles of margin, which the
+       known issue on the L1's fill-to-response bound uses for the fills of
+       lower-numbered slots (*c*, counted as 0 in the table). That margin
+       is now gone.
+     - low
+     - Open. Either raise the constant to 136 in ``bsw_bound.vh``, the
+       formal top environment, ``bsw_formal_twin_top.sv``,
+       ``dv/top/test_top_age.py`` and the interface specification, or count
+       *c* in the table.
+     - None
+   * - 6
+     - Outside the change. The answer row counts the other waiters of the
+       walk as leaving the MSHR one per cycle. Each of them is a fill
+       through the same response output register and the same fill buffer
+       head, and ``bsw_l2_rsp`` alternates MSHR and pipeline answers, so
+       with collisions at the L1s each handover can take *N* cycles. Up to
+       Q - 1 waiters and as many pipeline answers can then be ahead, which
+       is more than ``Q - 1 + 8 * N``.
+     - medium
+     - Open. The answer row must be recounted, or the argument must show
+       that such collisions cannot last. Not changed here, because the
+       constant is shared with the checkers.
+     - Worked by hand from the RTL of ``bsw_l2_rsp``
+   * - 7
+     - Slice contract, full size, where ``FILL_TRAIL`` is now 87 and
+       ``FENCE_LEAD_LIMIT`` 116. An open miss is at most 71 fences behind
+       the last broadcast. An MSHR answer, which can carry the older number
+       of a walk result, waits only in the MSHR's answer register and the
+       response output register, both reporting places, so it is at most 70
+       behind at the slice port. A pipeline answer carries the finished
+       count of its P2 cycle and waits behind the queue head for at most
+       the handovers of the entries ahead of it. The tightened limits are
+       therefore met at every legal slice count (79 and 108 at eight
+       slices).
+     - none
+     - No change. The fill buffer reports, so a fill 64 or more behind when
+       it enters raises the hold and meets at most four more fences (*h* to
+       *h* + 3) before its L1. ``FILL_TRAIL`` could be 95 - min(2 * N, 4)
+       rather than 95 - 2 * N, which would keep 91 at full size. The slice
+       side of ``p_fill_count`` stays unproved.
+     - ``dv/unit/slice/test_slice.py`` at ``NUM_SLICES`` 1, which checks
+       ``p_fill_count`` with the new limits
+   * - 8
+     - ``sl_fill_valid`` reaches the enable of ``fill_ready``'s flop
+       through one gate that also takes the pop from the L1 round robins,
+       and the enables of the valid bits through an OR with the pop. Hold
+       buffers placed at those flops rather than on the input net would
+       delay the pop path, as they did the old fill path.
+     - low
+     - Open. The RTL meets its rule (the input reaches only load enables
+       and the data of the message flops). Whether the hold repair keeps to
+       the input net is known only from the next layout of ``bsw_net``.
+     - ``make pnr`` of ``bsw_net``, not run
+   * - 9
+     - The change as a whole, with these cases worked cycle by cycle.
+       Reset and the first cycle after it (ready low, buffer empty, both
+       pointers at entry 0). A push into an empty buffer, a push and a pop
+       on one entry, a push and a pop at each pointer wrap, a pop from a
+       full buffer and the push in the next cycle, a full buffer whose head
+       loses. Order per slice, no entry written while full, none read while
+       empty. A head losing once to each other slice and no more, and a
+       fill behind it reaching its L1 in *h* + 2 * N at the latest. The age
+       compare of each entry against ``fence_next_seq - 1``: a fill 1 to
+       127 fences ahead is never flagged, one 64 to 127 behind is, and the
+       flag takes the same flop as the miss flags. The slice contract
+       limits, the answer table sums (17, 47 and 23, 133 and 93) and the
+       formal harness lemmas at two slices. No case loses, duplicates or
+       reorders a fill.
+     - none
+     - No change.
+     - ``make lint``. Tasks ``once``, ``aged``, ``exact`` and ``bound`` of
+       ``formal/net.sby`` are to be run
+   * - 10
+     - The test plan's section on the network unit testbench still gives the
+       model of the fill skid register (``FILL_MIN_DELAY`` 1, a fill wait of
+       ``NUM_SLICES`` cycles, readies low only after a lost handover) and
+       says that both sizes pass. The model in ``dv/unit/net`` is the same,
+       so ``dv/unit/net/test_net.py`` is expected to fail on this RTL. The
+       README's measured figures for ``bsw_net`` (synthesis, boundary paths
+       and layout) and the figure of ``dv/top/test_top_age.py`` (23,372
+       cycles, now 23,382) also predate the change.
+     - low
+     - Open. The testbench and its section of the test plan are being
+       updated separately. The README figures follow the next runs.
+     - ``dv/unit/net/test_net.py``, not run in this review

@@ -539,7 +539,7 @@ While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
 No aged entry needs a new fence to leave its place: a miss waits only for a
 slot, an MSHR entry, a park slot, a walk, its answer or the network, a fill
-in the network waits only for the fills of other slices, a RETRY
+in the network waits only for other fills, a RETRY
 and a miss ahead of its slice wait only for fences already broadcast, an L1 fill buffer
 waits only for the L1's fence queue to empty and the core to take a
 response, and A/D update turns start while the hold is raised (see `A/D
@@ -1474,14 +1474,17 @@ In the network itself, a miss that an L1 hands over is taken by its home
 slice at most ``L + 1`` cycles later, provided that the slice's
 ``miss_ready`` is high from the handover until the slice takes it. The miss
 may find both buffer entries full and lose the round robin once to each of
-the other ``L - 1`` L1s. A fill that a slice hands over is presented to its
-L1 two cycles later when no other slice sends a fill to that L1, and at most
-``2 * NUM_SLICES`` cycles later in every case. The fill enters a two-entry
+the other ``L - 1`` L1s. A fill that a slice hands over enters a two-entry
 buffer of its slice and competes from the head of that buffer. The L1 takes a
 fill in every cycle, so a head loses the L1's round robin at most once to each
 other slice and leaves within ``NUM_SLICES`` cycles. A fill that finds another
-fill in the buffer waits for that head first. With two L1s and two slices
-these bounds are 3 and 4 cycles.
+fill in the buffer waits for that head first, whichever L1 the head is
+addressed to. The fill is therefore presented to its L1 at most
+``2 * NUM_SLICES`` cycles after the handover. It is presented two cycles
+after the handover when the buffer is empty, or its head leaves in the cycle
+of the handover, and no head of another slice is addressed to the same L1
+in the cycle after the handover. With two L1s and two slices these bounds
+are 3 and 4 cycles.
 
 The table gives what one attempt can spend outside page-table walks.
 

@@ -132,15 +132,17 @@ takes enters it. A fill is addressed by bits 5 to 2 of its ID (the L1 index),
 and bits 1 to 0 name the miss slot. Every L1 has a round-robin arbiter over
 the heads of the fill buffers and a fill register. The L1 takes a fill in
 every cycle, so the fill register is loaded whenever a head is addressed to
-that L1, and the fill reaches the L1 two cycles after it is taken from the
-slice. Each slice can still send one fill per cycle while the L1s do not
-collide. When several heads are addressed to one L1, the losers stay at the
-head of their buffers, so a head leaves within ``NUM_SLICES`` cycles and a
-fill that found another fill in its buffer reaches its L1 at most
-``2 * NUM_SLICES`` cycles after it was taken. Fills of one slice leave in the
-order they arrived. ``fill_ready`` of a slice is a flop that is high while the
-buffer will have room for a fill in the next cycle, and low in reset and in
-the first cycle after it.
+that L1. A fill that enters an empty buffer and wins at once reaches the L1
+two cycles after it is taken from the slice. Each slice can still send one
+fill per cycle while the L1s do not collide. When several heads are
+addressed to one L1, the losers stay at the head of their buffers, so a head
+leaves within ``NUM_SLICES`` cycles and a fill that found another fill in its
+buffer reaches its L1 at most ``2 * NUM_SLICES`` cycles after it was taken.
+That fill waits even when its own L1 is idle, because only the head
+competes. Fills of one slice leave in the order they arrived. ``fill_ready``
+of a slice is a flop that is high exactly while an entry of the buffer is
+free, and low in reset and in the first cycle after it. A pop from a full
+buffer raises it in the next cycle.
 
 The fill buffer is there for timing. ``sl_fill_valid`` and ``sl_fill_msg``
 reach flops only, with nothing but a load enable in between, and the
@@ -175,9 +177,9 @@ number broadcast by up to four fences, so the fill buffers use the same
 compare as the slices, against ``fence_next_seq - 1``.
 
 The fill buffer must report, because a fill can wait there for up to
-``2 * NUM_SLICES - 1`` cycles behind the fills of other slices, which is more
-than the four cycles that the interface document allows a place that does not
-report (Sequence-number limit).
+``2 * NUM_SLICES - 1`` cycles behind the fills of other slices. At four
+slices that is seven cycles, more than the four cycles that the interface
+document allows a place that does not report (Sequence-number limit).
 
 .. list-table:: Aged flags
    :header-rows: 1
