@@ -140,9 +140,9 @@ leaves within ``NUM_SLICES`` cycles and a fill that found another fill in its
 buffer reaches its L1 at most ``2 * NUM_SLICES`` cycles after it was taken.
 That fill waits even when its own L1 is idle, because only the head
 competes. Fills of one slice leave in the order they arrived. ``fill_ready``
-of a slice is a flop that is high exactly while an entry of the buffer is
-free, and low in reset and in the first cycle after it. A pop from a full
-buffer raises it in the next cycle.
+of a slice is a flop. It is low in reset and in the first cycle after it,
+and from then on high exactly while an entry of the buffer is free, so a pop
+from a full buffer raises it in the next cycle.
 
 The fill buffer is there for timing. ``sl_fill_valid`` and ``sl_fill_msg``
 reach flops only, with nothing but a load enable in between, and the
@@ -177,7 +177,7 @@ number broadcast by up to four fences, so the fill buffers use the same
 compare as the slices, against ``fence_next_seq - 1``.
 
 The fill buffer must report, because a fill can wait there for up to
-``2 * NUM_SLICES - 1`` cycles behind the fills of other slices. At four
+``2 * NUM_SLICES - 1`` cycles behind other fills. At four
 slices that is seven cycles, more than the four cycles that the interface
 document allows a place that does not report (Sequence-number limit).
 
