@@ -845,3 +845,14 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
      - Open. The testbench and its section of the test plan are being
        updated separately. The README figures follow the next runs.
      - ``dv/unit/net/test_net.py``, not run in this review
+   * - 11
+     - No simulation holds an aged fill in a fill buffer. The three cases of
+       ``dv/top/test_top_age.py`` age misses in an L1, in the network's
+       skid registers and in a slice buffer, so the new flag path is
+       covered only by the ``aged`` and ``exact`` tasks of
+       ``formal/net.sby`` and by ``a_twin_net_aged``.
+     - low
+     - Open. The network testbench needs a case that hands over fills 63,
+       64, 65 and 71 fences behind the last broadcast and holds them behind
+       collisions at one L1.
+     - ``dv/top/test_top_age.py`` (passes, misses only)
