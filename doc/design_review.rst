@@ -855,4 +855,4 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
      - Open. The network testbench needs a case that hands over fills 63,
        64, 65 and 71 fences behind the last broadcast and holds them behind
        collisions at one L1.
-     - ``dv/top/test_top_age.py`` (passes, misses only)
+     - ``dv/top/test_top_age.py``, which ages misses only
