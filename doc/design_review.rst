@@ -765,10 +765,10 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        lower-numbered slots (*c*, counted as 0 in the table). That margin
        is now gone.
      - low
-     - Open. Either raise the constant to 136 in ``bsw_bound.vh``, the
-       formal top environment, ``bsw_formal_twin_top.sv``,
-       ``dv/top/test_top_age.py`` and the interface specification, or count
-       *c* in the table.
+     - Fixed. The constant is 136 in ``bsw_bound.vh``, the formal top
+       environment, ``bsw_formal_twin_top.sv``, ``dv/top/test_top_age.py``
+       and the interface specification (Answer bound), which now says that
+       it adds 3 cycles for *c*.
      - None
    * - 6
      - Outside the change. The answer row counts the other waiters of the

@@ -1540,17 +1540,18 @@ its request is then presented with ``trsp_valid`` high by cycle *f* + 3 +
 same L1 that take the L1's compare port before it. A RETRY, a fill that
 the L1 drops because a fence applied after its count may cover it, and a fill
 that needs an A/D update are not answered, and the miss is sent again
-instead. The table counts this part with *c* = 0.
+instead. The table counts this part with *c* = 0, and the constant of one
+attempt below adds 3 cycles for it, because an L1 has four miss slots.
 
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and
 L2 hits wait as well. The total is at most 133 cycles at every size up to the
 full configuration. One attempt therefore takes at most::
 
-   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 133
+   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 136
 
-That is ``16 * Twalk + 133`` for the full configuration and
-``15 * Twalk + 133`` for the reduced build of the top-level tests (``L`` 4,
+That is ``16 * Twalk + 136`` for the full configuration and
+``15 * Twalk + 136`` for the reduced build of the top-level tests (``L`` 4,
 ``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most
