@@ -238,7 +238,7 @@ of up to 16 cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 37 tasks, every one k-induction or pdr except the bounded `l1 bound`, `l2_sa match` and `top ci` and the two cover tasks of the shootdown unit. Single match: the L1 array, the L2 CAM and the walk caches alone and together on the formal top with their port rules, and the L2 banks on one watched row per bank (`l2_sa row`). Exactly once and the fence invariant: unit proofs of the L1 (7 tasks), the network (4), the shootdown unit (3 proofs and 2 cover tasks), the slice exactly-once tasks (5, whole slice included) and the slice fence tasks (6), joined through the L1, slice, fence, count and memory contracts (see the test plan, Composition of the invariants, and the known issues for the open steps). Every proved property but the induction lemmas also runs as a concurrent SVA twin in every top-level simulation except the reset smoke test, and the slice fence twins watch every fence, entry and engine | `make formal` |
-| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: setup +31.2 ps (slow corner), hold +6.4 ps (fast corner), every net routed, no DRC violation. `bsw_walk`, on the RTL before its fence-event registers: every net routed, no DRC violation, setup -6.8 ps at the slow corner, hold +3.9 ps at the fast corner. The other units have no finished run (see Layout and known issues) | `make pnr`, `make pnr-report` |
+| Worst setup and hold slack at 600 MHz, after layout | 0 or more | `bsw_regs`, `bsw_mem` and `bsw_shoot`: setup +25.1 ps (slow corner), hold +5.8 ps (fast corner), every net routed, no DRC violation. `bsw_mshr`: setup +31.2 ps (slow corner), hold +6.4 ps (fast corner), every net routed, no DRC violation. `bsw_walk`: setup +14.9 ps (slow corner), hold +6.1 ps (fast corner), every net routed, no DRC violation. The whole `bsw_l2` misses setup by 58.1 ps after global route, and the other units have no finished run (see Layout and known issues) | `make pnr`, `make pnr-report` |
 
 Setup and hold slack after synthesis alone (ideal clock, no wire delay) were
 measured with OpenSTA on the synthesized netlists, setup at the slow corner
@@ -403,7 +403,7 @@ laid-out counts from the runs below.
 | `bsw_l1` | 59,179 (`ENTRIES 48`), 46,839 (`ENTRIES 32`) | `ENTRIES 16` | 34,785 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
 | `bsw_net` | 55,323 | `NUM_L1 8` | 30,729 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
 | `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
-| `bsw_l2` | 204,089 | its bank array `bsw_l2_sa` at `L2_WAYS 2` | 33,627 | The smallest legal `bsw_l2` with its `fakeram7_64x256` macros (`L2_WAYS 2 L2_CAM 4`) has 63,580 cells, and `L2_ROWS` must stay 64 for the macros. The bank array alone keeps the four macros, the row interlock, the range clear and the tag compare of two ways |
+| `bsw_l2` | 204,089 | `L2_WAYS 2 L2_CAM 4` | 66,618 | The smallest legal `bsw_l2` with its four `fakeram7_64x256` macros. `L2_ROWS` must stay 64 for the macros, so this is the one unit laid out above 40,000 cells |
 | `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,915, 28,789, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
 
 Inputs that go straight to a flop need about 150 ps of padding at the slow
@@ -431,13 +431,17 @@ violation, and missed setup at the slow corner.
 The fourth run started from the RTL of commit 88bfbbc, which has the boundary
 registers of the MSHR and the walk unit, on a machine kept for layout with
 only unit tests beside it. Two flows ran at a time with four threads each,
-and the detailed routes one at a time. `bsw_mshr` finished in 2 h 38 min
-(13.2 GB peak) and met every figure. `bsw_walk`, `bsw_net` and `bsw_pwc`
-reached global route, and their detailed routes could not be started in the
-time left. `bsw_l1` was stopped in placement, and the whole `bsw_l2` was not
-started. The rows of unfinished units give the last stage reached and the
-worst setup slack at the slow corner from that stage's report
-(`4_cts_final.rpt`, `5_global_route.rpt` or `3_detailed_place.rpt`).
+and the detailed routes one at a time, because one holds about 12 GB.
+`bsw_mshr` finished in 2 h 38 min (13.2 GB peak) and met every figure. The
+other units' results were kept, and the flow later went on from them on the
+same RTL. `bsw_walk` then finished its detailed route in 1 h 41 min (12.3 GB
+peak) and met every figure. `bsw_l1` and `bsw_pwc` stopped after global
+route. The whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` ran from synthesis to
+global route beside that detailed route (2.4 GB peak) and misses setup
+there. `bsw_net` ran again from synthesis on the RTL with the network's fill
+buffer, which keeps its fill inputs off the arbiters (see below). The rows
+of unfinished units give the last stage reached and the worst setup slack at
+the slow corner from that stage's report (`5_global_route.rpt`).
 
 | Unit (`SYN_PARAMS`) | Cells | Area (µm²) | Routed nets | DRC | Setup, slow (ps) | Hold, slow (ps) | Setup, fast (ps) | Hold, fast (ps) | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -445,11 +449,11 @@ worst setup slack at the slow corner from that stage's report
 | `bsw_mem` | 10,900 | 1,427 | 11,329 of 11,329 | 0 | +51.8 | +74.8 | +360.6 | +7.2 | met |
 | `bsw_shoot` | 25,285 | 3,366 | 25,598 of 25,598 | 0 | +25.1 | +73.7 | +642.3 | +6.6 | met |
 | `bsw_mshr` | 35,224 | 4,794 | 35,085 of 35,085 | 0 | +31.2 | +64.5 | +374.9 | +6.4 | met |
-| `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | detailed route killed by the memory limit |
-| `bsw_walk` | 43,004 | 5,668 | 42,933 of 42,933 | 0 | -6.8 | +70.8 | +334.1 | +3.9 | missed setup in the third run, RTL before the fence-event registers. The fourth run, on the current RTL, reached +8.8 after global route |
+| `bsw_walk` | 41,027 | 5,392 | 40,977 of 40,977 | 0 | +14.9 | +75.5 | +538.0 | +6.1 | met |
+| `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | stopped after global route |
 | `bsw_net` (`NUM_L1 8`) | 30,729 | | | | -51.2 after global route | | | | stopped after global route |
 | `bsw_pwc` (`PWC_ENTRIES 16`) | 34,691 | | | | +1.4 after global route | | | | stopped after global route |
-| `bsw_l2_sa` (`L2_WAYS 2`) | 33,627 | | | | -305.7 after placement | | | | stopped in clock tree synthesis |
+| `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) | 66,618 | | | | -58.1 after global route | | | | stopped after global route |
 
 In the third run, the failing path of `bsw_mshr` after detailed route ran from the lookup
 message input (`mshr_look_msg`) through the page compare of the miss
@@ -468,20 +472,24 @@ with hold buffers on it as well. Both units have since had their RTL fix
 (the MSHR lookup, fence events and fill output registered at the MSHR's
 boundary, the fence events registered at the walk unit's, see the design
 document, Timing at the unit boundaries). On that RTL `bsw_mshr` met in the
-fourth run, and the detailed route of `bsw_walk` has not been made. The worst
-path of `bsw_net` after global route in the fourth run runs from the fill
-message input `sl_fill_msg` through the decode of the fill's L1 index into a
-fill message register, with about 680 ps of hold buffers on it, three at the
-input and three near the register. In the slice the input comes from the
-fill register of the L2. In `bsw_shoot`
+fourth run, and `bsw_walk` met in its detailed route after it. The worst
+path of `bsw_net` after global route in the fourth run ran from the fill
+message input `sl_fill_msg` through the decode of the fill's L1 index and
+the fill arbiters into a fill message register (-51.2 ps), with about 680 ps
+of hold buffers on it, three at the input and three near the register. The
+network now takes every fill into a two-entry buffer per slice, so the fill
+inputs reach flops only and the arbiters start from those flops, at the cost
+of one cycle on every fill. In `bsw_shoot`
 the path from `fence_valid` into a hart's fence queue had -15.0 ps after
-global route and was repaired in detailed route. In `bsw_l2_sa` the worst path
-after placement runs from the P2 VPN input through the tag compare to the
-P2 entry output, which inside `bsw_l2` runs between registers, so the figure
-of the bank array alone reflects the port budgets more than the layout. The
-macro placement and the path from the P3 row register into a macro's write
-data (-40.6 ps after placement) are the figures of the bank array that carry
-over to the L2.
+global route and was repaired in detailed route. In the whole `bsw_l2` the
+worst path after global route (-58.1 ps) runs from the input
+`mshr_free_count` through the park wake count to the output `miss_ready`, a
+path from input to output through logic. After clock tree synthesis the
+worst was -101.0 ps from the fill queue's read pointer to `miss_ready`,
+whose flop sees about 470 ps of clock insertion delay in this unit of four
+macros and 66,618 cells. The fix is a register at the L2's boundary for
+`miss_ready` or for `mshr_free_count`, and it has not been made (see known
+issues).
 
 The `bsw_regs`, `bsw_mem` and `bsw_shoot` figures were printed by `make
 pnr-report`. The RTL of `bsw_shoot` has not changed since commit f4de4eb, and
@@ -496,13 +504,12 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot` and `bsw_mshr` pass. `bsw_walk` missed setup in its third run, and its RTL has since had the one fix it is allowed (the fence-event registers), on which its fourth run reached +8.8 ps after global route without a detailed route. `bsw_l1`, `bsw_net`, `bsw_pwc` and the whole `bsw_l2` have no finished run. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` misses setup after global route on a path from input to output that needs a register at its boundary, and `bsw_net` has a new fill buffer that has not been laid out to the end. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
-| Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot` and `bsw_mshr` only on the current RTL | The detailed route of a unit of about 35,000 cells holds about 12 GB and takes about an hour and a half, so only one can run at a time on a 23 GB machine. In the fourth run `bsw_mshr` met. `bsw_walk` (+8.8 ps), `bsw_net` (`NUM_L1 8`, -51.2 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route, `bsw_l1` (`ENTRIES 16`, +1.4 ps after global route in the third run) was stopped in placement, and the whole `bsw_l2` at `L2_WAYS 2 L2_CAM 4` (about 64,000 cells, up to 18 GB, to be run alone) was not started. `bsw_walk` finished in the third run on earlier RTL and missed setup by 6.8 ps. The bank array `bsw_l2_sa` reached -305.7 ps after placement in the second run. |
-| Failing paths in layout | `bsw_walk` missed setup by 6.8 ps after detailed route in its third run, on a path from the input `sf_msg` through an engine's cover compare into its taint flop, padded with hold buffers. The walk unit now registers the slice fence events at its boundary, so that path starts at a flop, and `bsw_walk` has no path from an input to an output. That RTL reached +8.8 ps after global route and has not been routed in detail. `bsw_net` reached -51.2 ps after global route (-1,520 ps in all) on paths from `sl_fill_msg` into the fill message registers, with about 680 ps of hold buffers on the worst one; hold repair pads every input that reaches a flop, because the external delay is taken from the ideal clock edge while the flops see the clock tree's insertion delay. Its detailed route has not been made, so whether it misses is not known. |
-| `bsw_l2` is laid out only as its bank array | The smallest legal `bsw_l2` with its `fakeram7_64x256` bank macros (`L2_WAYS 2 L2_CAM 4`, 64 rows) has 63,580 cells, above the 40,000 of a unit run, so only the bank array `bsw_l2_sa` (`L2_WAYS 2`, 33,627 cells, four macros) was run, and it did not finish (see Layout). Its worst path after placement is a path from input to output that runs between registers inside `bsw_l2`. |
+| Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 to 41,000 cells holds about 12 to 13 GB and takes one and a half to two hours, so only one can run at a time on a 23 GB machine, and the whole `bsw_l2` (up to 18 GB) must run alone. `bsw_l1` (`ENTRIES 16`) and `bsw_pwc` (`PWC_ENTRIES 16`) reached +1.4 ps after global route in the fourth run, on their current RTL, and were not routed in detail. |
+| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. |
 | The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
-| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. In `bsw_walk` (28,789 cells), `eng_state` to `pwc_glookup_key` had +8.0 ps after the last route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone before these changes, and the slice was not synthesized again after them. |
+| Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. `bsw_walk` met with +14.9 ps after detailed route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone after synthesis, and misses in the whole `bsw_l2` after global route (see failing paths). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks the entry of a result waiting in the walk unit's output register one cycle after any fence of its V, VMID and ASID finishes, whatever the fence's address, so a later miss to that page walks again even when the fence named another page. A walk still running in an engine when a covering by-address fence finishes is abandoned but not marked, so a miss stamped with that fence can join it and be retried, which the interface allows. Each costs only a walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
