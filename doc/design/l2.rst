@@ -737,6 +737,17 @@ the path continued through the fence cover compare of a walk engine and
 now judges a finish from a registered copy of ``sf_msg``, so that part of the
 path ends at a flop in the walk unit.
 
+The whole ``bsw_l2`` at ``L2_WAYS 2 L2_CAM 4`` (66,618 cells with its four
+macros) was laid out to global route on the RTL of commit 88bfbbc. It misses
+setup there by 58.1 ps at the slow corner, on the path from the input
+``mshr_free_count`` through the park wake count and ``new_ok`` to
+``miss_ready``, and missed by 101.0 ps after clock tree synthesis on the path
+from the fill queue's read pointer to ``miss_ready``. The clock tree of this
+unit reaches its flops about 470 ps after the clock edge, which the 30%
+output budget does not allow for. ``miss_ready`` must come from a flop, or
+``mshr_free_count`` must be registered where it enters the L2, before the
+next run of this unit.
+
 The MSHR was first laid out alone on the RTL before the held-result mark.
 Every net was routed without a DRC violation, and setup
 missed by 55.0 ps at the slow corner on the path from ``mshr_look_msg``

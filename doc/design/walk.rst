@@ -970,14 +970,15 @@ Limitations
   faulted walk they need not.
 * HFENCE.GVMA by address abandons every walk of its VMID that started from
   the walk cache, whatever the address.
-* The walk unit has been timed at 600 MHz with its boundary registers only
-  after synthesis (see `Timing <walk-timing_>`_). A layout of the walk unit
-  before the output register failed setup after global route. With the
-  output register, the layout finished with every net routed and no DRC
-  violation, and missed setup by 6.8 ps at the slow corner on a path from
-  ``sf_msg`` through an engine's cover compare into its taint flop (see the
-  README). No layout has been run with the boundary registers. The walk cache
-  was synthesized and timed alone at full size on the RTL of commit 85bb98c
-  (see "Timing at the unit boundaries"). Its layout at ``PWC_ENTRIES 16`` was
-  started and did not finish. The memory port has been laid out
-  and meets setup and hold at both corners (see the README).
+* The walk cache was synthesized and timed alone at full size on the RTL of
+  commit 85bb98c (see "Timing at the unit boundaries"). Its layout at
+  ``PWC_ENTRIES 16`` reached +1.4 ps of setup slack after global route and
+  was not routed in detail. The walk unit and the memory port have been laid
+  out and meet setup and hold at both corners. The walk unit with its
+  boundary registers has 41,027 cells after layout, every net routed, no DRC
+  violation, +14.9 ps of setup slack at the slow corner and +6.1 ps of hold
+  slack at the fast corner (``make pnr``, ``make pnr-report``). Its earlier
+  layouts failed: before the output register after global route, and with
+  the output register by 6.8 ps at the slow corner after detailed route, on
+  a path from ``sf_msg`` through an engine's cover compare into its taint
+  flop.
