@@ -831,7 +831,7 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
      - none
      - No change.
      - ``make lint``. Tasks ``once``, ``aged``, ``exact`` and ``bound`` of
-       ``formal/net.sby`` are to be run
+       ``formal/net.sby`` passed in ``make formal`` after the review
    * - 10
      - The test plan's section on the network unit testbench still gives the
        model of the fill skid register (``FILL_MIN_DELAY`` 1, a fill wait of
@@ -842,9 +842,13 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        and layout) and the figure of ``dv/top/test_top_age.py`` (23,372
        cycles, now 23,382) also predate the change.
      - low
-     - Open. The testbench and its section of the test plan are being
-       updated separately. The README figures follow the next runs.
-     - ``dv/unit/net/test_net.py``, not run in this review
+     - Fixed. The network testbench's model now holds the fill buffer
+       (``FILL_MIN_DELAY`` 2, a wait of ``2 * NUM_SLICES``, the new ready
+       rule), and ``dv/unit/net/test_net.py`` passes at both sizes. The
+       README gives the new figure of ``dv/top/test_top_age.py`` with the
+       attempt constant of 136 (row 5). The synthesis and boundary figures of
+       ``bsw_net`` follow its next runs.
+     - ``dv/unit/net/test_net.py``, 15 cases at each size
    * - 11
      - No simulation holds an aged fill in a fill buffer. The three cases of
        ``dv/top/test_top_age.py`` age misses in an L1, in the network's
@@ -852,7 +856,8 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        covered only by the ``aged`` and ``exact`` tasks of
        ``formal/net.sby`` and by ``a_twin_net_aged``.
      - low
-     - Open. The network testbench needs a case that hands over fills 63,
-       64, 65 and 71 fences behind the last broadcast and holds them behind
-       collisions at one L1.
-     - ``dv/top/test_top_age.py``, which ages misses only
+     - Fixed. ``test_aged_fill_buffer`` in ``dv/unit/net/test_net.py`` holds
+       fills 63 and 64 fences behind, across 64 while fences run, and four
+       ahead of the last broadcast behind collisions at one L1, and checks
+       ``miss_aged`` against the model.
+     - ``dv/unit/net/test_net.py``

@@ -522,6 +522,7 @@ with 4 threads (4.3 GB peak).
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py`, seed 7, 4,006 at seed 1), far inside the answer bound. The miss tracer (`BSW_MISS_TRACE=1`, see the test plan) breaks it down into waits for an L1 miss slot (384 cycles), the network while the park buffer was full (870), the park buffer (1,043), the MSHR for one of the two walk engines (1,462), six memory reads (396) and the walk itself, after a first walk was abandoned by a by-address HFENCE.GVMA of its VMID, which the interface allows. Every wait is queueing for the two walk engines of a reduced slice or memory latency. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The test plan (Composition of the invariants) pairs every contract assumption with the proof that asserts it. Open: the slice side `p_fill_count` of the slice contract (the fill's count window), which the network and L1 proofs assume; `slice_once contracts` fails by induction there, outside `make formal`, because the slice checker has no lemmas that bound the numbers held in the L2 pipeline, queues, MSHR and walk engine, and `slice_fence slice` checks it bounded to 17 cycles only. In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, response queue and park buffer, and the MSHR's held-result mark are not proved. That answers come at all, and within the bound, is not proved for the whole cluster; only the fixed waits of the L1 (`l1 answer`), the network (`net bound`) and the shootdown unit are. The bounded cluster checks on `bsw_top_formal` still reach 14 cycles in `make formal`, short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it by k-induction at 16 rows of 2 ways with one watched row per bank and a RAM stand-in that keeps that row, with the bank port rules from `top_match match`. At the full size (64 rows, 8 ways) its induction step did not finish in 13 minutes. |
+| The answer part of one attempt's bound may be short when fills collide at the L1s | The interface specification (Answer bound) counts the other waiters of a walk as leaving the MSHR one per cycle. Each of them is a fill through the slice's response output register and the network's fill buffer head, and the slice alternates MSHR and pipeline answers on its response output, so with collisions at the L1s each handover can take `NUM_SLICES` cycles and more than `Q - 1 + 8 * NUM_SLICES` cycles can pass. This was found by reading the RTL and is not shown by a run. The row must be recounted, and the attempt constant that the checkers share raised with it. The slowest answer in the tests (4,245 cycles) is far inside the checkers' answer bound. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` proves that a fill arriving with the fence queue empty is answered by cycle *f* + 3 + *c* while no fence arrives and `trsp_ready` is high, where *c* counts the fills of lower-numbered slots that take the compare port first. No proof bounds *c*, and the cycle count of one attempt in the interface specification (Answer bound) takes *c* as 0 and adds 3 cycles for it to the constant of one attempt, as an L1 has four miss slots. |
 | No top-level test produces a fill whose count trails its miss's stamp | Such a fill comes from a miss that joins a walk result held in the walk unit's output register after fences of another context. The slice unit test `test_join_waiting_result` makes one, and the slice unit testbench binds the network and slice contract, so `p_fill_count` checks that window in simulation, at `NUM_SLICES` 1 (two fences looser than the reduced build in the two limits that depend on the slice count). The slice side of the window is still not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs state the network rules, and the walk proof the sequencer rules, in their checkers' own words rather than through the contract text. The simulation twins of `shoot msg` check the queue head only, where the proof's lemma covers every queue entry. |
