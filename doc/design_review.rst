@@ -754,10 +754,10 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        the whole 12-cycle target, and the measured figure in the README
        (11 cycles) predates the fill buffer.
      - medium
-     - Open. The target is still met by the count, with no cycle to spare.
-       ``dv/top/test_top_targets.py`` must be run again and the measured
-       figure updated.
-     - ``dv/top/test_top_targets.py`` HitLatencies, not run in this review
+     - Closed by measurement. ``make test`` measures 12 cycles in every
+       sample, which meets the 12-cycle target with no cycle to spare, and
+       the README gives that figure.
+     - ``dv/top/test_top_targets.py`` HitLatencies in ``make test``
    * - 5
      - The attempt constant 133 equals the table total at full size. With
        128 over a total of 124 there were four cycles of margin, which the

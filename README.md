@@ -67,8 +67,8 @@ configuration is named.
   the L2 within 24 cycles of its answer unless a fence covers it or a fence
   older than the last 8 since its stamp matches its hashed context (see
   known issues, `dv/unit/slice/test_slice_napot.py`).
-  Under steady traffic to NAPOT pages a slice looks up 0.877 misses per cycle
-  against 0.866 on 4 KiB pages, and no NAPOT page is walked again after
+  Under steady traffic to NAPOT pages a slice looks up 0.882 misses per cycle
+  against 0.867 on 4 KiB pages, and no NAPOT page is walked again after
   warm-up (`make test`, `NapotLookupRate` in `dv/top/test_top_perf.py`, full
   configuration, seed 1).
 - VS-stage-only translation with HLV and HLVX, G-stage-only Sv39x4 and
@@ -231,10 +231,10 @@ of up to 16 cycles.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | L1 hit latency | 2 cycles | 2 cycles | `make test` |
-| L1 miss, L2 hit, idle cluster | 12 cycles | 11 cycles | `make test` |
-| Broadcast by-address fence, done after acceptance | 96 cycles | 23 cycles (mean 15.1) | `make test` |
-| Full flush, done after acceptance | 128 cycles | 14 cycles (mean 9.7) | `make test` |
-| Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,084 reads for 1,500 misses) | `make test` |
+| L1 miss, L2 hit, idle cluster | 12 cycles | 12 cycles (11 before the network's fill buffer) | `make test` |
+| Broadcast by-address fence, done after acceptance | 96 cycles | 23 cycles (mean 14.9) | `make test` |
+| Full flush, done after acceptance | 128 cycles | 14 cycles (mean 9.4) | `make test` |
+| Warm-cache Sv48 over Sv48x4 misses, memory reads | 2.5 | 2.06 (3,086 reads for 1,500 misses) | `make test` |
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches, 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30 | 28 of 30 (24 killed, 4 proved equivalent by eqy), 2 waived as equivalent | `make mutants` |
 | Formal proofs | the three invariants | 37 tasks, every one k-induction or pdr except the bounded `l1 bound`, `l2_sa match` and `top ci` and the two cover tasks of the shootdown unit. Single match: the L1 array, the L2 CAM and the walk caches alone and together on the formal top with their port rules, and the L2 banks on one watched row per bank (`l2_sa row`). Exactly once and the fence invariant: unit proofs of the L1 (7 tasks), the network (4), the shootdown unit (3 proofs and 2 cover tasks), the slice exactly-once tasks (5, whole slice included) and the slice fence tasks (6), joined through the L1, slice, fence, count and memory contracts (see the test plan, Composition of the invariants, and the known issues for the open steps). Every proved property but the induction lemmas also runs as a concurrent SVA twin in every top-level simulation except the reset smoke test, and the slice fence twins watch every fence, entry and engine | `make formal` |
