@@ -2418,9 +2418,9 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last ``.ci/run`` ran on commit 0b081ad, on an 8-core machine with
-``BSW_JOBS=8`` and nothing else running. It passed every target in 2,616 s,
-with 210 tests passed and 4 expected failures (the known QEMU deviations).
+The last ``.ci/run`` ran on commit 41d27b1, on an 8-core machine with
+``BSW_JOBS=8`` and nothing else running. It passed every target in 2,815 s,
+with 218 tests passed and 4 expected failures (the known QEMU deviations).
 Later commits change only documents. An earlier run
 with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
 4,878 s on a tree with 177 tests.
@@ -2433,23 +2433,23 @@ with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
      - Time (8 cores, 8 jobs)
      - Note
    * - ``lint``
-     - 110 s
+     - 105 s
      -
    * - ``test``
-     - 1,172 s
+     - 1,232 s
      - The full-size build and the serial full-size run of
        ``dv/top/test_top_perf.py`` set the length
    * - ``elab``
-     - 152 s
+     - 160 s
      -
    * - ``coverage``
      - 4 s
      -
    * - ``formal``
-     - 294 s
+     - 322 s
      - 37 tasks
    * - ``mutants``
-     - 881 s
+     - 989 s
      - 30 rows, 8 at a time
 
 The run misses the half-hour aim. On two cores (``taskset -c 0,1`` with

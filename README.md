@@ -531,4 +531,4 @@ with 4 threads (4.3 GB peak).
 | One register set drives the fence broadcast to all 20 targets | Its loads are the targets' fence queues only, and it has 673 ps of setup slack after synthesis, without wires. It must be checked after placement. |
 | QEMU is kept as the second reference for the two-stage images | Spike runs the single-stage images. QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=8` on 8 cores, with nothing else running, on commit 0b081ad) passed in 2,616 s: lint 110 s, test 1,172 s (210 passed, 4 expected failures), elab 152 s, coverage 4 s, formal 294 s (37 tasks), mutants 881 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`) `.ci/run` took 4,338 s (72 minutes) on an older tree, before the stamp age tests, the NAPOT slice cases, the formal tasks on the formal top, the unit proofs and the simulation twins. The current tree has not been run on two cores, and its time there was not measured. |
+| CI misses the half-hour aim | The last `.ci/run` (`BSW_JOBS=8` on 8 cores, with nothing else running, on commit 41d27b1) passed in 2,815 s: lint 105 s, test 1,232 s (218 passed, 4 expected failures), elab 160 s, coverage 4 s, formal 322 s (37 tasks), mutants 989 s. On two cores (`taskset -c 0,1` with `BSW_JOBS=2`) `.ci/run` took 4,338 s (72 minutes) on an older tree, before the stamp age tests, the NAPOT slice cases, the formal tasks on the formal top, the unit proofs and the simulation twins. The current tree has not been run on two cores, and its time there was not measured. |
