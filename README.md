@@ -508,7 +508,7 @@ with 4 threads (4.3 GB peak).
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 to 41,000 cells holds about 12 to 13 GB and takes one and a half to two hours, so only one can run at a time on a 23 GB machine, and the whole `bsw_l2` (up to 18 GB) must run alone. `bsw_l1` (`ENTRIES 16`) and `bsw_pwc` (`PWC_ENTRIES 16`) reached +1.4 ps after global route in the fourth run, on their current RTL, and were not routed in detail. |
 | Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. |
-| The joined full-size netlist predates the last L2, walk and MSHR changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register and the MSHR's held-result mark came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were synthesized and timed again on the current RTL and meet setup, but the joined top and its table of boundary paths were not built again. |
+| The joined full-size netlist predates the last L2, walk, MSHR and network changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register, the MSHR's held-result mark and the network's fill buffer came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were last synthesized and timed on the RTL of commit cc29fc4, before the walk unit's output register, and met setup. Neither they nor the joined top and its table of boundary paths were built again on the current RTL. |
 | Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. `bsw_walk` met with +14.9 ps after detailed route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone after synthesis, and misses in the whole `bsw_l2` after global route (see failing paths). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks the entry of a result waiting in the walk unit's output register one cycle after any fence of its V, VMID and ASID finishes, whatever the fence's address, so a later miss to that page walks again even when the fence named another page. A walk still running in an engine when a covering by-address fence finishes is abandoned but not marked, so a miss stamped with that fence can join it and be retried, which the interface allows. Each costs only a walk or a retry. |
