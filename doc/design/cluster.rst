@@ -440,8 +440,14 @@ L1's round robin, the grant fan-out of about 75 loads and the select into
 ``net_fill_msg_q``, and about 680 ps of it were hold buffers. The same input
 bits also went straight to flops (the fill skid register and the data leg of
 that select), so the padding for those short paths landed on the long one.
-The fill buffer above removes every such path. The network has not been
-synthesized or laid out again since.
+The fill buffer above removes every such path. With it, the layout at
+``NUM_L1 8`` (30,683 cells) reached -11.4 ps after global route (-13.0 ps
+in all, against -1,520 ps before). Its worst path now runs from the VA bits
+of ``l1_miss_msg`` through the home fold and a slice's round robin into a
+slice buffer register, with hold buffers at the input. Sending the home
+slice with each miss from the L1's miss register would remove the fold from
+that path without a cycle of latency. It has not been done, and the unit was
+not routed in detail.
 
 Checkers
 --------

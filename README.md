@@ -401,7 +401,7 @@ laid-out counts from the runs below.
 | Unit | Full size (cells, `make synth`) | Laid out at (`SYN_PARAMS`) | Cells | Why this size |
 |---|---|---|---|---|
 | `bsw_l1` | 59,179 (`ENTRIES 48`), 46,839 (`ENTRIES 32`) | `ENTRIES 16` | 34,785 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
-| `bsw_net` | 55,323 | `NUM_L1 8` | 30,729 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
+| `bsw_net` | 55,323 | `NUM_L1 8` | 30,683 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
 | `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
 | `bsw_l2` | 204,089 | `L2_WAYS 2 L2_CAM 4` | 66,618 | The smallest legal `bsw_l2` with its four `fakeram7_64x256` macros. `L2_ROWS` must stay 64 for the macros, so this is the one unit laid out above 40,000 cells |
 | `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,915, 28,789, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
@@ -451,7 +451,7 @@ the slow corner from that stage's report (`5_global_route.rpt`).
 | `bsw_mshr` | 35,224 | 4,794 | 35,085 of 35,085 | 0 | +31.2 | +64.5 | +374.9 | +6.4 | met |
 | `bsw_walk` | 41,027 | 5,392 | 40,977 of 40,977 | 0 | +14.9 | +75.5 | +538.0 | +6.1 | met |
 | `bsw_l1` (`ENTRIES 16`) | 34,785 | | | | +1.4 after global route | | | | stopped after global route |
-| `bsw_net` (`NUM_L1 8`) | 30,729 | | | | -51.2 after global route | | | | stopped after global route |
+| `bsw_net` (`NUM_L1 8`) | 30,683 | | | | -11.4 after global route | | | | stopped after global route, RTL with the fill buffer (-51.2 before it) |
 | `bsw_pwc` (`PWC_ENTRIES 16`) | 34,691 | | | | +1.4 after global route | | | | stopped after global route |
 | `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) | 66,618 | | | | -58.1 after global route | | | | stopped after global route |
 
@@ -479,7 +479,11 @@ the fill arbiters into a fill message register (-51.2 ps), with about 680 ps
 of hold buffers on it, three at the input and three near the register. The
 network now takes every fill into a two-entry buffer per slice, so the fill
 inputs reach flops only and the arbiters start from those flops, at the cost
-of one cycle on every fill. In `bsw_shoot`
+of one cycle on every fill. On that RTL `bsw_net` reached -11.4 ps after
+global route (-13.0 ps in all, against -1,520 ps before), and its worst path
+now runs from the miss input `l1_miss_msg` through the home fold of the VA
+bits and the slice round robin into a slice buffer register, again with hold
+buffers at the input. In `bsw_shoot`
 the path from `fence_valid` into a hart's fence queue had -15.0 ps after
 global route and was repaired in detailed route. In the whole `bsw_l2` the
 worst path after global route (-58.1 ps) runs from the input
@@ -504,10 +508,10 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` misses setup after global route on a path from input to output that needs a register at its boundary, and `bsw_net` has a new fill buffer that has not been laid out to the end. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` misses setup after global route on a path from input to output that needs a register at its boundary, and `bsw_net` with its fill buffer misses by 11.4 ps after global route on its miss path. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 to 41,000 cells holds about 12 to 13 GB and takes one and a half to two hours, so only one can run at a time on a 23 GB machine, and the whole `bsw_l2` (up to 18 GB) must run alone. `bsw_l1` (`ENTRIES 16`) and `bsw_pwc` (`PWC_ENTRIES 16`) reached +1.4 ps after global route in the fourth run, on their current RTL, and were not routed in detail. |
-| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. |
+| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` (`NUM_L1 8`) missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. With the fill buffer it misses by 11.4 ps after global route on the miss path, from `l1_miss_msg` through the home fold of VA bits 49 to 21 and the slice round robin into a slice buffer register. The fix planned is to send the home slice with each miss from the L1's miss register, which keeps the L1-to-slice latency; it has not been made, and the unit was not routed in detail. |
 | The joined full-size netlist predates the last L2, walk, MSHR and network changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register, the MSHR's held-result mark and the network's fill buffer came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were last synthesized and timed on the RTL of commit cc29fc4, before the walk unit's output register, and met setup. Neither they nor the joined top and its table of boundary paths were built again on the current RTL. |
 | Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. `bsw_walk` met with +14.9 ps after detailed route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone after synthesis, and misses in the whole `bsw_l2` after global route (see failing paths). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
