@@ -3400,10 +3400,12 @@ count. There is one concurrent property for each property of the task.
      - ``a_msg_recorded``: the hart's queue holds exactly the fences that
        were accepted and not yet broadcast
    * - ``a_lemma_cmd_entry``
-     - ``a_msg_queue_head``: the head of a non-empty queue matches its fence
-       under the mask. Only the head is compared, because the bind sees only
-       the head of each queue. Every entry reaches the head before it is
-       broadcast.
+     - ``a_msg_queue_entry``: every occupied entry of a hart's queue matches
+       its fence under the mask. The entry at offset *k* from the read
+       pointer is compared with the fence accepted *k* places after the
+       oldest one not yet broadcast. The queue memory has no port, so the
+       twin reads it and the read pointer through the hierarchy of
+       ``bsw_shoot``.
 
 The proof instance leaves ``CHECK_OPERANDS`` at 0, because no lemma ties the
 twin's record to the queues. A Yosys elaboration of the ``shoot msg``
@@ -3414,10 +3416,12 @@ new ports of the twin are not connected in the proof instance, and
 ``bsw_shoot_sva`` also compares every broadcast message with a decode of
 its own, as immediate assertions in procedural code.
 
-The twin was checked with two deliberate test bugs, each applied to a copy of
-the RTL and not in the design. In each copy ``bsw_shoot_sva`` was left out of
-the file list, so only the twin could see the messages, and
-``dv/top/test_top_fences.py`` was run (reduced build, seed 1).
+The twin was checked with three deliberate test bugs, each applied to a copy
+of the RTL and not in the design. In each copy ``bsw_shoot_sva`` was left out
+of the file list, so only the twin could see the messages, and
+``dv/top/test_top_fences.py`` was run (reduced build, seed 1). The first two
+were run when the twin compared the queue head only, which is why they fail
+on ``a_msg_queue_head``. The third was run with the check of every entry.
 
 .. list-table::
    :header-rows: 1
@@ -3433,6 +3437,10 @@ the file list, so only the twin could see the messages, and
      - Failed at 2,010 ns in ``FenceSweepAcrossWalk`` on ``a_msg_operands``
        of hart 1, at the first broadcast of a fence accepted with its
        ``BCAST_EN`` bit set
+   * - A fence accepted while its hart's queue is not empty is stored with
+       ``BCAST`` inverted, so the bad entry is written behind another one
+     - Failed at 39,944 ns in ``AsidReuseOtherVmid`` on
+       ``a_msg_queue_entry`` of hart 1, queue entry 1
 
 The TARGET side that the shootdown proofs assume is asserted by the L1 tasks
 for the L1s and by the slice proofs for the slices, with the same contract
@@ -4514,7 +4522,7 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
      - The same properties in ``bsw_formal_twin_shoot``, which the proof
        instantiates and simulation binds
    * - Shootdown broadcast operands
-     - ``a_msg_operands``, ``a_msg_recorded`` and ``a_msg_queue_head`` in
+     - ``a_msg_operands``, ``a_msg_recorded`` and ``a_msg_queue_entry`` in
        ``bsw_formal_twin_shoot``, for every fence of every hart (see
        `Shootdown proof`_)
    * - Fence contract

@@ -32,8 +32,7 @@ bind bsw_shoot bsw_formal_twin_shoot #(
     .fence_virt    (fence_virt),
     .fence_vmid    (fence_vmid),
     .bcast_en      (bcast_en),
-    .queue_count   (shoot_q_count),
-    .queue_head    (shoot_q_head)
+    .queue_count   (shoot_q_count)
 );
 
 `default_nettype wire

@@ -34,20 +34,20 @@ module bsw_formal_twin_shoot #(
     input wire [                 NUM_HARTS-1:0] fence_virt,
     input wire [      NUM_HARTS*BSW_VMID_W-1:0] fence_vmid,
     input wire [                 NUM_HARTS-1:0] bcast_en,
-    input wire [               NUM_HARTS*3-1:0] queue_count,
-    input wire [         NUM_HARTS*QUEUE_W-1:0] queue_head
+    input wire [               NUM_HARTS*3-1:0] queue_count
 );
 
   `include "bsw_defs.vh"
 
   localparam NUM_L1 = 2 * NUM_HARTS;
   localparam NUM_TARGETS = NUM_L1 + NUM_SLICES;
-  localparam QUEUE_W = BSW_FMSG_W + 16;
+  localparam QUEUE_DEPTH = 4;
   localparam RECORDS = 8;
 
   integer h;
   integer t;
   genvar g;
+  genvar e;
 
   // Count fences at the ports
   wire [NUM_TARGETS-1:0] target_ack = {slice_ack, l1_ack};
@@ -319,7 +319,6 @@ module bsw_formal_twin_shoot #(
         wire [BSW_SEQ_W-1:0] sent_now = sent_q[g] + {{BSW_SEQ_W - 1{1'b0}}, sent_here};
         wire [BSW_SEQ_W-1:0] recorded = accepted_q[g] - sent_q[g];
         wire [2:0] count = queue_count[g*3+:3];
-        wire [BSW_FMSG_W-1:0] head = queue_head[g*QUEUE_W+:BSW_FMSG_W];
         reg [BSW_FMSG_W-1:0] record_value_q[0:RECORDS-1];
         reg [BSW_FMSG_W-1:0] record_care_q[0:RECORDS-1];
         integer r;
@@ -339,17 +338,29 @@ module bsw_formal_twin_shoot #(
 
         wire [BSW_FMSG_W-1:0] sent_value = record_value_q[sent_q[g][2:0]];
         wire [BSW_FMSG_W-1:0] sent_care = record_care_q[sent_q[g][2:0]];
-        wire [BSW_FMSG_W-1:0] head_value = record_value_q[sent_now[2:0]];
-        wire [BSW_FMSG_W-1:0] head_care = record_care_q[sent_now[2:0]];
 
         a_msg_operands :
         assert property (@(posedge clk) !rst_n || !sent_here ||
             ((recorded != 0) && (((fb_msg ^ sent_value) & sent_care) == {BSW_FMSG_W{1'b0}})));
         a_msg_recorded :
-        assert property (@(posedge clk) !rst_n || (accepted_q[g] - sent_now == {5'd0, count}));
-        a_msg_queue_head :
-        assert property (@(posedge clk) !rst_n || (count == 3'd0) ||
-            (((head ^ head_value) & head_care) == {BSW_FMSG_W{1'b0}}));
+        assert property (@(posedge clk) !rst_n ||
+            (accepted_q[g] - sent_now == {{BSW_SEQ_W - 3{1'b0}}, count}));
+
+        // Compare every queue entry with the record of its fence
+        // The entries are read through the unit's hierarchy, because the queue memory has no
+        // port. The entry at offset k from the read pointer holds acceptance number sent_now + k.
+        for (e = 0; e < QUEUE_DEPTH; e = e + 1) begin : g_entry
+          wire [1:0] read_ptr = bsw_shoot.g_hart[g].u_queue.fifo_rd_ptr;
+          wire [1:0] offset = e[1:0] - read_ptr;
+          wire [BSW_FMSG_W-1:0] entry = bsw_shoot.g_hart[g].u_queue.fifo_mem[e][BSW_FMSG_W-1:0];
+          wire [BSW_SEQ_W-1:0] number = sent_now + {{BSW_SEQ_W - 2{1'b0}}, offset};
+          wire [BSW_FMSG_W-1:0] entry_value = record_value_q[number[2:0]];
+          wire [BSW_FMSG_W-1:0] entry_care = record_care_q[number[2:0]];
+
+          a_msg_queue_entry :
+          assert property (@(posedge clk) !rst_n || ({1'b0, offset} >= count) ||
+              (((entry ^ entry_value) & entry_care) == {BSW_FMSG_W{1'b0}}));
+        end
       end
     end
   endgenerate
