@@ -3,13 +3,14 @@
 import random
 
 import cocotb
+import pytest
 import pyuvm
 from pyuvm import uvm_sequence
 
 from top_build import run_top
-from test_top_hyper import GUEST_VA, LEAF, MEMORY_LATENCIES, Guest, relocate
+from test_top_hyper import GUEST_VA, LEAF, MEMORY_LATENCIES, SUPER_VA, Guest, relocate
 from model.memory import BEFORE_TIME
-from model.pagetable import MODE_SV39, PTE_V, SIZE_4K, make_pte
+from model.pagetable import MODE_SV39, MODE_SV48, PTE_V, SIZE_4K, make_pte
 from model.refmodel import Outcome, Request, predict
 from env.bsw_config import (
     ACC_READ,
@@ -26,6 +27,8 @@ from env.bsw_tests import TopTest
 
 VMIDS = (9, 10)
 ASID = 4
+# Second guest ASID of the runs with global pages, whose harts switch between the two
+OTHER_ASID = 6
 HOST_ASID = 1
 HOST_VA = 0x7000_0000
 # A GPA that no guest maps, for fences that must change nothing
@@ -75,6 +78,33 @@ class ProfileSeq(uvm_sequence):
 
 
 class GuestFenceTest(TopTest):
+    vs_mode = MODE_SV39
+    g_mode = MODE_SV39
+    global_pages = False
+
+    def make_guest(self):
+        """Build a guest image, with every other 4 KiB VS-stage leaf and the superpage global when asked."""
+        guest = Guest(self, self.vs_mode, self.g_mode)
+        if self.global_pages:
+            for mapping in guest.vs4k[::2] + [entry for entry in guest.vs.mappings if entry.va == SUPER_VA]:
+                guest.vs.remap(mapping, guest.vs.cycle, g=1)
+        return guest
+
+    def pick_asid(self):
+        """Return a guest ASID for a hart, one of two when global pages are on."""
+        return self.rng.choice((ASID, OTHER_ASID)) if self.global_pages else ASID
+
+    async def switch_asids(self):
+        """Move each hart to a guest ASID of its own choice, keeping its VS-stage root."""
+        for hart in range(self.cfg.num_harts):
+            asid = self.pick_asid()
+            if asid == self.hart_asid[hart]:
+                continue
+            self.hart_asid[hart] = asid
+            guest = self.hart_guest[hart]
+            await self.set_context(hart, **self.guest_context(self.guests[guest], VMIDS[guest], asid=asid))
+        self.logger.info(f"edge {self.edge}: guest ASIDs of the harts {self.hart_asid}")
+
     def use_seed_latency(self):
         latency = MEMORY_LATENCIES[self.seed % len(MEMORY_LATENCIES)]
         self.logger.info(f"memory latency {latency[0]} to {latency[1]} cycles")
@@ -123,9 +153,9 @@ class GuestFenceTest(TopTest):
         for offset in range(0, 4096, 8):
             write(page_address + offset, leaf, now)
 
-    def guest_context(self, guest, vmid, vs=None):
+    def guest_context(self, guest, vmid, vs=None, asid=ASID):
         vs = vs or guest.vs
-        return dict(vsatp=vs.atp(ASID), hgatp=guest.gstage.atp(vmid))
+        return dict(vsatp=vs.atp(asid), hgatp=guest.gstage.atp(vmid))
 
 
 class GvmaFormsUnderTraffic(GuestFenceTest):
@@ -144,9 +174,10 @@ class GvmaFormsUnderTraffic(GuestFenceTest):
     async def scenario(self):
         self.use_seed_latency()
         harts = self.cfg.num_harts
-        self.guests = [Guest(self, MODE_SV39, MODE_SV39), Guest(self, MODE_SV39, MODE_SV39)]
+        self.guests = [self.make_guest(), self.make_guest()]
         self.unmapped = self.data_page()
         self.hart_guest = [hart % 2 for hart in range(harts)]
+        self.hart_asid = [ASID] * harts
         for hart in range(harts):
             guest = self.hart_guest[hart]
             await self.set_context(hart, **self.guest_context(self.guests[guest], VMIDS[guest]),
@@ -166,6 +197,8 @@ class GvmaFormsUnderTraffic(GuestFenceTest):
         await self.edges(self.rng.randint(400, 800))
         for round_number, ((form, by_address, by_vmid), change) in enumerate(plan):
             await self.edges(self.rng.randint(20, 100))
+            if self.global_pages:
+                await self.switch_asids()
             target = self.rng.randrange(2)
             named = target if not by_vmid or self.rng.random() < 0.7 else 1 - target
             guest = self.guests[target]
@@ -209,11 +242,14 @@ class GvmaFormsUnderTraffic(GuestFenceTest):
         self.logger.info(f"rounds by outcome {tally}")
 
     async def cover(self, change_info, vmid):
-        """Fence a change that the round's form left, with a form that covers it."""
+        """Fence a change that the round's form left, with a form that covers it.
+
+        With two guest ASIDs and global pages in use, only the forms without an ASID cover the change.
+        """
         harts = self.cfg.num_harts
         if change_info["stage"] == "vs":
             kind = FENCE_HFENCE_VVMA if self.rng.random() < 0.6 else FENCE_SFENCE_VMA
-            rs2 = self.rng.choice((ASID, None))
+            rs2 = None if self.global_pages else self.rng.choice((ASID, None))
             rs1 = change_info["vas"][0] if change_info["leaf"] and self.rng.random() < 0.5 else None
             await self.fence_from(self.rng.randrange(harts), kind, rs1=rs1, rs2=rs2, virt=1, vmid=vmid)
         else:
@@ -323,8 +359,11 @@ class FaultsNeverCached(GuestFenceTest):
     async def scenario(self):
         self.use_seed_latency()
         harts = self.cfg.num_harts
-        guest = Guest(self, MODE_SV39, MODE_SV39)
+        guest = self.make_guest()
         self.guest = guest
+        self.guests = [guest]
+        self.hart_guest = [0] * harts
+        self.hart_asid = [ASID] * harts
         for hart in range(harts):
             await self.set_context(hart, **self.guest_context(guest, VMIDS[0]), menvcfg=0, henvcfg=0)
 
@@ -349,6 +388,8 @@ class FaultsNeverCached(GuestFenceTest):
 
         self.traffic = traffic
         for round_number in range(self.rounds):
+            if self.global_pages:
+                await self.switch_asids()
             batch = [case for case in cases if case["round"] == round_number]
             for case in batch:
                 broken.extend((va, case["privs"], case["accs"]) for va in case["pages"])
@@ -453,7 +494,7 @@ class FaultsNeverCached(GuestFenceTest):
         guest = self.guest
         gpa = guest.gpages.alloc() << 12
         g_mapping = guest.gstage.map(gpa, self.data_page(), SIZE_4K, **LEAF, a=1, d=1)
-        leaf = dict(LEAF, a=1, d=1)
+        leaf = dict(LEAF, a=1, d=1, g=int(self.global_pages))
         leaf.update(flags)
         return guest.vs.map(va, gpa, SIZE_4K, **leaf), g_mapping
 
@@ -499,7 +540,8 @@ class FaultsNeverCached(GuestFenceTest):
             base = guest.gpages.alloc(512, align=512) << 12
             for index in range(2):
                 gstage.map(base + index * 0x1000, self.data_page(), SIZE_4K, **LEAF, a=1, d=1)
-                vs.map(va + index * 0x1000, base + index * 0x1000, SIZE_4K, **LEAF, a=1, d=1)
+                vs.map(va + index * 0x1000, base + index * 0x1000, SIZE_4K, **LEAF, a=1, d=1,
+                       g=int(self.global_pages))
             pages.append(va + 0x1000)
             fix = self.break_word(gstage.pte_address(base, 1))
         elif kind in ("g-write", "g-accessed", "g-dirty"):
@@ -555,27 +597,30 @@ class MixedGuestFences(GuestFenceTest):
     async def scenario(self):
         self.use_seed_latency()
         harts = self.cfg.num_harts
-        self.guests = [Guest(self, MODE_SV39, MODE_SV39), Guest(self, MODE_SV39, MODE_SV39)]
+        self.guests = [self.make_guest(), self.make_guest()]
         self.unmapped = self.data_page()
 
         # Give each guest a second VS-stage table with the same pages rotated over its guest pages
+        # A global page keeps its guest page in both tables, as every address space maps it alike.
         self.vs_tables = []
         for guest in self.guests:
-            alternate = self.guest_table(MODE_SV39, guest.gstage, guest.gpages)
-            pages = [alternate.map(mapping.va, guest.g4k[(index + 3) % len(guest.g4k)].va, SIZE_4K,
-                                   **LEAF, a=1, d=1) for index, mapping in enumerate(guest.vs4k)]
+            alternate = self.guest_table(self.vs_mode, guest.gstage, guest.gpages)
+            pages = []
+            for index, mapping in enumerate(guest.vs4k):
+                target = mapping.pa if mapping.flags["g"] else guest.g4k[(index + 3) % len(guest.g4k)].va
+                pages.append(alternate.map(mapping.va, target, SIZE_4K, **LEAF, a=1, d=1, g=mapping.flags["g"]))
             self.vs_tables.append([(guest.vs, guest.vs4k), (alternate, pages)])
 
         # Give the host two roots under one ASID
         self.hosts = []
         for _ in range(2):
-            table = self.single_table(MODE_SV39)
+            table = self.single_table(self.vs_mode)
             for index in range(8):
                 table.map(HOST_VA + index * 0x1000, self.data_page(), SIZE_4K, **LEAF, a=1, d=1)
             self.hosts.append(table)
         self.host_vas = [HOST_VA + index * 0x1000 for index in range(8)]
         self.guest_vas = [mapping.va for mapping in self.guests[0].vs4k]
-        self.state = dict(guest=0, vs=0, host=0)
+        self.state = dict(guest=0, vs=0, host=0, asid=ASID)
         for hart in range(harts):
             await self.set_context(hart, satp=self.hosts[0].atp(HOST_ASID), menvcfg=0, henvcfg=0,
                                    **self.guest_context(self.guests[0], VMIDS[0]))
@@ -595,6 +640,12 @@ class MixedGuestFences(GuestFenceTest):
             order += self.rng.sample(actions, len(actions))
         for round_number, action in enumerate(order[:self.rounds]):
             await self.edges(self.rng.randint(20, 100))
+            if self.global_pages:
+                asid = self.pick_asid()
+                if asid != self.state["asid"]:
+                    self.state["asid"] = asid
+                    await self.write_guest_context()
+                    self.logger.info(f"edge {self.edge}: guest ASID {asid} on every hart")
             hypervisor = self.rng.randrange(harts)
             label, host_vas, guest_vas, main, others = await action(hypervisor)
             fences = [await self.fence(issuer, wait=False, **args) for issuer, args in [main] + others]
@@ -634,17 +685,25 @@ class MixedGuestFences(GuestFenceTest):
         guest = self.guests[self.state["guest"]]
         vs, _ = self.current_vs()
         for hart in range(self.cfg.num_harts):
-            await self.set_context(hart, **self.guest_context(guest, VMIDS[0], vs))
+            await self.set_context(hart, **self.guest_context(guest, VMIDS[0], vs, self.state["asid"]))
 
     async def vs_leaf(self, hart):
         guest = self.guests[self.state["guest"]]
         table, pages = self.current_vs()
         mapping = self.rng.choice(pages)
         target = self.rng.choice([entry for entry in guest.g4k if entry.va != mapping.pa])
-        table.remap(mapping, self.now(), pa=target.va)
+        now = self.now()
+        table.remap(mapping, now, pa=target.va)
+
+        # Move a global page in both tables of the image, as it is the same in every address space
+        if mapping.flags["g"]:
+            for other, other_pages in self.vs_tables[self.state["guest"]]:
+                if other is not table:
+                    other.remap(next(page for page in other_pages if page.va == mapping.va), now, pa=target.va)
         await self.edges(1)
         kind = self.rng.choice((FENCE_HFENCE_VVMA, FENCE_SFENCE_VMA))
-        main = (hart, self.fence_args(kind, rs1=mapping.va, rs2=self.rng.choice((ASID, None)), virt=1))
+        rs2 = None if self.global_pages else self.rng.choice((ASID, None))
+        main = (hart, self.fence_args(kind, rs1=mapping.va, rs2=rs2, virt=1))
         return (f"VS-stage leaf of {mapping.va:#x} moved to GPA {target.va:#x}", self.host_vas[:2], [mapping.va],
                 main, self.bystanders(hart, ("gvma", "host")))
 
@@ -670,11 +729,14 @@ class MixedGuestFences(GuestFenceTest):
     async def guest_asid_reuse(self, hart):
         self.state["vs"] = 1 - self.state["vs"]
         await self.write_guest_context()
-        if self.rng.random() < 0.5:
+        # The harts' other ASID used the old root too, so with two ASIDs in use only a fence without one covers it
+        if self.global_pages:
+            main = (hart, self.fence_args(self.rng.choice((FENCE_HFENCE_VVMA, FENCE_SFENCE_VMA)), virt=1))
+        elif self.rng.random() < 0.5:
             main = (hart, self.fence_args(FENCE_HFENCE_VVMA, rs2=ASID))
         else:
             main = (hart, self.fence_args(FENCE_SFENCE_VMA, rs2=self.rng.choice((ASID, None)), virt=1))
-        return (f"guest ASID {ASID} given to VS-stage root {self.state['vs']}", [], self.guest_vas, main,
+        return (f"guest ASID {self.state['asid']} given to VS-stage root {self.state['vs']}", [], self.guest_vas, main,
                 self.bystanders(hart, ("gvma", "host")))
 
     async def host_asid_reuse(self, hart):
@@ -708,17 +770,62 @@ class MixedGuestFencesSv39(MixedGuestFences):
     """Sv39 over Sv39x4, fifteen rounds."""
 
 
-def test_top_gvma_whole():
-    run_top(__file__, testcase="GvmaWholeForms", run_name="test_top_gvma_whole")
+class Sv48Global:
+    """Sv48 over Sv48x4, with global VS-stage pages and two guest ASIDs on every hart."""
+
+    vs_mode = MODE_SV48
+    g_mode = MODE_SV48
+    global_pages = True
 
 
-def test_top_gvma_address():
-    run_top(__file__, testcase="GvmaAddressForms", run_name="test_top_gvma_address")
+@pyuvm.test()
+class GvmaWholeFormsSv48(Sv48Global, GvmaWholeForms):
+    """Sv48 over Sv48x4 with global pages, every change with HFENCE.GVMA for every VMID and for one VMID."""
 
 
-def test_top_gvma_faults():
-    run_top(__file__, testcase="FaultsNeverCachedSv39", run_name="test_top_gvma_faults")
+@pyuvm.test()
+class GvmaAddressFormsSv48(Sv48Global, GvmaAddressForms):
+    """Sv48 over Sv48x4 with global pages, every change with HFENCE.GVMA by GPA."""
 
 
-def test_top_gvma_mixed():
-    run_top(__file__, testcase="MixedGuestFencesSv39", run_name="test_top_gvma_mixed")
+@pyuvm.test()
+class FaultsNeverCachedSv48(Sv48Global, FaultsNeverCached):
+    """Sv48 over Sv48x4 with global pages, fifteen kinds of fault over three rounds."""
+
+
+@pyuvm.test()
+class MixedGuestFencesSv48(Sv48Global, MixedGuestFences):
+    """Sv48 over Sv48x4 with global pages, ten rounds, so each kind of change comes twice."""
+
+    rounds = 10
+
+
+MODES = ("sv39", "sv48")
+
+
+def run_case(base, case, mode):
+    """Run one case on the Sv39 image under its own name and on the Sv48 image with global pages."""
+    if mode == "sv39":
+        run_top(__file__, testcase=case, run_name=base)
+    else:
+        run_top(__file__, testcase=f"{case.removesuffix('Sv39')}Sv48", run_name=f"{base}_{mode}")
+
+
+@pytest.mark.parametrize("mode", MODES)
+def test_top_gvma_whole(mode):
+    run_case("test_top_gvma_whole", "GvmaWholeForms", mode)
+
+
+@pytest.mark.parametrize("mode", MODES)
+def test_top_gvma_address(mode):
+    run_case("test_top_gvma_address", "GvmaAddressForms", mode)
+
+
+@pytest.mark.parametrize("mode", MODES)
+def test_top_gvma_faults(mode):
+    run_case("test_top_gvma_faults", "FaultsNeverCachedSv39", mode)
+
+
+@pytest.mark.parametrize("mode", MODES)
+def test_top_gvma_mixed(mode):
+    run_case("test_top_gvma_mixed", "MixedGuestFencesSv39", mode)
