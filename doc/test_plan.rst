@@ -212,6 +212,10 @@ Each case of ``dv/top/test_top_gvma.py`` has run at seeds 1, 2 and 3 from
 the initial state of its seed, one case at a time with pytest, and every run
 passed. At seed 2 (memory latency of 60 to 120 cycles) a case took 160 to
 175 s of simulation, at seed 1 75 to 105 s and at seed 3 47 to 65 s.
+The Sv48 cases with global pages have run at seed 1 only, each alone with
+``BSW_JOBS=2``, and passed in 45 s (``GvmaWholeFormsSv48``), 70 s
+(``GvmaAddressFormsSv48``), 61 s (``FaultsNeverCachedSv48``) and 43 s
+(``MixedGuestFencesSv48``) of wall time with the model already built.
 
 At seed 6, ``RandomAdue`` in ``dv/top/test_top_ad.py`` failed from both
 initial states at the same edge, because the check of landed AtomicCompares
@@ -581,8 +585,9 @@ Test files
        old VS-stage leaves after done, and the case also compares with the
        model on memory as it is now.
    * - ``dv/top/test_top_gvma.py``
-     - The broad guest fences and faults under random nested traffic (Sv39
-       over Sv39x4), one pytest function per case. In
+     - The broad guest fences and faults under random nested traffic, one
+       pytest function per case, each run on Sv39 over Sv39x4 and on Sv48
+       over Sv48x4 (the cases ending in ``Sv48``). In
        ``GvmaWholeForms`` and ``GvmaAddressForms`` two guests, VMID 9 and
        VMID 10 with the same ASID and the same guest physical addresses, run
        on their own harts while the hypervisor changes one of them and fences
@@ -630,7 +635,15 @@ Test files
        the other hart presents HFENCE.GVMA, HFENCE.VVMA and SFENCE.VMA forms
        that cover none of the change, and after every done the changed
        addresses are read on their ports and compared with the model on
-       memory as it is now.
+       memory as it is now. The Sv48 cases also make every other 4 KiB
+       VS-stage leaf and the 2 MiB VS-stage page global, and the guest harts
+       switch between guest ASIDs 4 and 6 under one VS-stage root before
+       each round, so global entries made under one ASID can serve the
+       other. Every VS-stage fence of these cases that must cover a change
+       then names no ASID, and a global page keeps its guest page in both
+       VS-stage tables of ``MixedGuestFencesSv48`` and moves in both.
+       ``MixedGuestFencesSv48`` runs ten rounds, so each kind of change comes
+       twice.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host
@@ -689,6 +702,40 @@ Test files
        ``Lp`` 6, ``S`` 16 and an Sv39 walk of three reads. The fence
        latencies from acceptance and from presentation to done are printed
        for fences that saw the hold and for the others.
+   * - ``dv/top/test_top_hashed.py``
+     - Retries for fences of other contexts (interface specification,
+       Answer bound). Hart 1 sends eight misses to slice 1 whose leaf reads
+       are held, so every MSHR entry is taken, and a request of hart 0 parks
+       behind them. ``ParkedMissHashedHistory`` then runs ten fences from
+       hart 0 in each of seven rounds and releases the leaf reads. The
+       request must be sent once more, after a RETRY, when the oldest fence
+       is an rs1 ``x0`` form of its V whose ASID (V=0, SFENCE.VMA) or VMID
+       (V=1, HFENCE.GVMA, G-stage-only request) hash equals its own. It must
+       be sent once only when every fence is of a neutral context, when the
+       colliding fence is one of only eight, when it is a by-address form,
+       and when a V=0 fence names the V=1 request's ASID. The request ASID
+       and VMID are 0x120 and the colliding ones 0x210, so they collide
+       under any 4-bit hash of the nibbles, and the neutral ones are 0x125.
+       ``HashedRetriesCloseGuard`` parks four requests of hart 0's DTLB
+       and, after each run of ten colliding fences from hart 1, releases one
+       held walk, so the freed entry is taken by one request and every other
+       parked request is retried. After four steps one slot has been
+       retried four times, and ``fence_ready`` must be low on every hart from
+       no later than two cycles after that slot's miss is sent again until
+       its request is answered, must have stayed high on hart 0 before, and
+       a fence presented meanwhile must be accepted only after the answer.
+       Every request of both cases is checked by the scoreboard and within
+       ``(2 + r) * Ttry + 16 * S`` of the release of the leaf reads, with
+       *r* its retries (Fence wait and recovery in the interface document,
+       with the terms of ``test_top_age.py``). ``WaitingResultBehindFences``
+       holds walk B in the walk unit's output register while the MSHR
+       answers walk A, joined by misses of every port, and walk C of the
+       other slice meets A's answers at the L1s, with both harts streaming
+       fences of a neutral ASID. It requires a fill that reaches its L1 more
+       than eight fences after its count to be dropped and sent again, and
+       runs as a strict expected failure, because B's fill trailed at most
+       four fence starts of its slice in eight trials (see the README known
+       issues).
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
    * - ``dv/top/test_top_perf.py``
@@ -758,13 +805,15 @@ Test cases
 The unit and top-level files hold cocotb cases (pyuvm tests at the top
 level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
-``test_top_reuse.py``, ``test_top_gvma.py`` and ``test_slice_napot.py`` have a pytest item for
-each case, except that ``test_top_ad`` runs every case of its file but
+``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
+pytest item for each case, except that ``test_top_ad`` runs every case of its file but
 ``RandomAdue``, which ``test_top_ad_random`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 222 pytest items.
+parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
+``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
+``make test`` collects 229 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -853,7 +902,12 @@ parametrized. ``make test`` collects 222 pytest items.
        ``GvmaRemovesGuestEntries``
    * - ``dv/top/test_top_gvma.py``
      - ``GvmaWholeForms``, ``GvmaAddressForms``, ``FaultsNeverCachedSv39``,
-       ``MixedGuestFencesSv39``
+       ``MixedGuestFencesSv39``, ``GvmaWholeFormsSv48``,
+       ``GvmaAddressFormsSv48``, ``FaultsNeverCachedSv48``,
+       ``MixedGuestFencesSv48``
+   * - ``dv/top/test_top_hashed.py``
+     - ``ParkedMissHashedHistory``, ``HashedRetriesCloseGuard``,
+       ``WaitingResultBehindFences`` (expected failure)
    * - ``dv/top/test_top_initial.py``
      - ``test_top_initial_state``
    * - ``dv/top/test_top_modes.py``
@@ -1881,6 +1935,11 @@ with every operand form. Its fence cases hit ``c_held_fenced``,
 ``MixedGuestFencesSv39`` also hits ``c_fence_at_walk_fill``,
 ``c_rsp_load_finish`` and ``c_rsp_taken_finish``. ``FaultsNeverCachedSv39``
 hits ``c_implicit_guest_fault``.
+In ``dv/top/test_top_hashed.py``, every case hits ``c_full``, and
+``WaitingResultBehindFences`` also hits ``c_rsp_held_finish``,
+``c_rsp_load_finish``, ``c_rsp_taken_finish``, ``c_fence_at_walk_fill``
+and ``c_waiters_woken``, but not ``c_fill_past_history``, because no walk
+result fell more than eight fences behind its slice.
 
 Answer bound of the checkers
 ----------------------------

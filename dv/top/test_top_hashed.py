@@ -14,10 +14,9 @@ from env.bsw_pins import read_int
 from env.bsw_tests import TopTest
 from env.bsw_trace import ID_W, KIND_NAMES, VPN_W, field
 
-# The interface specification calls the slice's ASID and VMID hashes 4-bit hashes and gives no function.
-# Each colliding pair below has the same low nibble and the same upper nibbles in another order, so it
-# collides under the XOR of the nibbles, the low nibble, the sum of the nibbles and the value modulo 15.
-# Each neutral value differs from the request's under all four.
+# The slice's 4-bit ASID and VMID hashes have no function defined at the ports. Each colliding pair has the
+# same low nibble and the same upper nibbles in another order, so it collides under the XOR of the nibbles,
+# the low nibble, the sum of the nibbles and the value modulo 15, and each neutral value differs under all four.
 ASID_REQUEST = 0x0120
 ASID_COLLIDE = 0x0210
 ASID_NEUTRAL = 0x0125

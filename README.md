@@ -149,7 +149,13 @@ configuration is named.
   mixed with HFENCE.VVMA and SFENCE.VMA and with VMID and ASID reuse. Fifteen
   kinds of fault at both stages, including the G-stage walk of a VS-stage
   pointer, walk again and succeed after a fix with no fence
-  (`dv/top/test_top_gvma.py`, Sv39 over Sv39x4).
+  (`dv/top/test_top_gvma.py`, Sv39 over Sv39x4, and Sv48 over Sv48x4 with
+  global VS-stage pages and two guest ASIDs per hart).
+- A miss that waits across more than eight fences is retried for an older
+  rs1 = x0 fence of its V whose ASID or VMID hash equals its own, and not for
+  neutral contexts, by-address forms or a colliding fence among the last
+  eight. Four such retries of one slot close the starvation guard until
+  that request is answered (`dv/top/test_top_hashed.py`).
 - The aged report of the L2 response queue's head is checked at the slice
   boundary (`test_aged_response_head` in `dv/unit/slice/test_slice.py`), and
   V=0 misses and fences with differing nonzero VMID fields are judged as the
@@ -520,9 +526,9 @@ with 4 threads (4.3 GB peak).
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, and new reads wait while a finished AtomicCompare waits for the shared response bus. This costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | Up to twice the memory latency, and a stalled AW channel stalls it. The fence targets count from acceptance, as the specification says. |
 | Fence done can exceed the latency targets while the aged hold is raised | A stamp 64 fences old anywhere, including a request outstanding across 64 fences, holds new fences until it has left its place, which can take as long as that request's answer bound. A busy L1 slot reports its count from acceptance until the answer, so while a slice is saturated with walks the hold stays raised for most of a fence stream. In `dv/top/test_top_age.py` (`make test`, reduced build, seed 1, 160 local fences of an unused ASID) the hold was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and the fences that met it reached done up to 2,412, 2,253 and 4,056 cycles after acceptance. Without the cycles of the hold, every fence was done within 33 cycles of its presentation, against 258 from the interface specification (Fence wait and recovery). |
-| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. No test produces either case. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (23,388 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,565 cycles after the release. A third case holds misses 64 fences in the network itself. |
+| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes of the ASID and VMID, and an L1 drops a fill that arrives more than eight fences after its count. Under a fence stream either can retry a request for fences that do not cover it and close the starvation guard. `dv/top/test_top_hashed.py` produces the first case with a miss parked behind a full MSHR, for a colliding ASID at V=0 and a colliding VMID at V=1, and closes the guard with four such retries of one slot. It does not produce the second. In `WaitingResultBehindFences`, a strict expected failure, a walk result held in the walk unit's output register while the MSHR answered another walk's joined misses, with fences streaming from both harts, reached its L1 after at most four fence starts of its slice, so no fill was dropped on the reduced build. The interface specification calls the hashes 4-bit hashes without giving the function, which only the design document gives, so the tests use contexts whose nibbles collide under every fold of the nibbles. The specification also does not say which port-visible cycle is the retry from which the guard closes. `fence_ready` fell on every hart in the cycle in which the fourth resend left the L1, three cycles after its RETRY reached the L1. `dv/top/test_top_age.py` checks every fence against 2 * D + 2 cycles from presentation without the hold, and the replayed miss against 2 * Ttry + 16 * S (23,388 cycles on the reduced build) from the release of its slice. The request figure is loose: the replayed miss was answered 1,565 cycles after the release. A third case holds misses 64 fences in the network itself. |
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | With `hit_live` planted without `pwc_valid` in `bsw_pwc_node.v` on a copy of the RTL, `a_twin_pwc_vs_no_hit` and `a_twin_pwc_gnode_no_hit` fire in `dv/unit/slice/test_slice_pwc.py`. The top-level fence tests make no such lookup, and at the ports the stale hit shows only as one PMA/PMP check of a walk that is abandoned three cycles after the start, before any AXI read. The twin watches `hit_live`, not the entry the array picks, so a fault after `hit_live` is left to the cases' own checks. |
-| The broad guest fence cases cover Sv39 over Sv39x4 only | `dv/top/test_top_gvma.py` checks every HFENCE.GVMA form and faults that must not be kept under random traffic, on Sv39 over Sv39x4 on the reduced build, with no global pages. A request that joins a walk started before a fault's fix is left to the scoreboard, which accepts the old fault. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` on the exact model (seeds 2 to 11 of `traffic`, `fences`, `spaces`, `modes`, `ad` and `corners`, and seeds 2 to 7 of `hyper`, `reuse` and `age`, each from its own initial state and from `BSW_VERILATOR_SEED=1`, 156 runs on the reduced build) passed every run once the check of landed AtomicCompares also accepted updates from PTE versions between a request's acceptance and the update. No design fault was found. |
+| Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | `dv/top/test_top_gvma.py` checks every HFENCE.GVMA form and faults that must not be kept under random traffic on the reduced build, on Sv39 over Sv39x4 with no global pages, and on Sv48 over Sv48x4 with global VS-stage pages and two guest ASIDs per hart. Sv39 with global pages and Sv48 without them are not run. The Sv48 cases have run at seed 1 only, and no run shows that a global entry made under one ASID served the other, although the harts switch ASIDs with such entries cached. With two ASIDs in use, the Sv48 cases cover VS-stage changes only with fences that name no ASID. A request that joins a walk started before a fault's fix is left to the scoreboard, which accepts the old fault. The reference model reads HFENCE.GVMA with an address as covering only the G-stage leaves of its page, so it accepts a stale VS-stage PTE after that form, as the interface specification states. It accepts an older root if the hart held it at some cycle after the last covering fence, without tying that cycle to the PTE versions the walk read. `make sweep` on the exact model (seeds 2 to 11 of `traffic`, `fences`, `spaces`, `modes`, `ad` and `corners`, and seeds 2 to 7 of `hyper`, `reuse` and `age`, each from its own initial state and from `BSW_VERILATOR_SEED=1`, 156 runs on the reduced build) passed every run once the check of landed AtomicCompares also accepted updates from PTE versions between a request's acceptance and the update. No design fault was found. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest answer was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py`, seed 7, 4,006 at seed 1), far inside the answer bound. The miss tracer (`BSW_MISS_TRACE=1`, see the test plan) breaks it down into waits for an L1 miss slot (384 cycles), the network while the park buffer was full (870), the park buffer (1,043), the MSHR for one of the two walk engines (1,462), six memory reads (396) and the walk itself, after a first walk was abandoned by a by-address HFENCE.GVMA of its VMID, which the interface allows. Every wait is queueing for the two walk engines of a reduced slice or memory latency. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The test plan (Composition of the invariants) pairs every contract assumption with the proof that asserts it. Open: the slice side `p_fill_count` of the slice contract (the fill's count window), which the network and L1 proofs assume; `slice_once contracts` fails by induction there, outside `make formal`, because the slice checker has no lemmas that bound the numbers held in the L2 pipeline, queues, MSHR and walk engine, and `slice_fence slice` checks it bounded to 17 cycles only. In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, response queue and park buffer, and the MSHR's held-result mark are not proved. That answers come at all, and within the bound, is not proved for the whole cluster; only the fixed waits of the L1 (`l1 answer`), the network (`net bound`) and the shootdown unit are. The bounded cluster checks on `bsw_top_formal` still reach 14 cycles in `make formal`, short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it by k-induction at 16 rows of 2 ways with one watched row per bank and a RAM stand-in that keeps that row, with the bank port rules from `top_match match`. At the full size (64 rows, 8 ways) its induction step did not finish in 13 minutes. |
