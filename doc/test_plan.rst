@@ -714,8 +714,9 @@ Test files
        be sent once only when every fence is of a neutral context, when the
        colliding fence is one of only eight, when it is a by-address form,
        and when a V=0 fence names the V=1 request's ASID. The request ASID
-       and VMID are 0x120 and the colliding ones 0x210, so they collide
-       under any 4-bit hash of the nibbles, and the neutral ones are 0x125.
+       and VMID are 0x120 and the colliding ones 0x210, which collide under
+       the XOR or the sum of the nibbles, the low nibble and the value modulo
+       15, and the neutral ones are 0x125, which differ under all four.
        ``HashedRetriesCloseGuard`` parks four requests of hart 0's DTLB
        and, after each run of ten colliding fences from hart 1, releases one
        held walk, so the freed entry is taken by one request and every other
@@ -734,7 +735,7 @@ Test files
        fences of a neutral ASID. It requires a fill that reaches its L1 more
        than eight fences after its count to be dropped and sent again, and
        runs as a strict expected failure, because B's fill trailed at most
-       four fence starts of its slice in eight trials (see the README known
+       four fence starts of its slice in eight trials (listed under Known
        issues).
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
