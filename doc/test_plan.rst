@@ -37,6 +37,9 @@ while the hart held it, so it is ruled out by the done of a fence without an
 address that covers that stage and was accepted after the hart left the root.
 Each G-stage translation of a walk can take its own root, as an entry of the
 G-stage walk caches can serve one table access and a new walk the next.
+The scoreboard accepts an older root if the hart held it at some cycle after
+the last covering fence, without tying that cycle to the PTE versions that
+the walk read.
 
 Running the tests
 -----------------
@@ -216,6 +219,9 @@ The Sv48 cases with global pages have run at seed 1 only, each alone with
 ``BSW_JOBS=2``, and passed in 45 s (``GvmaWholeFormsSv48``), 70 s
 (``GvmaAddressFormsSv48``), 61 s (``FaultsNeverCachedSv48``) and 43 s
 (``MixedGuestFencesSv48``) of wall time with the model already built.
+Sv39 with global pages and Sv48 without them are not run. No run has shown
+a global entry made under one ASID serving the other, although the harts
+switch ASIDs with such entries cached.
 
 At seed 6, ``RandomAdue`` in ``dv/top/test_top_ad.py`` failed from both
 initial states at the same edge, because the check of landed AtomicCompares
@@ -326,7 +332,10 @@ Test files
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, a miss that joins
        a walk whose result waits to be taken and gets the result's older
-       stamp, which the L1 model uses or drops by rule 1, a miss stamped with
+       stamp, which the L1 model uses or drops by rule 1 (in the nine-fence
+       round the resent miss can reach P1 one cycle before the install and
+       walk again, which the interface allows, so that round accepts one or
+       two walks and then requires every mapped page to hit), a miss stamped with
        a fence of its context that finished while the walk result waited,
        which must lead its own walk, fill races on one
        row, global overlap, the fill and fence race, a covering fence that
@@ -398,7 +407,9 @@ Test files
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
        registers read back. A request presented in the first cycle after
        reset must find every ready low, be taken in the second cycle and get
-       its Bare translation two cycles later.
+       its Bare translation two cycles later. It runs on the reduced build
+       unless ``BSW_SMOKE_SIZE=full`` is set, because the full-size model
+       with every signal public takes over 30 minutes to compile.
    * - ``dv/top/test_top_basic.py``
      - Register map, Bare and M-mode translation with every access type, and
        reset under traffic with a request and a fence across the release.
@@ -701,7 +712,13 @@ Test files
        recovery in the interface document with ``D`` 128, ``Lr`` 120,
        ``Lp`` 6, ``S`` 16 and an Sv39 walk of three reads. The fence
        latencies from acceptance and from presentation to done are printed
-       for fences that saw the hold and for the others.
+       for fences that saw the hold and for the others. At seed 1 the hold
+       was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and
+       the fences that met it reached done up to 2,412, 2,253 and 4,056
+       cycles after acceptance. Without the cycles of the hold every fence
+       was done within 33 cycles of its presentation. The replay limit is
+       23,388 cycles on the reduced build, and the replayed miss was
+       answered 1,565 cycles after the release, so that check is loose.
    * - ``dv/top/test_top_hashed.py``
      - Retries for fences of other contexts (interface specification,
        Answer bound). Hart 1 sends eight misses to slice 1 whose leaf reads
@@ -736,7 +753,13 @@ Test files
        than eight fences after its count to be dropped and sent again, and
        runs as a strict expected failure, because B's fill trailed at most
        four fence starts of its slice in eight trials (listed under Known
-       issues).
+       issues). The interface specification names 4-bit hashes without
+       their function, which only the microarchitecture document gives, so
+       the colliding contexts are chosen to collide under every usual fold.
+       It also does not say at which port-visible cycle the retry that
+       closes the guard falls. At seed 1 ``fence_ready`` fell on every hart
+       in the cycle in which the fourth resend left the L1, three cycles
+       after its RETRY reached the L1.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
    * - ``dv/top/test_top_perf.py``
@@ -798,7 +821,8 @@ Test files
        images. Spike runs the 16 single-stage images, and QEMU runs the 26
        images with V 1 (G-stage only, nested, HLV and HLVX). A missing tool
        fails ``test_tools_present`` and every image case. The four known QEMU
-       10.0 deviations run as strict expected failures.
+       10.0 deviations run as strict expected failures. QEMU reports only the
+       first 16-bit parcel of a fetch, so a fetch checks PA bits 15:0 only.
 
 Test cases
 ~~~~~~~~~~
