@@ -21,7 +21,8 @@ two slices and one walk engine.
 What you can see at the ports and registers is specified in the interface
 document. The sections below describe the units as built, in the order a
 request passes through them, then the fence protocol that ties them together,
-and last the timing of the paths that cross a unit from input to output. The
+and last the timing of the paths that cross a unit from input to output and
+the synthesis and layout figures. The
 design review table lists the faults found in the plan and where each fix
 is tested.
 
@@ -79,157 +80,565 @@ on either side of it in the slice or the top, so each one is listed here.
 input and output ports that such a path connects, with the worst slack and
 the levels of logic of that pair, or a line that the unit has none. It also
 prints the worst register-to-register path (``sta: register``), in which the
-L2 macros count as registers. The figures below are after synthesis at the
-slow corner, with an ideal clock and no wire delay. Every unit was taken at
-its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``. The RTL is
-that of commit 85bb98c, except ``bsw_mshr`` and ``bsw_walk``, which were
-timed on commits 1325934 and e80d315 with the boundary registers of the MSHR
-lookup, of the MSHR fill to the L2 and of the slice fence events (``make
-synth SYN_TOP=bsw_mshr``, ``make synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK
-4"`` and ``make sta`` of each).
-The walk unit has not changed since commit e80d315. The L2 changed after
-commit 85bb98c only in presenting its lookup to the MSHR from P1, a flop,
-and was not timed again.
+L2 macros count as registers. The figures below were taken after ``make
+synth`` at the slow corner, with an ideal clock and no wire delay. Every unit
+was taken at its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``
+and ``bsw_walk`` at ``NUM_WALK 4``. The ``bsw_l2`` rows were not run again on
+the current RTL, which presents the L2 lookup to the MSHR from P1, a flop.
+The ``bsw_net`` row was not run again on the current RTL either, which takes
+every fill into a two-entry buffer per slice.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
-   :widths: 14 22 22 10 14 18
+   :widths: 16 26 26 12 20
 
    * - Unit
      - Start port
      - End port
      - Levels
      - Slack (ps)
-     - RTL
    * - ``bsw_l2``
      - ``mshr_free_count``
      - ``miss_ready``
      - 9
      - +268.8
-     - 85bb98c
    * - ``bsw_mem``
      - ``mem_req_valid``
      - ``mem_req_ready``
      - 7
      - +358.8
-     - 85bb98c
    * - ``bsw_l2``
      - ``fill_ready``
      - ``mshr_rsp_ready``
      - 6
      - +379.3
-     - 85bb98c
    * - ``bsw_l2``
      - ``mshr_rsp_valid``
      - ``mshr_rsp_ready``
      - 6
      - +385.8
-     - 85bb98c
    * - ``bsw_l2``
      - ``mshr_alloc_ready``
      - ``mshr_alloc_valid``
      - 1
      - +585.2
-     - 85bb98c
    * - ``bsw_mshr``
      - ``mshr_fill_ready``
      - ``walk_rsp_ready``
      - 1
      - +591.7
-     - 1325934
    * - ``bsw_mem``
      - ``m_axi_arready``
      - ``cnt_walk_read``
      - 1
      - +594.7
-     - 85bb98c
    * - ``bsw_mem``
      - ``m_axi_awready``
      - ``cnt_ac_issue``
      - 1
      - +594.7
-     - 85bb98c
 
 ``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net``, ``bsw_walk`` and
 ``bsw_l1`` at both sizes have no path from an input to an output. The paths
 that remain are ready and valid handshakes between the slice's own units, the
 L2's check of the free MSHR count before it takes a miss, and the memory
 port's counter pulses on the AR and AW handshakes. No path misses setup or
-comes within 50 ps of it. Note that on the RTL of commit 85bb98c, before the
-walk result was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12
-levels from ``sf_msg`` through an engine's cover compare to ``walk_rsp_msg``
-and +58.2 ps in 12 levels from ``sf_msg`` to ``mem_req_abandon``. That walk
-path reached -113.7 ps after global route, so wires can take about 120 ps
-from a long path.
+comes within 50 ps of it after synthesis. Wires can take about 120 ps from a
+long path, so a margin below that must be confirmed after global route. The
+first of these paths, ``mshr_free_count`` to ``miss_ready``, is the one that
+misses in the layout of the whole ``bsw_l2`` (see `Layout`_).
 
-The MSHR shows its fill to the L2 from a register (see "L2 TLB, MSHR and
-slice fence sequencing", Fills). Before that, its path from ``walk_rsp_msg``
-through the miss select to ``mshr_fill_miss`` had +133.5 ps in 11 levels
-after synthesis and missed setup by 34.5 ps after detailed route, and the
-path from ``walk_rsp_valid`` to ``mshr_fill_valid`` had +22.8 ps after that
-route. The only path through ``bsw_mshr`` now is the one from
-``mshr_fill_ready`` to ``walk_rsp_ready``. The miss select ends at the fill
-register with +503.5 ps. The worst path that starts at an MSHR input runs
-from the index bits of ``walk_rsp_msg`` through the waiter mask and the next
-free pointer into ``free_ptr``, with +428.3 ps in 15 levels. It is the worst
-setup path of the unit and must be checked after the next route.
+The MSHR presents its fills to the L2 from a register (see "L2 TLB, MSHR and
+slice fence sequencing", Fills), so the only path through ``bsw_mshr`` runs
+from ``mshr_fill_ready`` to ``walk_rsp_ready``. The miss select ends at the
+fill register with +503.5 ps. The worst path that starts at an MSHR input
+runs from the index bits of ``walk_rsp_msg`` through the waiter mask and the
+next free pointer into ``free_ptr``, with +428.3 ps in 15 levels.
 
 .. list-table:: Cells and worst register-to-register path, slow corner
    :header-rows: 1
-   :widths: 30 20 20 15 15
+   :widths: 40 20 20 20
 
    * - Unit (``SYN_PARAMS``)
      - Cells
      - Slack (ps)
      - Levels
-     - RTL
    * - ``bsw_regs``
      - 5,342
      - +997.5
      - 9
-     - 85bb98c
    * - ``bsw_mem``
      - 8,381
      - +975.6
      - 12
-     - 85bb98c
    * - ``bsw_shoot``
      - 19,838
      - +937.6
      - 11
-     - 85bb98c
    * - ``bsw_walk``
      - 28,789
      - +858.5
      - 14
-     - e80d315
    * - ``bsw_mshr``
      - 32,915
      - +451.2
      - 24
-     - 1325934
    * - ``bsw_l1`` (``ENTRIES 32``)
      - 46,839
      - +495.4
      - 20
-     - 85bb98c
    * - ``bsw_net``
      - 55,323
      - +721.2
      - 16
-     - 85bb98c
    * - ``bsw_l1`` (``ENTRIES 48``)
      - 59,179
      - +439.9
      - 19
-     - 85bb98c
    * - ``bsw_pwc``
      - 68,314
      - +796.0
      - 14
-     - 85bb98c
    * - ``bsw_l2``
      - 204,089
      - +619.3
      - 17
-     - 85bb98c
+
+Synthesis and layout
+====================
+
+The block is synthesized and laid out by the stock OpenROAD flow on ASAP7 at
+600 MHz, from the one configuration in ``syn/`` (``config.mk`` and
+``constraint.sdc``), unit by unit or at reduced size, because the full block
+is well past 40,000 cells. ``SYN_TOP`` and ``SYN_PARAMS`` choose the unit and
+its parameters, for example ``make synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES
+48"``. The L2 bank words are mapped to ``fakeram7_64x256`` macros.
+
+``make sta`` times a synthesized netlist with OpenSTA, setup at the slow
+corner and hold at the fast corner (``STA_CORNER=FF``), with the separate
+minimum and maximum port delays of ``syn/constraint.sdc``. After synthesis
+every unit and the full-size top meet setup at 1,667 ps, and ``make sta``
+finds no path from ``rst_n`` to an output through logic. Hold is negative by
+up to 49 ps before placement. That is within the 50 ps clock uncertainty that
+the constraints also charge to hold, and the worst case is a flop straight
+into a macro input with its 50 ps hold time, so hold is left to the repair in
+layout.
+
+Full-size top
+-------------
+
+``make synth-top`` builds ``bsw_top`` at its default parameters (8 harts, 16
+L1s, 4 slices, 4 walk engines each) from unit netlists. ``syn/hier.tcl``
+reads the top with every unit as a black box and lists one unit run for each
+distinct parameter set of an instance. Each unit run is an ordinary ``make
+synth`` in its own folder under ``build/hier/``, and the script then writes
+``build/hier/bsw_top.v``, which holds the top with the units as instances and
+one module for each unit netlist. The four slices share one netlist, because
+the slice logic does not read ``SLICE_INDEX``. The L1 index and hart number
+are parameters of ``bsw_l1`` (they set the miss IDs and the hart compare of
+the fence filter), so an exact netlist has sixteen L1 modules. With
+``HIER_SHARED="L1_INDEX HART_INDEX"`` the L1s of hart 0 stand for all eight
+harts, which leaves the timing unchanged but not the function of the other
+harts. The figures below come from that build. The exact build, without
+``HIER_SHARED``, has not been run, because each L1 run takes about ten
+minutes.
+
+``make sta-top`` times each unit netlist alone against the port budgets,
+then the joined netlist flat (about 8 GB of memory for two million cells),
+and reports the worst path through each boundary between units. Run it once
+as it is for setup and once with ``STA_CORNER=FF`` for hold. Neither run
+found a path from ``rst_n`` to an output.
+
+The ``bsw_l1``, ``bsw_shoot`` and ``bsw_regs`` rows are on the current RTL.
+The ``bsw_slice``, ``bsw_net`` and flat rows, and the boundary table below,
+were not run again on the current RTL, which has changed the L2, the MSHR,
+the walk unit and the network since.
+
+.. list-table:: Full-size top from unit netlists (``make synth-top``, ``make sta-top``)
+   :header-rows: 1
+   :widths: 26 10 14 16 10 24
+
+   * - Netlist (``SYN_PARAMS``)
+     - Instances
+     - Cells each
+     - Worst setup slack alone (ps)
+     - Levels
+     - Worst hold slack alone, fast corner (ps)
+   * - ``bsw_l1`` (``ENTRIES 32``)
+     - 8
+     - 46,839
+     - +292
+     - 19
+     - -13
+   * - ``bsw_l1`` (``ENTRIES 48``)
+     - 8
+     - 59,863
+     - +270
+     - 20
+     - -14
+   * - ``bsw_slice`` (defaults)
+     - 4
+     - 331,048
+     - +155
+     - 20
+     - -49
+   * - ``bsw_net``
+     - 1
+     - 55,323
+     - +322
+     - 17
+     - -13
+   * - ``bsw_shoot``
+     - 1
+     - 19,838
+     - +721
+     - 7
+     - -13
+   * - ``bsw_regs``
+     - 1
+     - 5,342
+     - +602
+     - 10
+     - -12
+   * - ``bsw_top``, flat
+     - 1
+     - 2,258,311
+     - +319
+     - 27
+     - -49
+
+The worst path of the whole top runs between units, from the read pointer of
+the fence queue in a slice's L2, through the slice's ``miss_ready`` and the
+network's arbitration, into the network's request buffer. It is the path
+that limits the slice alone (+155 ps against the port budget, 20 levels), and
+it keeps +319 ps when the network's side is real logic rather than the
+budget. Every other path of the slice alone has +445 ps or more. The worst
+hold path is the flop into the write data of an L2 macro, as in the slice
+alone. Synthesized alone on later RTL, which is not the current RTL either,
+the slice had 333,644 cells and +143.7 ps in 17 levels on the same path
+(``make synth SYN_TOP=bsw_slice``, ``make sta SYN_TOP=bsw_slice``).
+
+.. list-table:: Worst path through each boundary (``make sta-top``)
+   :header-rows: 1
+   :widths: 52 16 10 22
+
+   * - Boundary
+     - Worst setup slack (ps)
+     - Levels
+     - Worst hold slack, fast corner (ps)
+   * - Fence broadcast register, shootdown unit to all 20 targets
+     - +673
+     - 7
+     - +88
+   * - Starvation flags, shootdown unit and L1s
+     - +983
+     - 11
+     - +46
+   * - Fence acknowledgments, L1s and slices to shootdown unit
+     - +1,488
+     - 1
+     - -19
+   * - A/D hold, shootdown unit and slices
+     - +1,078
+     - 9
+     - +4
+   * - Fence sequence, shootdown unit and network
+     - +809
+     - 14
+     - +38
+   * - Stamp age flags, L1s and slices to shootdown unit
+     - +1,259
+     - 5
+     - +17
+   * - Misses, L1s to network
+     - +703
+     - 20
+     - -0.1
+   * - Misses, network to slices
+     - +319
+     - 27
+     - +2
+   * - Fills, slices to network
+     - +777
+     - 15
+     - +2
+   * - Fills, network to L1s
+     - +667
+     - 20
+     - +3
+   * - Counters, slices and shootdown unit to registers
+     - +1,041
+     - 9
+     - -6
+   * - Broadcast enables and spaces, registers to shootdown unit and L1s
+     - +1,400
+     - 3
+     - +4
+
+One register set drives the fence broadcast to all 20 targets. Its loads are
+the targets' fence queues only, and its slack above is without wires, so it
+must be checked after placement.
+
+Reduced top and gate-level checks
+---------------------------------
+
+``make gate`` synthesizes the reduced top of the top-level tests (2 harts, 2
+slices, 2 walk engines, with the sizes of ``SMALL_SIZE`` in
+``dv/env/bsw_config.py``) whole, and runs two checks on the netlist in Icarus
+with the ASAP7 RVT cell models of the flow and the project's own model of the
+macro (``dv/gate/fakeram7_64x256.v``). Icarus is installed from Debian if it
+is missing.
+
+* Reset from X (``dv/gate/bsw_gate_reset_tb.v``). Every flop starts at X,
+  reset is asserted before the first clock edge and released after four
+  edges, and every input is zero. Every valid, ready and done, the AXI valids
+  and readies and the APB ready must be known in reset and for 16 cycles
+  after it.
+* One top-level case (``WalksHitAndFence`` in ``dv/gate/gate_top_cases.py``)
+  in the cocotb testbench of the top-level tests, with the reference model
+  and scoreboard. It makes a single-stage Sv39 walk, an L1 hit, an Sv39 over
+  Sv39x4 walk, and a remap fenced by address and translated again. Memory
+  answers after four cycles, because the netlist simulates at a few cycles a
+  second. The testbench resolves X to zero when it reads a whole vector,
+  because idle ports can hold X, and the case fails on any unknown control
+  output and on unknown data under a valid.
+
+Either check fails on a crash, a missing file, a port width that does not
+match the reduced size, or an unknown output. The testbench's observation
+wires (``obs_aged_hold``, ``obs_net_aged``) read nets inside the top by their
+hierarchical names, which the flattened netlist does not keep, so ``make
+gate`` ties them to zero in its copy of the testbench. The gate-level case
+reads neither of them.
+
+The figures below were not run again on the current RTL, which has changed
+the MSHR, the walk unit, the L2 and the network since. Neither run found a
+path from ``rst_n`` to an output.
+
+.. list-table:: Reduced top
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Result
+     - Measured
+     - Make target
+   * - Cells
+     - 375,406
+     - ``make gate`` (synthesis step)
+   * - Worst setup slack, slow corner
+     - +340.7 ps, 15 levels (an L1's fence count to ``treq_ready``)
+     - ``make sta BUILD_DIR=build/reduced``
+   * - Worst hold slack, fast corner
+     - -48.9 ps (flop into the L2 macro's write data)
+     - ``make sta BUILD_DIR=build/reduced STA_CORNER=FF``
+   * - Reset from X
+     - every control output known in reset and 16 cycles after
+     - ``make gate``
+   * - ``WalksHitAndFence`` on the netlist
+     - passes, 4 responses checked by the scoreboard, fence done 10 cycles
+       after acceptance
+     - ``make gate``
+
+Layout
+------
+
+Each unit is laid out alone by ``make pnr``, with separate minimum and
+maximum delays on every port, for example:
+
+.. code-block:: sh
+
+   make pnr SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 16"
+   make pnr-report PNR_UNITS="bsw_regs bsw_l1"
+
+``make pnr-report`` reads each unit's flow reports under
+``build/syn/<unit>`` (or the folders given in ``PNR_DIRS``) and prints one
+row per unit: cells without fill and tap cells, area, routed signal nets,
+router DRC violations after detailed route, and the worst setup and hold
+slack at each corner on the parasitics extracted after detailed route. It
+fails on a missing report, a line it cannot parse, or a unit that misses any
+of these figures. The configuration adds ``syn/corner_report.tcl`` to the
+flow's final report, because the flow's own report gives the worst slack
+over both corners together.
+
+A unit of more than 40,000 cells is laid out at a reduced size, chosen by
+parameters only.
+
+.. list-table:: Laid-out sizes
+   :header-rows: 1
+   :widths: 18 22 16 10 34
+
+   * - Unit
+     - Full size (cells, ``make synth``)
+     - Laid out at (``SYN_PARAMS``)
+     - Cells
+     - Why this size
+   * - ``bsw_l1``
+     - 59,179 (``ENTRIES 48``), 46,839 (``ENTRIES 32``)
+     - ``ENTRIES 16``
+     - 34,785
+     - Every structure of the 32 and 48-entry TLBs is kept (both lookup
+       stages, the miss slots, the fence logic and the context shadow), and
+       only the entry array is smaller
+   * - ``bsw_net``
+     - 55,323
+     - ``NUM_L1 8``
+     - 30,683
+     - The L1 ports of four harts, with all four slices, the full fold of VA
+       bits 21 and up, and the out-of-order return by miss ID
+   * - ``bsw_pwc``
+     - 68,314
+     - ``PWC_ENTRIES 16``
+     - 34,691
+     - All three walk caches with half their entries each
+   * - ``bsw_l2``
+     - 204,089
+     - ``L2_WAYS 2 L2_CAM 4``
+     - 66,618
+     - The smallest legal ``bsw_l2`` with its four ``fakeram7_64x256``
+       macros. ``L2_ROWS`` must stay 64 for the macros, so this is the one
+       unit laid out above 40,000 cells
+   * - ``bsw_mshr``, ``bsw_walk``, ``bsw_mem``, ``bsw_shoot``, ``bsw_regs``
+     - 32,915, 28,789, 8,381, 19,838, 5,342
+     - full size
+     - as synthesized
+     - Under 40,000 cells
+
+Inputs that go straight to a flop need about 150 ps of padding at the
+slow corner once the clock tree is in, because the external delay is taken
+from the ideal clock edge while the capturing flop sees the clock tree's
+insertion delay. The platform's dont-use list blocks every ``xp`` cell, the
+hold buffers ``HB1xp67`` to ``HB4xp67`` among them, and with ``BUFx2`` alone
+hold repair stops at the resizer's buffer limit. The configuration therefore
+allows the hold buffers in the layout steps (synthesis keeps the platform's
+list) and repairs hold to 10 ps above zero. Hold buffers add about 10% to
+the area of a unit. The padding can land on the shared part of a long path
+when the same input bits also reach flops directly, so an input that feeds
+deep logic should be registered at the unit's boundary.
+
+A detailed route of a unit of 35,000 to 41,000 cells needs about 12 GB of
+memory, and the whole ``bsw_l2`` up to 18 GB, so run them one at a time on a
+machine of 23 GB.
+
+Every row below is on the current RTL. Units that have not finished give the
+last stage reached and the worst setup slack at the slow corner from that
+stage's report (``5_global_route.rpt``).
+
+.. list-table:: Layout at 600 MHz (``make pnr``, ``make pnr-report``)
+   :header-rows: 1
+   :widths: 16 8 8 12 5 10 8 8 8 17
+
+   * - Unit (``SYN_PARAMS``)
+     - Cells
+     - Area (µm²)
+     - Routed nets
+     - DRC
+     - Setup, slow (ps)
+     - Hold, slow (ps)
+     - Setup, fast (ps)
+     - Hold, fast (ps)
+     - Result
+   * - ``bsw_regs``
+     - 6,919
+     - 911
+     - 6,956 of 6,956
+     - 0
+     - +278.9
+     - +74.7
+     - +749.7
+     - +5.8
+     - met
+   * - ``bsw_mem``
+     - 10,900
+     - 1,427
+     - 11,329 of 11,329
+     - 0
+     - +51.8
+     - +74.8
+     - +360.6
+     - +7.2
+     - met
+   * - ``bsw_shoot``
+     - 25,285
+     - 3,366
+     - 25,598 of 25,598
+     - 0
+     - +25.1
+     - +73.7
+     - +642.3
+     - +6.6
+     - met
+   * - ``bsw_mshr``
+     - 35,224
+     - 4,794
+     - 35,085 of 35,085
+     - 0
+     - +31.2
+     - +64.5
+     - +374.9
+     - +6.4
+     - met
+   * - ``bsw_walk``
+     - 41,027
+     - 5,392
+     - 40,977 of 40,977
+     - 0
+     - +14.9
+     - +75.5
+     - +538.0
+     - +6.1
+     - met
+   * - ``bsw_l1`` (``ENTRIES 16``)
+     - 34,785
+     -
+     -
+     -
+     - +1.4 after global route
+     -
+     -
+     -
+     - stopped after global route
+   * - ``bsw_net`` (``NUM_L1 8``)
+     - 30,683
+     -
+     -
+     -
+     - -11.4 after global route
+     -
+     -
+     -
+     - stopped after global route
+   * - ``bsw_pwc`` (``PWC_ENTRIES 16``)
+     - 34,691
+     -
+     -
+     -
+     - +1.4 after global route
+     -
+     -
+     -
+     - stopped after global route
+   * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
+     - 66,618
+     -
+     -
+     -
+     - -58.1 after global route
+     -
+     -
+     -
+     - stopped after global route
+
+The worst path of the whole ``bsw_l2`` after global route runs from the
+input ``mshr_free_count`` through the park wake count to the output
+``miss_ready``, a path from input to output through logic. After clock tree
+synthesis the worst was -101.0 ps, from the fill queue's read pointer to
+``miss_ready``, whose flop sees about 470 ps of clock insertion delay in this
+unit of four macros. ``miss_ready`` must come from a flop, or
+``mshr_free_count`` must be registered where it enters the L2. Either
+changes the slice intake and its bounds, and neither has been made.
+
+The worst path of ``bsw_net`` after global route (total negative slack
+-13.0 ps) runs from
+the VA bits of ``l1_miss_msg`` through the home fold and a slice's round
+robin into a slice buffer register, with hold buffers at the input. Sending
+the home slice with each miss from the L1's miss register would remove the
+fold from that path without a cycle of latency. It has not been made.
