@@ -3,6 +3,8 @@
 import re
 from pathlib import Path
 
+from bsw_defines import active_text
+
 DEFS_FILE = Path(__file__).resolve().parents[2] / "rtl" / "include" / "bsw_defs.vh"
 
 FULL_SIZE = {
@@ -46,7 +48,7 @@ def load_defs():
     """Read the plain numeric localparams of the shared definitions."""
     defs = {}
     pattern = re.compile(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
-    for line in DEFS_FILE.read_text().splitlines():
+    for line in active_text(DEFS_FILE).splitlines():
         match = pattern.search(line.split("//")[0])
         if not match:
             continue

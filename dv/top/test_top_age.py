@@ -313,12 +313,12 @@ class AgedMissInNetworkBuffer(AgeTest):
 
 
 def test_top_age_network():
-    run_top(__file__, testcase="AgedMissInNetwork", run_name="test_top_age_network")
+    run_top(__file__, testcase="AgedMissInNetwork", run_name="test_top_age_network", narrow=True)
 
 
 def test_top_age_l1():
-    run_top(__file__, testcase="AgedMissInL1", run_name="test_top_age_l1")
+    run_top(__file__, testcase="AgedMissInL1", run_name="test_top_age_l1", narrow=True)
 
 
 def test_top_age_network_buffer():
-    run_top(__file__, testcase="AgedMissInNetworkBuffer", run_name="test_top_age_network_buffer")
+    run_top(__file__, testcase="AgedMissInNetworkBuffer", run_name="test_top_age_network_buffer", narrow=True)

@@ -14,6 +14,7 @@ for folder in (DV, DV / "top"):
 from bsw_runner import (  # noqa: E402
     INCLUDE, build, build_root, check_results, prepare_run, read_filelist, results_file, selected_case,
     sweep_label, sweep_seed, verilator_args, verilator_seed)
+from bsw_defines import NARROW  # noqa: E402
 from env.bsw_config import FULL_SIZE, SMALL_SIZE  # noqa: E402
 
 
@@ -35,8 +36,11 @@ def top_sources():
     return read_filelist("bsw_full.f") + read_filelist("bsw_sva.f") + [DV / "top" / "bsw_tb_top.sv"]
 
 
-def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_name=None):
+def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_name=None, narrow=False):
     """Build the small or the full top with its checkers and run the cocotb tests of one file.
+
+    A narrow run builds the top with 8-bit fence numbers (BSW_SEQ_NARROW) in a folder of its own, so that the
+    age tests can reach the aged limit in a test's time.
 
     Two runs of one file need their own run_name, because each run folder keeps one run's coverage.
     A sweep seed replaces the seed and gets a run folder of its own, named with the initial state as well
@@ -47,8 +51,9 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_na
         run_name = f"{run_name or Path(test_file).stem}{sweep_label(seed)}"
     sizes = FULL_SIZE if size == "full" else SMALL_SIZE
     module = Path(test_file).stem
-    build_dir = build_root() / f"top_{size}"
-    test_dir = build_root() / f"top_{size}_{run_name or module}"
+    build_name = f"top_{size}_narrow" if narrow else f"top_{size}"
+    build_dir = build_root() / build_name
+    test_dir = build_root() / f"{build_name}_{run_name or module}"
     runner = TopVerilator()
     build(
         runner,
@@ -57,6 +62,7 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_na
         includes=[str(INCLUDE)],
         hdl_toplevel="bsw_tb_top",
         parameters=dict(sizes),
+        defines={NARROW: 1} if narrow else {},
         build_args=verilator_args(),
         timescale=("1ns", "1ps"),
         always=False,
@@ -69,7 +75,7 @@ def run_top(test_file, size="small", testcase=None, seed=1, sources=None, run_na
         seed=seed,
         build_dir=build_dir,
         test_dir=test_dir,
-        extra_env={"BSW_SIZE": size},
+        extra_env={"BSW_SIZE": size, **({NARROW: "1"} if narrow else {})},
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{verilator_seed(seed)}"] + plusargs,
         results_xml=results_file(test_dir),
     )

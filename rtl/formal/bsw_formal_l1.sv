@@ -46,14 +46,14 @@ module bsw_formal_l1 #(
     input wire [                             1:0] rsp_count,
     input wire [                             1:0] rsp_rd_ptr,
     input wire [                             1:0] rsp_wr_ptr,
-    input wire [                   BSW_SEQ_W-1:0] rsp_push_total,
-    input wire [                   BSW_SEQ_W-1:0] rsp_pop_total,
+    input wire [          BSW_L1_RSP_COUNT_W-1:0] rsp_push_total,
+    input wire [          BSW_L1_RSP_COUNT_W-1:0] rsp_pop_total,
     input wire [                             2:0] fq_count,
     input wire [                             1:0] fq_rd_ptr,
     input wire [                             1:0] fq_wr_ptr,
     input wire [                             1:0] aq_rd_ptr,
     input wire [                             1:0] aq_wr_ptr,
-    input wire [                   BSW_SEQ_W-1:0] aq_target     [        0:3],
+    input wire [          BSW_L1_RSP_COUNT_W-1:0] aq_target     [        0:3],
     input wire [                BSW_L1_RSP_W-1:0] rsp_entry     [        0:2],
     input wire [                             1:0] kind_s1,
     input wire [                 BSW_L1_RQ_W-1:0] req_s1,
@@ -402,8 +402,8 @@ module bsw_formal_l1 #(
   end
 
   // Queue and counter lemmas that make the fence checks inductive
-  reg [BSW_SEQ_W-1:0] target_ahead[0:3];
-  reg [BSW_SEQ_W-1:0] target_step [0:3];
+  reg [BSW_L1_RSP_COUNT_W-1:0] target_ahead[0:3];
+  reg [BSW_L1_RSP_COUNT_W-1:0] target_step [0:3];
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
@@ -420,22 +420,22 @@ module bsw_formal_l1 #(
       assert (rsp_count <= 2'd3 && rsp_rd_ptr <= 2'd2 && rsp_wr_ptr <= 2'd2);
       assert (rsp_wr_ptr == ((rsp_rd_ptr + rsp_count >= 3'd3) ?
               rsp_rd_ptr + rsp_count - 2'd3 : rsp_rd_ptr + rsp_count));
-      assert (rsp_push_total - rsp_pop_total == {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count});
+      assert (rsp_push_total - rsp_pop_total == {{(BSW_L1_RSP_COUNT_W - 2) {1'b0}}, rsp_count});
       for (i = 0; i < 4; i = i + 1) begin
         if (i < aq_count) begin
-          assert (!target_ahead[i][BSW_SEQ_W-1] ?
-                  (target_ahead[i] <= {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count}) :
-                  ((i < 3) && (target_ahead[i] >= 8'hfd + i[BSW_SEQ_W-1:0])));
-          if (i + 1 < aq_count) assert (!target_step[i][BSW_SEQ_W-1]);
+          assert (!target_ahead[i][BSW_L1_RSP_COUNT_W-1] ?
+                  (target_ahead[i] <= {{(BSW_L1_RSP_COUNT_W - 2) {1'b0}}, rsp_count}) :
+                  ((i < 3) && (target_ahead[i] >= 8'hfd + i[BSW_L1_RSP_COUNT_W-1:0])));
+          if (i + 1 < aq_count) assert (!target_step[i][BSW_L1_RSP_COUNT_W-1]);
         end
       end
       if (watch_armed_q) begin
         assert (watch_ahead_q < aq_count);
         assert (watch_old_q <= {1'b0, rsp_count});
         if (watch_old_q != 3'd0) begin
-          assert (target_ahead[watch_ahead_q] == {{(BSW_SEQ_W - 3) {1'b0}}, watch_old_q});
+          assert (target_ahead[watch_ahead_q] == {{(BSW_L1_RSP_COUNT_W - 3) {1'b0}}, watch_old_q});
         end else begin
-          assert (target_ahead[watch_ahead_q][BSW_SEQ_W-1] || (target_ahead[watch_ahead_q] == 0));
+          assert (target_ahead[watch_ahead_q][BSW_L1_RSP_COUNT_W-1] || (target_ahead[watch_ahead_q] == 0));
         end
       end
       if (watch_acked_q) assert (watch_old_q == 3'd0);

@@ -22,6 +22,8 @@ module bsw_formal_l2_stamp (
   `include "bsw_defs.vh"
   `include "bsw_l2.vh"
 
+  localparam [BSW_SEQ_W-1:0] HALF = BSW_SEQ_W'(1 << (BSW_SEQ_W - 1));
+
   // Hold reset in the first cycle
   reg started = 1'b0;
 
@@ -55,15 +57,15 @@ module bsw_formal_l2_stamp (
   // Check the stamp of every answer the L2 queues
   // A hit or fault carries the finished count of its P1 cycle, at most one fence behind, and is
   // not older than its miss. A RETRY names a started fence newer than the miss. Counts compare
-  // over half the range, so a hit exactly 128 ahead of its miss is taken as behind it.
+  // over half the range, so a hit exactly half the range ahead of its miss is taken as behind it.
   always @(*) begin
     if (rst_n && rsp_push) begin
       if (push_kind == BSW_FILL_RETRY) begin
-        p_retry_started : assert (start_lag <= 8'd1);
-        p_retry_newer : assert ((miss_lead != 8'd0) && !miss_lead[BSW_SEQ_W-1]);
+        p_retry_started : assert (start_lag <= BSW_SEQ_W'(1));
+        p_retry_newer : assert ((miss_lead != '0) && !miss_lead[BSW_SEQ_W-1]);
       end else begin
-        p_answer_finished : assert (finish_lag <= 8'd1);
-        p_answer_not_older : assert (miss_lead <= 8'd128);
+        p_answer_finished : assert (finish_lag <= BSW_SEQ_W'(1));
+        p_answer_not_older : assert (miss_lead <= HALF);
       end
     end
   end

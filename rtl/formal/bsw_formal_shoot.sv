@@ -170,7 +170,7 @@ module bsw_formal_shoot #(
       a_lemma_next :
       assert property (@(posedge clk) !rst_n || (next[g*2+:2] == u_twin.acked_q[g][1:0] + 2'd1));
       a_lemma_behind :
-      assert property (@(posedge clk) !rst_n || (bcast_now - u_twin.acked_q[g] <= 8'd4));
+      assert property (@(posedge clk) !rst_n || (bcast_now - u_twin.acked_q[g] <= BSW_SEQ_W'(4)));
     end
 
     // An entry's fence is acknowledged by a target when it lies before the target's count
@@ -233,15 +233,15 @@ module bsw_formal_shoot #(
       assign queue_empty[h]  = (count == 3'd0);
 
       a_lemma_queue :
-      assert property (@(posedge clk) !rst_n || ((queued <= 8'd4) && (count == queued[2:0])));
+      assert property (@(posedge clk) !rst_n || ((queued <= BSW_SEQ_W'(4)) && (count == queued[2:0])));
       a_lemma_queue_ptr :
       assert property (@(posedge clk) !rst_n || (wr_ptr == rd_ptr + count[1:0]));
       a_lemma_in_flight :
       assert property (@(posedge clk) !rst_n ||
-          (sent_now - u_twin.done_q[h] - fence_done[h] == {5'd0, live_count}));
+          (sent_now - u_twin.done_q[h] - fence_done[h] == BSW_SEQ_W'(live_count)));
       a_lemma_open :
       assert property (@(posedge clk) !rst_n ||
-          (u_twin.accepted_q[h] - u_twin.done_q[h] == queued + {5'd0, live_count} + fence_done[h]));
+          (u_twin.accepted_q[h] - u_twin.done_q[h] == queued + BSW_SEQ_W'(live_count) + fence_done[h]));
 
       for (e = 0; e < 4; e = e + 1) begin : g_queue_entry
         wire [1:0] offset = e[1:0] - rd_ptr;
@@ -399,7 +399,7 @@ module bsw_formal_shoot #(
       wire [2:0] count = bsw_shoot.g_hart[h].u_queue.fifo_count;
       wire [BSW_SEQ_W-1:0] sent_now = u_twin.g_hart[h].sent_now;
       wire [BSW_SEQ_W-1:0] cmd_place = cmd_index - sent_now;
-      wire cmd_queued = (cmd_hart == h) && (cmd_place < {5'd0, count});
+      wire cmd_queued = (cmd_hart == h) && (cmd_place < BSW_SEQ_W'(count));
 
       a_lemma_cmd_taken :
       assert property (@(posedge clk) !rst_n || !cmd_queued || cmd_taken_q);
@@ -437,9 +437,9 @@ module bsw_formal_shoot #(
   c_done :
   cover property (@(posedge clk) rst_n && (fence_done != 0));
   c_flight_full :
-  cover property (@(posedge clk) rst_n && (in_flight == 8'd4));
+  cover property (@(posedge clk) rst_n && (in_flight == BSW_SEQ_W'(4)));
   c_queue_full :
-  cover property (@(posedge clk) rst_n && (u_twin.g_hart[0].queued == 8'd4) && (in_flight == 8'd4));
+  cover property (@(posedge clk) rst_n && (u_twin.g_hart[0].queued == BSW_SEQ_W'(4)) && (in_flight == BSW_SEQ_W'(4)));
   c_turn :
   cover property (@(posedge clk) rst_n && u_twin.hold_fall && (u_twin.done_all_q != 0));
   c_turn_aged :

@@ -28,12 +28,28 @@ localparam BSW_SLOT_W = 2;
 localparam BSW_MISS_ID_W = BSW_L1_IDX_W + BSW_SLOT_W;
 localparam BSW_HART_W = 3;
 localparam BSW_SPACE_W = 3;
-localparam BSW_SEQ_W = 8;
-localparam BSW_AGE_LIMIT = 64;
 localparam BSW_FENCE_HIST = 8;
 localparam BSW_RETRY_LIMIT = 4;
 localparam BSW_MODE_W = 2;
 localparam BSW_SIZE_W = 3;
+
+// Fence numbers and the aged limit. The age tests alone build with BSW_SEQ_NARROW, because the
+// product limit takes tens of millions of cycles of fences to reach. The product width stays the
+// last definition, because the Python models take the last value of a name.
+`ifdef BSW_SEQ_NARROW
+localparam BSW_SEQ_W = 8;
+`else
+localparam BSW_SEQ_W = 25;
+`endif
+localparam BSW_AGE_LIMIT = 1 << (BSW_SEQ_W - 2);
+
+// Fence distances that the bound checkers hold numbers to
+localparam BSW_AGE_WAIT = BSW_AGE_LIMIT + 6;
+localparam BSW_AGE_PASS = BSW_AGE_LIMIT + 7;
+localparam BSW_AGE_FILL = BSW_AGE_LIMIT + 13;
+localparam BSW_AGE_WINDOW = BSW_AGE_LIMIT + (BSW_AGE_LIMIT >> 1);
+localparam BSW_AGE_AHEAD = 8;
+localparam BSW_AGE_MISS_LIMIT = (BSW_AGE_LIMIT << 1) - 4;
 
 // AXI manager
 localparam BSW_AXI_ID_W = 3;

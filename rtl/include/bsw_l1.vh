@@ -14,6 +14,9 @@ localparam BSW_L1_FENCE_DEPTH = 4;
 localparam BSW_L1_AGE_W = 4;
 localparam BSW_L1_RETRY_W = 3;
 
+// Response counts that time fence acknowledgments, compared modulo 256
+localparam BSW_L1_RSP_COUNT_W = 8;
+
 // Page-size ignore mask: one bit per VPN group below the 512 GiB tag
 localparam BSW_L1_IGN_W = 4;
 localparam [3:0] BSW_L1_IGN_4K = 4'b0000;

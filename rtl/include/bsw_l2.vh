@@ -45,6 +45,10 @@ localparam BSW_L2_PARK_DEPTH = 4;
 localparam BSW_L2_RSP_DEPTH = 6;
 localparam BSW_L2_HIST = 8;
 
+// Short forms of started fences kept beyond the history
+localparam BSW_L2_OLD_W = 7;
+localparam BSW_L2_OLD = 1 << BSW_L2_OLD_W;
+
 // Fills issued in a row before a waiting lookup gets the slot
 localparam BSW_L2_FILL_RUN = 2;
 

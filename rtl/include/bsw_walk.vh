@@ -13,6 +13,19 @@ localparam BSW_PWC_KEY_W = BSW_PWC_SPACE_LSB + BSW_SPACE_W;
 // Page-table level
 localparam BSW_LEVEL_W = 2;
 
+// Walk cache install kinds
+localparam BSW_PWC_KIND_W = 2;
+localparam [1:0] BSW_PWC_KIND_VS_NODE = 2'd0;
+localparam [1:0] BSW_PWC_KIND_G_NODE = 2'd1;
+localparam [1:0] BSW_PWC_KIND_G_LEAF = 2'd2;
+
+// Two extra G-stage root index bits of Sv39x4 and Sv48x4, in the guest-physical page number
+localparam BSW_G_ROOT_HIGH_W = 2;
+localparam BSW_G_ROOT_HIGH_SV39_LSB = 27;
+localparam BSW_G_ROOT_HIGH_SV48_LSB = 36;
+localparam BSW_G_PAGE_SV39_W = BSW_G_ROOT_HIGH_SV39_LSB + BSW_G_ROOT_HIGH_W;
+localparam BSW_G_PAGE_SV48_W = BSW_G_ROOT_HIGH_SV48_LSB + BSW_G_ROOT_HIGH_W;
+
 // PTE fields
 localparam BSW_PTE_V_BIT = 0;
 localparam BSW_PTE_R_BIT = 1;

@@ -220,8 +220,8 @@ module bsw_l1 #(
   wire [BSW_FMSG_W-1:0] fq_msg;
   wire fq_applied;
   wire fq_take;
-  wire [BSW_SEQ_W-1:0] fq_target;
-  wire [BSW_SEQ_W-1:0] rsp_pop_count;
+  wire [BSW_L1_RSP_COUNT_W-1:0] fq_target;
+  wire [BSW_L1_RSP_COUNT_W-1:0] rsp_pop_count;
   wire [BSW_SEQ_W-1:0] fc_count;
   wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist;
 
@@ -343,21 +343,21 @@ module bsw_l1 #(
   assign rsp_implicit_write = rsp_pop_data[BSW_L1_RSP_IMPL_WRITE_BIT];
 
   // Count pushed and taken responses for the fence acknowledgment
-  reg [BSW_SEQ_W-1:0] rsp_push_count_q;
-  reg [BSW_SEQ_W-1:0] rsp_pop_count_q;
+  reg [BSW_L1_RSP_COUNT_W-1:0] rsp_push_count_q;
+  reg [BSW_L1_RSP_COUNT_W-1:0] rsp_pop_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_push_count_q <= {BSW_SEQ_W{1'b0}};
-      rsp_pop_count_q  <= {BSW_SEQ_W{1'b0}};
+      rsp_push_count_q <= {BSW_L1_RSP_COUNT_W{1'b0}};
+      rsp_pop_count_q  <= {BSW_L1_RSP_COUNT_W{1'b0}};
     end else begin
-      rsp_push_count_q <= rsp_push_count_q + {{(BSW_SEQ_W - 1) {1'b0}}, rsp_push};
-      rsp_pop_count_q  <= rsp_pop_count_q + {{(BSW_SEQ_W - 1) {1'b0}}, rsp_pop};
+      rsp_push_count_q <= rsp_push_count_q + {{(BSW_L1_RSP_COUNT_W - 1) {1'b0}}, rsp_push};
+      rsp_pop_count_q  <= rsp_pop_count_q + {{(BSW_L1_RSP_COUNT_W - 1) {1'b0}}, rsp_pop};
     end
   end
 
-  assign rsp_pop_count = rsp_pop_count_q + {{(BSW_SEQ_W - 1) {1'b0}}, rsp_pop};
-  assign fq_target     = rsp_push_count_q + {{(BSW_SEQ_W - 1) {1'b0}}, rsp_push};
+  assign rsp_pop_count = rsp_pop_count_q + {{(BSW_L1_RSP_COUNT_W - 1) {1'b0}}, rsp_pop};
+  assign fq_target     = rsp_push_count_q + {{(BSW_L1_RSP_COUNT_W - 1) {1'b0}}, rsp_push};
 
   // Arbitrate the compare port: fences, then fills, then requests
   // Each operation that can answer reserves a response buffer entry, so the second stage never

@@ -13,8 +13,8 @@ module bsw_l1_fence #(
     output wire [                  BSW_FMSG_W-1:0] fq_msg,
     output wire                                    fq_applied,
     input  wire                                    fq_take,
-    input  wire [                   BSW_SEQ_W-1:0] fq_target,
-    input  wire [                   BSW_SEQ_W-1:0] rsp_pop_count,
+    input  wire [          BSW_L1_RSP_COUNT_W-1:0] fq_target,
+    input  wire [          BSW_L1_RSP_COUNT_W-1:0] rsp_pop_count,
     output wire [                   BSW_SEQ_W-1:0] fc_count,
     output wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist
 );
@@ -86,13 +86,13 @@ module bsw_l1_fence #(
   endgenerate
 
   // Hold each applied fence until the responses computed before it have been taken
-  wire                 aq_empty;
-  wire [BSW_SEQ_W-1:0] aq_target;
-  wire [BSW_SEQ_W-1:0] aq_distance = rsp_pop_count - aq_target;
-  wire                 aq_done = !aq_empty && !aq_distance[BSW_SEQ_W-1];
+  wire                          aq_empty;
+  wire [BSW_L1_RSP_COUNT_W-1:0] aq_target;
+  wire [BSW_L1_RSP_COUNT_W-1:0] aq_distance = rsp_pop_count - aq_target;
+  wire                          aq_done = !aq_empty && !aq_distance[BSW_L1_RSP_COUNT_W-1];
 
   bsw_fifo #(
-      .WIDTH(BSW_SEQ_W),
+      .WIDTH(BSW_L1_RSP_COUNT_W),
       .DEPTH(BSW_L1_FENCE_DEPTH)
   ) u_ackq (
       .clk      (clk),

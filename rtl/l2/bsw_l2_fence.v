@@ -42,8 +42,8 @@ module bsw_l2_fence (
   localparam [2:0] F_WAIT = 3'd3;
   localparam [2:0] F_FINISH = 3'd4;
   localparam HIST_IDX_W = 3;
-  localparam OLD_IDX_W = BSW_SEQ_W - 1;
-  localparam OLD = 1 << OLD_IDX_W;
+  localparam OLD_IDX_W = BSW_L2_OLD_W;
+  localparam OLD = BSW_L2_OLD;
   localparam H = BSW_L2_HASH_W;
 
   reg  [           2:0] fence_state;
@@ -157,7 +157,7 @@ module bsw_l2_fence (
     end
   endfunction
 
-  // Keep the context of the last 128 fences in short form, without addresses
+  // Keep the context of the last BSW_L2_OLD fences in short form, without addresses
   reg  [      OLD-1:0] old_live;
   reg  [      OLD-1:0] old_whole;
   reg  [      OLD-1:0] old_virt;
@@ -206,7 +206,7 @@ module bsw_l2_fence (
         hist_range[BSW_L2_HIST] = (gap > BSW_L2_HIST);
         for (k = 0; k < BSW_L2_HIST; k = k + 1) begin
           slot_age = started[HIST_IDX_W-1:0] - k[HIST_IDX_W-1:0];
-          hist_range[k] = ({5'd0, slot_age} < gap);
+          hist_range[k] = ({{(BSW_SEQ_W - HIST_IDX_W) {1'b0}}, slot_age} < gap);
         end
       end
     end
@@ -255,14 +255,18 @@ module bsw_l2_fence (
     reg [OLD_IDX_W-1:0] age;
     for (o = 0; o < OLD; o = o + 1) begin
       age = fence_started[OLD_IDX_W-1:0] - o[OLD_IDX_W-1:0];
-      fill_old_hit[o] = ({1'b0, age} < fill_gap) && (age >= HIST_AGE) && old_live[o] &&
-          (old_virt[o] == fill_virt_p1) &&
+      fill_old_hit[o] = ({{(BSW_SEQ_W - OLD_IDX_W) {1'b0}}, age} < fill_gap) && (age >= HIST_AGE) &&
+          old_live[o] && (old_virt[o] == fill_virt_p1) &&
           (!fill_virt_p1 || old_all_vmid[o] || (old_vhash[o*H+:H] == fill_vmid_hash)) &&
           (!old_by_asid[o] || (!fill_g_p1 && (old_ahash[o*H+:H] == fill_asid_hash)));
     end
   end
 
-  assign fill_covered_p1 = (fill_range[BSW_L2_HIST] && |fill_old_hit) ||
+  // Treat a fill from before the oldest recorded fence as covered. The record holds far fewer
+  // fences than a number can fall behind, so the fences past it are unknown.
+  wire fill_beyond = (fill_gap > OLD);
+
+  assign fill_covered_p1 = (fill_range[BSW_L2_HIST] && (fill_beyond || |fill_old_hit)) ||
                            |(fill_range[BSW_L2_HIST-1:0] & fill_hit);
 
   // Judge an old lookup by the short forms of the rs1=x0 fences before the last eight
@@ -278,15 +282,18 @@ module bsw_l2_fence (
     reg [OLD_IDX_W-1:0] age;
     for (o = 0; o < OLD; o = o + 1) begin
       age = fence_started[OLD_IDX_W-1:0] - o[OLD_IDX_W-1:0];
-      look_old_hit[o] = ({1'b0, age} < look_gap) && (age >= HIST_AGE) && old_live[o] &&
-          old_whole[o] && (old_virt[o] == look_virt_p2) &&
+      look_old_hit[o] = ({{(BSW_SEQ_W - OLD_IDX_W) {1'b0}}, age} < look_gap) && (age >= HIST_AGE) &&
+          old_live[o] && old_whole[o] && (old_virt[o] == look_virt_p2) &&
           (!look_virt_p2 || old_all_vmid[o] || (old_vhash[o*H+:H] == look_vmid_hash)) &&
           (!old_by_asid[o] || (old_ahash[o*H+:H] == look_asid_hash));
     end
   end
 
+  // Retry a lookup from before the oldest recorded fence, for the same reason
+  wire look_beyond = (look_gap > OLD);
+
   // Rule 3 check of a lookup
-  assign look_retry_p2 = (look_range[BSW_L2_HIST] && |look_old_hit) ||
+  assign look_retry_p2 = (look_range[BSW_L2_HIST] && (look_beyond || |look_old_hit)) ||
                          |(look_range[BSW_L2_HIST-1:0] & look_hit);
 
   /* verilator lint_off UNUSEDSIGNAL */  // overflow is flagged by the bound checker

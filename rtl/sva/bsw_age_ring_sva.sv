@@ -8,8 +8,8 @@ module bsw_age_ring_sva #(
     parameter SEQ_LSB = 0,
     parameter PTR_W = 2,
     parameter FILL_W = 3,
-    parameter BEHIND_LIMIT = 96,
-    parameter AHEAD_LIMIT = 8
+    parameter BEHIND_LIMIT = BSW_AGE_WINDOW,
+    parameter AHEAD_LIMIT = BSW_AGE_AHEAD
 ) (
     input logic                 clk,
     input logic                 rst_n,

@@ -8,9 +8,9 @@ module bsw_age_sva #(
     parameter MSG_W = BSW_SEQ_W,
     parameter SEQ_LSB = 0,
     // A stamp that waits is never this many fences behind the count it meets
-    parameter BEHIND_LIMIT = 96,
+    parameter BEHIND_LIMIT = BSW_AGE_WINDOW,
     // nor more than this many ahead of it
-    parameter AHEAD_LIMIT = 8
+    parameter AHEAD_LIMIT = BSW_AGE_AHEAD
 ) (
     input logic                 clk,
     input logic                 rst_n,

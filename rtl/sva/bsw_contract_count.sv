@@ -49,8 +49,8 @@ module bsw_contract_count #(
   end
 
   // Name the rules of each side
-  wire fence_step = !fence_valid || (fence_seq == fence_last_q + 8'd1);
-  wire next_past = (fence_next_seq == (fence_valid ? fence_seq : fence_last_q) + 8'd1);
+  wire fence_step = !fence_valid || (fence_seq == fence_last_q + 1'b1);
+  wire next_past = (fence_next_seq == (fence_valid ? fence_seq : fence_last_q) + 1'b1);
   wire fence_held = !fence_valid || !aged_before_q;
   wire aged_clear = reset_left_q || !miss_aged;
 

@@ -26,22 +26,23 @@ module bsw_contract_l1 #(
   localparam NSLOT = BSW_L1_SLOTS;
 
   // A stamp may trail the last fence by less than this many fences.
-  localparam [BSW_SEQ_W-1:0] STAMP_BEHIND = 8'd96;
+  localparam [BSW_SEQ_W-1:0] STAMP_BEHIND = BSW_SEQ_W'(BSW_AGE_WINDOW);
 
-  // An open miss may trail the last fence by at most 71 fences. Its slot ages it at 64 fences
-  // behind the applied count, which trails the last fence by up to four, and three more fences can
-  // arrive while the registered aged flag closes the broadcast.
-  localparam [BSW_SEQ_W-1:0] OPEN_AGE = 8'd72;
+  // An open miss may trail the last fence by at most BSW_AGE_PASS fences. Its slot ages it at
+  // BSW_AGE_LIMIT fences behind the applied count, which trails the last fence by up to four, and
+  // three more fences can arrive while the registered aged flag closes the broadcast.
+  localparam [BSW_SEQ_W-1:0] OPEN_AGE = BSW_SEQ_W'(BSW_AGE_PASS + 1);
 
-  // A fill may trail its miss's stamp by up to 77 fences, because the miss can join a walk result
-  // that keeps an older stamp, and may lead the last fence sent by up to four. Its miss may be at
-  // most FILL_AGE fences older than that fence.
-  localparam [BSW_SEQ_W:0] FILL_BEHIND = 9'd77;
-  localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
-  localparam [BSW_SEQ_W-1:0] FILL_AGE = 8'd124;
+  // A fill may trail its miss's stamp by up to BSW_AGE_FILL fences, because the miss can join a
+  // walk result that keeps an older stamp, and may lead the last fence sent by up to four. Its miss
+  // may be at most FILL_AGE fences older than that fence.
+  localparam [BSW_SEQ_W:0] FILL_BEHIND = (BSW_SEQ_W + 1)'(BSW_AGE_FILL);
+  localparam [BSW_SEQ_W:0] FILL_AHEAD = (BSW_SEQ_W + 1)'(4);
+  localparam [BSW_SEQ_W-1:0] FILL_AGE = BSW_SEQ_W'(BSW_AGE_MISS_LIMIT);
 
-  // A fill arrives less than 96 fences behind the last fence sent, so the L1 can still compare it
-  localparam [BSW_SEQ_W-1:0] FILL_TRAIL = 8'd95;
+  // A fill arrives less than BSW_AGE_WINDOW fences behind the last fence sent, so the L1 can still
+  // compare it
+  localparam [BSW_SEQ_W-1:0] FILL_TRAIL = BSW_SEQ_W'(BSW_AGE_WINDOW - 1);
 
   integer i;
 

@@ -30,22 +30,23 @@ module bsw_contract_slice #(
   localparam SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam FOLD_LSB = 9;
 
-  // A fill may trail its miss's stamp by up to 77 fences, because the miss can join a walk result
-  // that keeps an older stamp, and may lead the last fence sent by up to four. The lag limit of
-  // the miss is the L1's, lowered by one fence for each cycle that a fill can spend in the
+  // A fill may trail its miss's stamp by up to BSW_AGE_FILL fences, because the miss can join a
+  // walk result that keeps an older stamp, and may lead the last fence sent by up to four. The lag
+  // limit of the miss is the L1's, lowered by one fence for each cycle that a fill can spend in the
   // network, so it still holds at the L1. A fill reaches its L1 at most 2 * NUM_SLICES cycles
   // after the slice hands it over, when it waits behind another head in the fill buffer.
   localparam [BSW_SEQ_W-1:0] NET_CYCLES = 2 * NUM_SLICES[BSW_SEQ_W-1:0];
-  localparam [BSW_SEQ_W:0] FILL_BEHIND = 9'd77;
-  localparam [BSW_SEQ_W:0] FILL_AHEAD = 9'd4;
-  localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = 8'd124 - NET_CYCLES;
+  localparam [BSW_SEQ_W:0] FILL_BEHIND = (BSW_SEQ_W + 1)'(BSW_AGE_FILL);
+  localparam [BSW_SEQ_W:0] FILL_AHEAD = (BSW_SEQ_W + 1)'(4);
+  localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = BSW_SEQ_W'(BSW_AGE_MISS_LIMIT) - NET_CYCLES;
 
-  // A fill trails the last broadcast by less than the L1's limit of 96, lowered in the same way
-  localparam [BSW_SEQ_W-1:0] FILL_TRAIL = 8'd95 - NET_CYCLES;
+  // A fill trails the last broadcast by less than the L1's limit of BSW_AGE_WINDOW, lowered in the
+  // same way
+  localparam [BSW_SEQ_W-1:0] FILL_TRAIL = BSW_SEQ_W'(BSW_AGE_WINDOW - 1) - NET_CYCLES;
 
   // A miss open at the slice or presented to it is open at its L1 with the same stamp, so it keeps
-  // the L1's limit of at most 71 fences behind the last broadcast.
-  localparam [BSW_SEQ_W-1:0] OPEN_AGE = 8'd72;
+  // the L1's limit of at most BSW_AGE_PASS fences behind the last broadcast.
+  localparam [BSW_SEQ_W-1:0] OPEN_AGE = BSW_SEQ_W'(BSW_AGE_PASS + 1);
 
   // Fold VPN[37:9] into a slice number
   function automatic [SLICE_W-1:0] home_of(input [BSW_VPN_W-1:0] vpn);

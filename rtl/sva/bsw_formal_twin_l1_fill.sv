@@ -26,7 +26,9 @@ module bsw_formal_twin_l1_fill #(
   `include "bsw_defs.vh"
   `include "bsw_l1.vh"
 
-  localparam NSEQ = 1 << BSW_SEQ_W;
+  // Keep the last 128 fences, far more than the eight whose filters the L1 keeps
+  localparam KEEP_W = 7;
+  localparam KEEP = 1 << KEEP_W;
 
   // Compare a VPN under an ignore mask
   function automatic logic vpn_hit(input logic [BSW_VPN_W-1:0] a, input logic [BSW_VPN_W-1:0] b,
@@ -83,9 +85,9 @@ module bsw_formal_twin_l1_fill #(
       (fq_msg[BSW_FMSG_HART_LSB+:BSW_HART_W] == HART_INDEX[BSW_HART_W-1:0])) &&
       !fq_msg[BSW_FMSG_NOP_BIT];
 
-  // Keep every fence in scope by sequence number, and where each fill came from
-  logic [BSW_FMSG_W-1:0] applied_msg[NSEQ];
-  logic [NSEQ-1:0] applied;
+  // Keep the recent fences in scope by sequence number, and where each fill came from
+  logic [BSW_FMSG_W-1:0] applied_msg[KEEP];
+  logic [KEEP-1:0] applied;
   logic [NSLOT-1:0] from_slice;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,8 +96,8 @@ module bsw_formal_twin_l1_fill #(
       from_slice <= '0;
     end else begin
       if (fq_take) begin
-        applied[fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]] <= fence_in_scope;
-        applied_msg[fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]] <= fq_msg;
+        applied[fq_msg[BSW_FMSG_SEQ_LSB+:KEEP_W]] <= fence_in_scope;
+        applied_msg[fq_msg[BSW_FMSG_SEQ_LSB+:KEEP_W]] <= fq_msg;
       end
       for (int s = 0; s < NSLOT; s++) begin
         if (fill_valid && (fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W] == BSW_SLOT_W'(s))) begin
@@ -107,7 +109,9 @@ module bsw_formal_twin_l1_fill #(
     end
   end
 
-  // Find a fence in scope after the fill's count, up to the L1 count, that covers the fill
+  // Find a fence in scope after the fill's count, up to the L1 count, that covers the fill. A fill
+  // from before the kept fences is taken as stale, because the L1 drops any fill more than
+  // BSW_FENCE_HIST fences behind its count.
   logic stale;
 
   always_comb begin
@@ -117,14 +121,20 @@ module bsw_formal_twin_l1_fill #(
     seq    = '0;
     behind = fc_count - fo_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
     if (fo_take && from_slice[fo_slot] && !behind[BSW_SEQ_W-1]) begin
-      for (int k = 0; k < NSEQ / 2; k++) begin
+      if (behind > BSW_SEQ_W'(KEEP)) stale = 1'b1;
+      for (int k = 0; k < KEEP; k++) begin
         seq = fc_count - BSW_SEQ_W'(k);
-        if ((k < int'(behind)) && applied[seq] && fill_covered(applied_msg[seq])) stale = 1'b1;
+        if ((k < int'(behind)) && applied[seq[KEEP_W-1:0]] && fill_covered(
+                applied_msg[seq[KEEP_W-1:0]]
+            )) begin
+          stale = 1'b1;
+        end
       end
     end
   end
 
-  // Find a fence in scope after the request's count that covers an installing fill
+  // Find a fence in scope after the request's count that covers an installing fill. Only the kept
+  // fences are searched, so a request older than they are is checked against part of its fences.
   logic covered_install;
 
   always_comb begin
@@ -134,9 +144,11 @@ module bsw_formal_twin_l1_fill #(
     seq = '0;
     behind = fc_count - fo_req_seq;
     if (wr_en && !behind[BSW_SEQ_W-1]) begin
-      for (int k = 0; k < NSEQ / 2; k++) begin
+      for (int k = 0; k < KEEP; k++) begin
         seq = fc_count - BSW_SEQ_W'(k);
-        if ((k < int'(behind)) && applied[seq] && fill_covered(applied_msg[seq])) begin
+        if ((k < int'(behind)) && applied[seq[KEEP_W-1:0]] && fill_covered(
+                applied_msg[seq[KEEP_W-1:0]]
+            )) begin
           covered_install = 1'b1;
         end
       end

@@ -34,8 +34,10 @@ module bsw_formal_twin_l2_fenced #(
   `include "bsw_defs.vh"
   `include "bsw_l2.vh"
 
-  localparam FENCES = 1 << BSW_SEQ_W;
-  localparam [BSW_SEQ_W-1:0] RULE2_WINDOW = 8'd120;
+  // Keep the last 128 started fences, and judge a fill by the 120 after its number
+  localparam KEEP_W = 7;
+  localparam KEEP = 1 << KEEP_W;
+  localparam [BSW_SEQ_W-1:0] RULE2_WINDOW = BSW_SEQ_W'(120);
 
   wire [BSW_SEQ_W-1:0] sf_msg_seq = sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
 
@@ -84,13 +86,13 @@ module bsw_formal_twin_l2_fenced #(
         (!virt || (fence[BSW_FMSG_GSTAGE_BIT] && fence[BSW_FMSG_ALL_VMID_BIT]));
   endfunction
 
-  // Keep the message of every started fence by its number
-  logic [BSW_FMSG_W-1:0] hist_msg  [FENCES];
-  logic [    FENCES-1:0] hist_live;
+  // Keep the message of every recent started fence by its number
+  logic [BSW_FMSG_W-1:0] hist_msg  [KEEP];
+  logic [      KEEP-1:0] hist_live;
   logic [ BSW_SEQ_W-1:0] started_q;
 
   always_ff @(posedge clk) begin
-    if (sf_start_valid) hist_msg[sf_msg_seq] <= sf_msg;
+    if (sf_start_valid) hist_msg[sf_msg_seq[KEEP_W-1:0]] <= sf_msg;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,7 +100,7 @@ module bsw_formal_twin_l2_fenced #(
       hist_live <= '0;
       started_q <= '0;
     end else if (sf_start_valid) begin
-      hist_live[sf_msg_seq] <= 1'b1;
+      hist_live[sf_msg_seq[KEEP_W-1:0]] <= 1'b1;
       started_q <= sf_msg_seq;
     end
   end
@@ -226,8 +228,8 @@ module bsw_formal_twin_l2_fenced #(
         fence = p3_fill_seq + BSW_SEQ_W'(distance);
         counted = ((lag <= RULE2_WINDOW) && (BSW_SEQ_W'(distance) <= lag)) ||
             (p3_new && (fence == p3_new_seq));
-        if (counted && hist_live[fence] && fill_cover(
-                hist_msg[fence], p3_fill_key, p3_fill_vpn
+        if (counted && hist_live[fence[KEEP_W-1:0]] && fill_cover(
+                hist_msg[fence[KEEP_W-1:0]], p3_fill_key, p3_fill_vpn
             ) && !rule2_hit) begin
           rule2_hit = 1'b1;
           rule2_seq = fence;

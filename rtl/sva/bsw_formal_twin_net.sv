@@ -44,11 +44,11 @@ module bsw_formal_twin_net #(
     end
   endfunction
 
-  // Decide whether a stamp is 64 to 127 fences behind the last number broadcast
+  // Decide whether a stamp is BSW_AGE_LIMIT to twice that many fences behind the last broadcast
   function automatic stamp_aged(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] behind;
     begin
-      behind = fence_next_seq - 8'd1 - stamp;
+      behind = fence_next_seq - 1'b1 - stamp;
       stamp_aged = (behind[BSW_SEQ_W-1:BSW_SEQ_W-2] == 2'b01);
     end
   endfunction

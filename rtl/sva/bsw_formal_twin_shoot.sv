@@ -159,7 +159,7 @@ module bsw_formal_twin_shoot #(
   generate
     for (g = 0; g < NUM_TARGETS; g = g + 1) begin : g_done
       a_done_acked :
-      assert property (@(posedge clk) !rst_n || (acked_q[g] - done_now <= 8'd4));
+      assert property (@(posedge clk) !rst_n || (acked_q[g] - done_now <= BSW_SEQ_W'(4)));
     end
   endgenerate
 
@@ -168,7 +168,7 @@ module bsw_formal_twin_shoot #(
   a_done_single :
   assert property (@(posedge clk) !rst_n || ((fence_done & (fence_done - 1'b1)) == 0));
   a_done_flight :
-  assert property (@(posedge clk) !rst_n || (in_flight <= 8'd4));
+  assert property (@(posedge clk) !rst_n || (in_flight <= BSW_SEQ_W'(4)));
 
   // Check each hart's counts
   generate
@@ -180,9 +180,9 @@ module bsw_formal_twin_shoot #(
       a_done_open :
       assert property (@(posedge clk) !rst_n || !fence_done[g] || (sent_q[g] != done_q[g]));
       a_queue_count :
-      assert property (@(posedge clk) !rst_n || (queued <= 8'd4));
+      assert property (@(posedge clk) !rst_n || (queued <= BSW_SEQ_W'(4)));
       a_queue_room :
-      assert property (@(posedge clk) !rst_n || !fence_ready[g] || (queued < 8'd4));
+      assert property (@(posedge clk) !rst_n || !fence_ready[g] || (queued < BSW_SEQ_W'(4)));
       a_ready_wait :
       assert property (@(posedge clk) !rst_n || !fence_ready[g] || !waiting_q || (|owed_q));
       a_turn_accepted :
@@ -346,7 +346,7 @@ module bsw_formal_twin_shoot #(
         assert property (@(posedge clk) !rst_n || !sent_here ||
             ((recorded != 0) && (((fb_msg ^ sent_value) & sent_care) == {BSW_FMSG_W{1'b0}})));
         a_msg_recorded :
-        assert property (@(posedge clk) !rst_n || (accepted_q[g] - sent_now == {5'd0, count}));
+        assert property (@(posedge clk) !rst_n || (accepted_q[g] - sent_now == BSW_SEQ_W'(count)));
         a_msg_queue_head :
         assert property (@(posedge clk) !rst_n || (count == 3'd0) ||
             (((head ^ head_value) & head_care) == {BSW_FMSG_W{1'b0}}));

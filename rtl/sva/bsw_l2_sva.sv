@@ -305,9 +305,10 @@ module bsw_l2_sva #(
   else $error("bsw_l2: fill waited %0d cycles at the head of the fill queue", fill_wait);
 
   // Fill number against the started count in P1
-  // The interface derives the limit: 70 fences behind when the MSHR takes the result, one fence in
-  // progress, and six more starts on the way to P1. A number ahead of the count wraps above it.
-  localparam int FILL_BEHIND_LIMIT = 77;
+  // The interface derives the limit: BSW_AGE_WAIT fences behind when the MSHR takes the result,
+  // one fence in progress, and six more starts on the way to P1. A number ahead of the count wraps
+  // above it.
+  localparam int FILL_BEHIND_LIMIT = BSW_AGE_FILL;
   wire [BSW_SEQ_W-1:0] fill_behind_p1 = started_seq - fill_seq_p1;
   a_fill_age_p1 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -62,25 +62,25 @@ module bsw_walk #(
 
   localparam ENGINE_W = (NUM_WALK > 1) ? $clog2(NUM_WALK) : 1;
 
-  wire [              NUM_WALK-1:0] eng_idle;
-  wire [NUM_WALK*BSW_PWC_KEY_W-1:0] eng_key;
-  wire [              NUM_WALK-1:0] eng_glookup_req;
-  wire [NUM_WALK*BSW_PWC_KEY_W-1:0] eng_glookup_key;
-  wire [              NUM_WALK-1:0] eng_install_valid;
-  wire [            NUM_WALK*2-1:0] eng_install_kind;
-  wire [NUM_WALK*BSW_PWC_KEY_W-1:0] eng_install_key;
-  wire [   NUM_WALK*BSW_SIZE_W-1:0] eng_install_size;
-  wire [  NUM_WALK*BSW_LEVEL_W-1:0] eng_install_level;
-  wire [    NUM_WALK*BSW_PPN_W-1:0] eng_install_ppn;
-  wire [              NUM_WALK-1:0] eng_install_global;
-  wire [              NUM_WALK-1:0] eng_rsp_valid;
-  wire [   NUM_WALK*BSW_WRSP_W-1:0] eng_rsp_msg;
-  wire [              NUM_WALK-1:0] eng_rsp_ready;
-  wire [              NUM_WALK-1:0] eng_ac_lost;
+  wire [               NUM_WALK-1:0] eng_idle;
+  wire [ NUM_WALK*BSW_PWC_KEY_W-1:0] eng_key;
+  wire [               NUM_WALK-1:0] eng_glookup_req;
+  wire [ NUM_WALK*BSW_PWC_KEY_W-1:0] eng_glookup_key;
+  wire [               NUM_WALK-1:0] eng_install_valid;
+  wire [NUM_WALK*BSW_PWC_KIND_W-1:0] eng_install_kind;
+  wire [ NUM_WALK*BSW_PWC_KEY_W-1:0] eng_install_key;
+  wire [    NUM_WALK*BSW_SIZE_W-1:0] eng_install_size;
+  wire [   NUM_WALK*BSW_LEVEL_W-1:0] eng_install_level;
+  wire [     NUM_WALK*BSW_PPN_W-1:0] eng_install_ppn;
+  wire [               NUM_WALK-1:0] eng_install_global;
+  wire [               NUM_WALK-1:0] eng_rsp_valid;
+  wire [    NUM_WALK*BSW_WRSP_W-1:0] eng_rsp_msg;
+  wire [               NUM_WALK-1:0] eng_rsp_ready;
+  wire [               NUM_WALK-1:0] eng_ac_lost;
 
   // Pick the lowest idle engine
-  reg  [              NUM_WALK-1:0] disp_onehot;
-  reg  [              ENGINE_W-1:0] disp_index;
+  reg  [               NUM_WALK-1:0] disp_onehot;
+  reg  [               ENGINE_W-1:0] disp_index;
   always @(*) begin : pick_idle
     integer i;
     disp_onehot = {NUM_WALK{1'b0}};
@@ -236,7 +236,7 @@ module bsw_walk #(
           .eng_gnode_level   (pwc_gnode_level),
           .eng_gnode_ppn     (pwc_gnode_ppn),
           .eng_install_valid (eng_install_valid[e]),
-          .eng_install_kind  (eng_install_kind[e*2+:2]),
+          .eng_install_kind  (eng_install_kind[e*BSW_PWC_KIND_W+:BSW_PWC_KIND_W]),
           .eng_install_key   (eng_install_key[e*BSW_PWC_KEY_W+:BSW_PWC_KEY_W]),
           .eng_install_size  (eng_install_size[e*BSW_SIZE_W+:BSW_SIZE_W]),
           .eng_install_level (eng_install_level[e*BSW_LEVEL_W+:BSW_LEVEL_W]),
@@ -299,13 +299,13 @@ module bsw_walk #(
     end
   end
 
-  reg                     ins_valid_q;
-  reg [BSW_PWC_KEY_W-1:0] ins_key_q;
-  reg [  BSW_LEVEL_W-1:0] ins_level_q;
-  reg [    BSW_PPN_W-1:0] ins_ppn_q;
-  reg                     ins_global_q;
-  reg [              1:0] ins_kind_q;
-  reg [   BSW_SIZE_W-1:0] ins_size_q;
+  reg                      ins_valid_q;
+  reg [ BSW_PWC_KEY_W-1:0] ins_key_q;
+  reg [   BSW_LEVEL_W-1:0] ins_level_q;
+  reg [     BSW_PPN_W-1:0] ins_ppn_q;
+  reg                      ins_global_q;
+  reg [BSW_PWC_KIND_W-1:0] ins_kind_q;
+  reg [    BSW_SIZE_W-1:0] ins_size_q;
 
   // A fence start drops every install in flight, because its data may predate the fence
   always @(posedge clk or negedge rst_n) begin
@@ -315,13 +315,13 @@ module bsw_walk #(
       ins_level_q  <= 2'd0;
       ins_ppn_q    <= {BSW_PPN_W{1'b0}};
       ins_global_q <= 1'b0;
-      ins_kind_q   <= 2'd0;
+      ins_kind_q   <= BSW_PWC_KIND_VS_NODE;
       ins_size_q   <= BSW_SIZE_4K;
     end else begin
       ins_valid_q <= ins_found && !sf_start_valid;
       if (ins_found) begin
         ins_key_q    <= eng_install_key[ins_index*BSW_PWC_KEY_W+:BSW_PWC_KEY_W];
-        ins_kind_q   <= eng_install_kind[ins_index*2+:2];
+        ins_kind_q   <= eng_install_kind[ins_index*BSW_PWC_KIND_W+:BSW_PWC_KIND_W];
         ins_size_q   <= eng_install_size[ins_index*BSW_SIZE_W+:BSW_SIZE_W];
         ins_level_q  <= eng_install_level[ins_index*BSW_LEVEL_W+:BSW_LEVEL_W];
         ins_ppn_q    <= eng_install_ppn[ins_index*BSW_PPN_W+:BSW_PPN_W];
@@ -331,16 +331,16 @@ module bsw_walk #(
   end
 
   // Steer the install to its cache by kind: VS-stage node, G-stage node, G-stage leaf
-  assign pwc_install_valid       = ins_valid_q && (ins_kind_q == 2'd0);
+  assign pwc_install_valid       = ins_valid_q && (ins_kind_q == BSW_PWC_KIND_VS_NODE);
   assign pwc_install_key         = ins_key_q;
   assign pwc_install_level       = ins_level_q;
   assign pwc_install_ppn         = ins_ppn_q;
   assign pwc_install_global      = ins_global_q;
-  assign pwc_gnode_install_valid = ins_valid_q && (ins_kind_q == 2'd1);
+  assign pwc_gnode_install_valid = ins_valid_q && (ins_kind_q == BSW_PWC_KIND_G_NODE);
   assign pwc_gnode_install_key   = ins_key_q;
   assign pwc_gnode_install_level = ins_level_q;
   assign pwc_gnode_install_ppn   = ins_ppn_q;
-  assign pwc_gleaf_install_valid = ins_valid_q && (ins_kind_q == 2'd2);
+  assign pwc_gleaf_install_valid = ins_valid_q && (ins_kind_q == BSW_PWC_KIND_G_LEAF);
   assign pwc_gleaf_install_key   = ins_key_q;
   assign pwc_gleaf_install_size  = ins_size_q;
   assign pwc_gleaf_install_ppn   = ins_ppn_q;

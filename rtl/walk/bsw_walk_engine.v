@@ -40,7 +40,7 @@ module bsw_walk_engine (
     input  wire [   BSW_LEVEL_W-1:0] eng_gnode_level,
     input  wire [     BSW_PPN_W-1:0] eng_gnode_ppn,
     output wire                      eng_install_valid,
-    output wire [               1:0] eng_install_kind,
+    output wire [BSW_PWC_KIND_W-1:0] eng_install_kind,
     output wire [ BSW_PWC_KEY_W-1:0] eng_install_key,
     output wire [   BSW_LEVEL_W-1:0] eng_install_level,
     output wire [    BSW_SIZE_W-1:0] eng_install_size,

@@ -35,7 +35,7 @@ module bsw_walk_step #(
     input  wire [         BSW_LEVEL_W-1:0] eng_gnode_level,
     input  wire [           BSW_PPN_W-1:0] eng_gnode_ppn,
     output wire                            eng_install_valid,
-    output wire [                     1:0] eng_install_kind,
+    output wire [      BSW_PWC_KIND_W-1:0] eng_install_kind,
     output wire [       BSW_PWC_KEY_W-1:0] eng_install_key,
     output wire [         BSW_LEVEL_W-1:0] eng_install_level,
     output wire [          BSW_SIZE_W-1:0] eng_install_size,
@@ -117,9 +117,6 @@ module bsw_walk_step #(
   localparam [3:0] ST_UPDATE = 4'd10;
 
   // Install kinds
-  localparam [1:0] INST_VS_NODE = 2'd0;
-  localparam [1:0] INST_G_NODE = 2'd1;
-  localparam [1:0] INST_G_LEAF = 2'd2;
 
   // Low page-number bits inside a page of the given size
   function automatic [BSW_PPN_W-1:0] size_mask;
@@ -173,7 +170,7 @@ module bsw_walk_step #(
 
   // Walk cache install
   reg eng_inst_valid;
-  reg [1:0] eng_inst_kind;
+  reg [BSW_PWC_KIND_W-1:0] eng_inst_kind;
   reg [BSW_SIZE_W-1:0] eng_inst_size;
   reg eng_g_looked;
   reg [BSW_LEVEL_W-1:0] eng_inst_level;
@@ -199,8 +196,12 @@ module bsw_walk_step #(
   wire [8:0] vs_index = level_index(eng_vpn[35:0], eng_vs_level);
   wire [8:0] g_index = level_index(eng_target_page[35:0], eng_g_level);
   wire g_at_top = (eng_g_level == eng_g_top);
-  wire [1:0] g_index_high = (eng_g_top == 2'd3) ? eng_target_page[37:36] : eng_target_page[28:27];
-  wire g_too_wide = (eng_g_top == 2'd3) ? (|eng_target_page[BSW_PPN_W-1:38]) : (|eng_target_page[BSW_PPN_W-1:29]);
+  wire g_sv48 = (eng_g_top == 2'd3);
+  wire [BSW_G_ROOT_HIGH_W-1:0] g_index_high = g_sv48 ?
+      eng_target_page[BSW_G_ROOT_HIGH_SV48_LSB+:BSW_G_ROOT_HIGH_W] :
+      eng_target_page[BSW_G_ROOT_HIGH_SV39_LSB+:BSW_G_ROOT_HIGH_W];
+  wire g_too_wide = g_sv48 ? (|eng_target_page[BSW_PPN_W-1:BSW_G_PAGE_SV48_W]) :
+      (|eng_target_page[BSW_PPN_W-1:BSW_G_PAGE_SV39_W]);
   wire [BSW_PPN_W-1:0] gleaf_mask = size_mask(eng_gleaf_size);
   wire [BSW_PPN_W-1:0] gleaf_page = (eng_gleaf_ppn & ~gleaf_mask) | (eng_target_page & gleaf_mask);
   wire [BSW_PA_W-1:0] g_addr = g_at_top ? {eng_g_table[BSW_PPN_W-1:2], g_index_high, g_index, 3'b000} :
@@ -265,7 +266,7 @@ module bsw_walk_step #(
       eng_implicit <= 1'b0;
       eng_impl_write <= 1'b0;
       eng_inst_valid <= 1'b0;
-      eng_inst_kind <= INST_VS_NODE;
+      eng_inst_kind <= BSW_PWC_KIND_VS_NODE;
       eng_inst_size <= BSW_SIZE_4K;
       eng_g_looked <= 1'b0;
       eng_inst_level <= 2'd0;
@@ -420,7 +421,7 @@ module bsw_walk_step #(
             eng_vs_table <= pte_ppn;
             eng_global <= eng_global || eng_pte[BSW_PTE_G_BIT];
             eng_inst_valid <= !eng_taint && !eng_mxr_used && !sf_start_valid;
-            eng_inst_kind <= INST_VS_NODE;
+            eng_inst_kind <= BSW_PWC_KIND_VS_NODE;
             eng_inst_level <= eng_vs_level - 2'd1;
             eng_inst_ppn <= pte_ppn;
             eng_inst_global <= eng_global || eng_pte[BSW_PTE_G_BIT];
@@ -429,7 +430,7 @@ module bsw_walk_step #(
             eng_g_level <= eng_g_level - 2'd1;
             eng_g_table <= pte_ppn;
             eng_inst_valid <= !eng_taint && !sf_start_valid;
-            eng_inst_kind <= INST_G_NODE;
+            eng_inst_kind <= BSW_PWC_KIND_G_NODE;
             eng_inst_level <= eng_g_level - 2'd1;
             eng_inst_ppn <= pte_ppn;
             eng_inst_global <= 1'b1;
@@ -505,7 +506,7 @@ module bsw_walk_step #(
                 eng_mxr_used <= 1'b1;
               end
               eng_inst_valid <= !eng_taint && eng_pte[BSW_PTE_R_BIT] && !sf_start_valid;
-              eng_inst_kind <= INST_G_LEAF;
+              eng_inst_kind <= BSW_PWC_KIND_G_LEAF;
               eng_inst_size <= pte_size;
               eng_inst_ppn <= pte_ppn & ~pte_mask;
               eng_inst_global <= 1'b1;
@@ -584,7 +585,7 @@ module bsw_walk_step #(
 
   assign eng_install_valid = eng_inst_valid;
   assign eng_install_kind = eng_inst_kind;
-  assign eng_install_key = (eng_inst_kind == INST_VS_NODE) ? eng_key : eng_gkey;
+  assign eng_install_key = (eng_inst_kind == BSW_PWC_KIND_VS_NODE) ? eng_key : eng_gkey;
   assign eng_install_size = eng_inst_size;
   assign eng_install_level = eng_inst_level;
   assign eng_install_ppn = eng_inst_ppn;

@@ -4,6 +4,8 @@ import re
 from dataclasses import dataclass, field, replace
 from pathlib import Path
 
+from bsw_defines import active_text
+
 INCLUDE = Path(__file__).resolve().parents[3] / "rtl" / "include" / "bsw_defs.vh"
 
 
@@ -11,7 +13,7 @@ def load_defs(path=INCLUDE):
     """Return the localparams of the shared definitions file as integers."""
     defs = {}
     pattern = re.compile(r"localparam(?:\s*\[[^\]]*\])?\s+(\w+)\s*=\s*([^;]+);")
-    for name, expr in pattern.findall(path.read_text()):
+    for name, expr in pattern.findall(active_text(path)):
         expr = re.sub(r"\d+'([dhb])([0-9a-fA-F_]+)",
                       lambda m: str(int(m.group(2).replace("_", ""), {"d": 10, "h": 16, "b": 2}[m.group(1)])),
                       expr)
@@ -20,6 +22,7 @@ def load_defs(path=INCLUDE):
 
 
 D = load_defs()
+SEQ_MASK = (1 << D["BSW_SEQ_W"]) - 1
 
 U, S, M = 0, 1, 3
 READ, WRITE, EXEC = 0, 1, 2
@@ -327,7 +330,7 @@ class Fence:
     applied: int = None
 
     def message(self):
-        return pack(D, "BSW_FMSG", {"SEQ": self.seq & 0xFF, "TYPE": 0, "HART": self.hart, "BCAST": self.bcast,
+        return pack(D, "BSW_FMSG", {"SEQ": self.seq & SEQ_MASK, "TYPE": 0, "HART": self.hart, "BCAST": self.bcast,
                                     "NOP": self.nop, "VIRT": self.virt, "GSTAGE": self.gstage,
                                     "USE_ADDR": self.use_addr, "VPN": self.vpn, "USE_ASID": self.use_asid,
                                     "ASID": self.asid, "ALL_VMID": self.all_vmid, "VMID": self.vmid},

@@ -20,7 +20,7 @@ from bsw_runner import stimulus_seed  # noqa: E402
 from l1_model import (  # noqa: E402
     BARE, CAUSE_PAGE, EXEC, READ, SIZE_CODE, SIZE_ORDER, SIZE_PAGES, SV39, SV48, ATP_CODE, WRITE, U, S, M, D,
     Context, Fence, Leaf, Outcome, Request, VersionedTable, address_check, expected, field_of, first_stage_gpa,
-    pack, walk)
+    SEQ_MASK, pack, walk)
 
 L1_INDEX = 5
 HART_INDEX = 2
@@ -403,7 +403,7 @@ class Bench:
         if self.slot_busy.get(slot):
             self.error(f"second miss on slot {slot} while one is outstanding")
         self.slot_busy[slot] = True
-        self.miss_seqs.append(get("BSW_MISS_SEQ_LSB", 8))
+        self.miss_seqs.append(get("BSW_MISS_SEQ_LSB", D["BSW_SEQ_W"]))
         stage = (get("BSW_MISS_S1_MODE_LSB", 2), get("BSW_MISS_S1_PPN_LSB", 44), get("BSW_MISS_ASID_LSB", 16),
                  get("BSW_MISS_S2_MODE_LSB", 2), get("BSW_MISS_S2_PPN_LSB", 44), get("BSW_MISS_VMID_LSB", 14),
                  get("BSW_MISS_S1_ADUE_BIT"), get("BSW_MISS_S1_PBMTE_BIT"), get("BSW_MISS_S2_ADUE_BIT"),
@@ -419,7 +419,7 @@ class Bench:
                       get("BSW_MISS_VMXR_BIT"), get("BSW_MISS_HLVX_BIT"))
         read_at = self.cycle + self.rng.randint(*self.fill_delay)
         self.slice_misses.append({"slot": slot, "req": req, "stage": stage, "read_at": read_at,
-                                  "seq": get("BSW_MISS_SEQ_LSB", 8)})
+                                  "seq": get("BSW_MISS_SEQ_LSB", D["BSW_SEQ_W"])})
         self.stats["misses"] += 1
 
     def slice_step(self):
@@ -497,7 +497,7 @@ class Bench:
                     seq = send["read_count"]
                     self.stats["stale_fills"] += 1
         fill["ID"] = (L1_INDEX << 2) | send["slot"]
-        fill["SEQ"] = seq & 0xFF
+        fill["SEQ"] = seq & SEQ_MASK
         self.slot_busy[send["slot"]] = False
         self.stats["fills"] += 1
         return pack(D, "BSW_FILL", fill, "BSW_FILL_W")

@@ -3,6 +3,8 @@
 import re
 from pathlib import Path
 
+from bsw_defines import active_text
+
 DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "include" / "bsw_defs.vh"
 
 # Fill latency of the current interface specification
@@ -19,7 +21,6 @@ FILL_BUFFER_DEPTH = 2
 MISS_MIN_DELAY = 1
 MISS_WAIT_EXTRA = 1
 
-SEQ_MOD = 256
 BUFFER_DEPTH = 2
 
 
@@ -27,7 +28,7 @@ def read_defs(path=DEFS_FILE):
     """Evaluate the integer localparams of the shared include file."""
     defs = {}
     pattern = re.compile(r"^\s*localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
-    for line in path.read_text().splitlines():
+    for line in active_text(path).splitlines():
         match = pattern.match(line)
         if not match:
             continue
@@ -45,6 +46,7 @@ D = read_defs()
 MISS_W = D["BSW_MISS_W"]
 FILL_W = D["BSW_FILL_W"]
 SEQ_W = D["BSW_SEQ_W"]
+SEQ_MOD = 1 << SEQ_W
 SLOT_W = D["BSW_SLOT_W"]
 ID_W = D["BSW_MISS_ID_W"]
 VPN_W = D["BSW_VPN_W"]
@@ -118,12 +120,12 @@ def behind(count, stamp):
 
 
 def aged(next_seq, stamp):
-    """A stamp in the network is aged when it is 64 or more fences behind the last number broadcast."""
+    """A stamp in the network is aged when it is more than AGE_LIMIT fences behind the next number to broadcast."""
     return behind(next_seq, stamp) > AGE_LIMIT
 
 
 def fill_aged(next_seq, count):
-    """A fill count is aged 64 to 127 fences behind the last number broadcast, and never when ahead of it."""
+    """A fill count is aged AGE_LIMIT or more fences behind the last number broadcast, and never when ahead of it."""
     return AGE_LIMIT <= behind(next_seq - 1, count) < SEQ_MOD // 2
 
 

@@ -17,11 +17,12 @@ for folder in (HERE, DV):
         sys.path.insert(0, str(folder))
 
 import net_model as nm  # noqa: E402
+from bsw_defines import NARROW, narrow_build  # noqa: E402
 from bsw_runner import stimulus_seed  # noqa: E402
 
 SIZES = {"full": (16, 4), "small": (4, 2)}
 SLOTS = 1 << nm.SLOT_W
-OPEN_AGE = 71
+OPEN_AGE = nm.AGE_LIMIT + 7
 FRESH_LAG = 8
 CYCLE_LIMIT = 20000
 
@@ -790,7 +791,13 @@ async def test_fill_order_bound(dut):
     bench.finish(need=("fill_behind", "fill_lost", "fill_collisions") if ns > 1 else ())
 
 
-@cocotb.test()
+# The cases that reach the aged limit stream its number of fences, which only the narrow build can
+# do in a test's time, so the product-width builds skip them
+AGED_SKIP = not narrow_build()
+NARROW_CASES = ["test_aged_fill_buffer", "test_aged_presented", "test_aged_waiting", "test_random_traffic"]
+
+
+@cocotb.test(skip=AGED_SKIP)
 async def test_aged_fill_buffer(dut):
     """A fill held in a fill buffer behind a losing head: 63 and 64 fences behind the last broadcast
     without fences, crossing from 63 to 64 while fences are broadcast, and four ahead."""
@@ -924,7 +931,8 @@ async def test_random_traffic(dut):
     await bench.start()
     await traffic(bench, 2000 if bench.num_l1 > 8 else 3000)
     await bench.drain()
-    bench.finish(need=("miss_lost", "fill_lost", "miss_full", "fill_collisions", "miss_collisions", "aged_cycles"))
+    need = ("miss_lost", "fill_lost", "miss_full", "fill_collisions", "miss_collisions")
+    bench.finish(need=need + (("aged_cycles",) if narrow_build() else ()))
 
 
 @cocotb.test()
@@ -938,7 +946,7 @@ async def test_outputs_from_flops(dut):
     bench.finish()
 
 
-@cocotb.test()
+@cocotb.test(skip=AGED_SKIP)
 async def test_aged_presented(dut):
     """Misses presented 63, 64 and 65 fences behind the last broadcast, while their slice waits."""
     bench = NetBench(dut, 11, "aged presented")
@@ -964,7 +972,7 @@ async def test_aged_presented(dut):
     bench.finish(need=("aged_cycles",))
 
 
-@cocotb.test()
+@cocotb.test(skip=AGED_SKIP)
 async def test_aged_waiting(dut):
     """Misses in skid registers and slice buffers age while fences are broadcast, and the flag
     falls once they leave."""
@@ -1010,8 +1018,11 @@ async def test_reset_mid_traffic(dut):
     bench.finish()
 
 
-def run_net_unit(size):
-    """Build the network testbench at one size with its bound checkers and run every case."""
+def run_net_unit(size, narrow=False):
+    """Build the network testbench at one size with its bound checkers and run every case.
+
+    The narrow build has 8-bit fence numbers and runs only the cases that reach the aged limit.
+    """
     from bsw_runner import REPO, build_root, run
     num_l1, num_slices = SIZES[size]
     sources = [REPO / "rtl" / "common" / "bsw_rr_arb.v", REPO / "rtl" / "net" / "bsw_net.v"]
@@ -1025,12 +1036,17 @@ def run_net_unit(size):
     missing = [path.name for path in sva if not path.exists()]
     assert not missing, f"network checkers missing: {missing}"
     sources += sva + [HERE / "bsw_net_unit_tb.v"]
-    run_dir = build_root() / f"net_unit_{size}_run"
+    name = f"net_unit_{size}_narrow" if narrow else f"net_unit_{size}"
+    run_dir = build_root() / f"{name}_run"
     run_dir.mkdir(parents=True, exist_ok=True)
     path = os.pathsep.join(filter(None, [str(HERE), str(DV), os.environ.get("PYTHONPATH", "")]))
-    run(f"net_unit_{size}", "bsw_net_unit_tb", sources, "test_net",
+    env = {"PYTHONPATH": path, "BSW_NET_SIZE": size}
+    if narrow:
+        env[NARROW] = "1"
+    run(name, "bsw_net_unit_tb", sources, "test_net",
         parameters={"NUM_L1": num_l1, "NUM_SLICES": num_slices}, test_dir=str(run_dir),
-        extra_env={"PYTHONPATH": path, "BSW_NET_SIZE": size}, build_args=["-CFLAGS", "-O0"])
+        defines={NARROW: 1} if narrow else None, extra_env=env, build_args=["-CFLAGS", "-O0"],
+        testcase=NARROW_CASES if narrow else None)
 
 
 def test_net_unit_full():
@@ -1041,3 +1057,8 @@ def test_net_unit_full():
 def test_net_unit_small():
     """Run every case at 4 L1s and 2 slices, the size of the reduced build."""
     run_net_unit("small")
+
+
+def test_net_unit_narrow():
+    """Run the cases that reach the aged limit, and random traffic, on the narrow build at the reduced size."""
+    run_net_unit("small", narrow=True)

@@ -3,6 +3,8 @@
 import re
 from pathlib import Path
 
+from bsw_defines import active_text
+
 DEFS_FILE = Path(__file__).resolve().parents[3] / "rtl" / "include" / "bsw_defs.vh"
 
 
@@ -16,7 +18,7 @@ def _literal(text):
 def read_defs(path=DEFS_FILE):
     """Evaluate the localparams of the shared definitions in order."""
     defs = {}
-    for line in path.read_text().splitlines():
+    for line in active_text(path).splitlines():
         match = re.match(r"\s*localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);", line)
         if not match:
             continue
@@ -118,7 +120,7 @@ WALK_WINDOW = 300
 L1_FENCE_HISTORY = 8
 
 # Fences behind its place's count at which a waiting number is aged
-AGE_LIMIT = 64
+AGE_LIMIT = D["BSW_AGE_LIMIT"]
 
 # Miss fields that must match for a miss to join another's walk
 WALK_KEY = ("vpn", "virt", "s1_mode", "s1_ppn", "asid", "s2_mode", "s2_ppn", "vmid", "s1_adue", "s1_pbmte",

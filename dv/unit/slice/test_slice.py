@@ -15,6 +15,7 @@ sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[1]))
 
 import slice_model as sm  # noqa: E402
+from bsw_defines import NARROW, narrow_build  # noqa: E402
 from bsw_runner import stimulus_seed  # noqa: E402
 from slice_model import (ACC_EXEC, ACC_READ, ACC_WRITE, FILL, FMSG, KIND_ENTRY, KIND_FAULT,  # noqa: E402
                          KIND_RETRY, MISS, PRIV_S, PRIV_U, SIZE_1G, SIZE_2M, SIZE_4K, SIZE_64K, SIZE_512G,
@@ -1485,7 +1486,9 @@ def answer_of(bench, miss_id, since=0):
     return next(((now, fill) for now, _, fill in bench.answer_log if fill["id"] == miss_id and now >= since), None)
 
 
-@cocotb.test()
+# The case streams the aged limit's number of fences, which only the narrow build can do in a test's
+# time, so the product-width build skips it
+@cocotb.test(skip=not narrow_build())
 async def test_aged_response_head(dut):
     """A hit waits at the head of the L2 response queue, behind a walk answer with a newer stamp in the output
     register, while fences of an unused ASID finish. The aged output must stay low while the head is 63 fences
@@ -1690,8 +1693,11 @@ async def test_v0_other_vmid(dut):
     bench.finish("V=0 across VMID fields")
 
 
-def run_slice_unit(test_module, run_name, testcase=None):
-    """Build the slice pipeline testbench with its bound checkers and run the cases of one module."""
+def run_slice_unit(test_module, run_name, testcase=None, narrow=False):
+    """Build the slice pipeline testbench with its bound checkers and run the cases of one module.
+
+    The narrow build has 8-bit fence numbers, for the cases that reach the aged limit.
+    """
     from bsw_runner import REPO, build_root, run
     sources = [HERE / "bsw_slice_unit_tb.v"]
     sources += sorted((REPO / "rtl" / "l2").glob("*.v"))
@@ -1711,10 +1717,19 @@ def run_slice_unit(test_module, run_name, testcase=None):
     run_dir = build_root() / run_name
     run_dir.mkdir(parents=True, exist_ok=True)
     path = os.pathsep.join(filter(None, [str(HERE), str(HERE.parents[1]), os.environ.get("PYTHONPATH", "")]))
-    run("slice_unit", "bsw_slice_unit_tb", sources, test_module, parameters=PARAMS, test_dir=str(run_dir),
-        testcase=testcase, extra_env={"PYTHONPATH": path}, build_args=["-CFLAGS", "-O0"])
+    env = {"PYTHONPATH": path}
+    if narrow:
+        env[NARROW] = "1"
+    run("slice_unit_narrow" if narrow else "slice_unit", "bsw_slice_unit_tb", sources, test_module,
+        parameters=PARAMS, test_dir=str(run_dir), testcase=testcase, defines={NARROW: 1} if narrow else None,
+        extra_env=env, build_args=["-CFLAGS", "-O0"])
 
 
 def test_slice_unit():
     """Build the slice pipeline testbench and run every case."""
     run_slice_unit("test_slice", "slice_unit_run")
+
+
+def test_slice_unit_narrow():
+    """Build the slice pipeline testbench with 8-bit fence numbers and run the case that reaches the aged limit."""
+    run_slice_unit("test_slice", "slice_unit_narrow_run", testcase="test_aged_response_head", narrow=True)
