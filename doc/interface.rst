@@ -1486,6 +1486,38 @@ of the handover, and no head of another slice is addressed to the same L1
 in the cycle after the handover. With two L1s and two slices these bounds
 are 3 and 4 cycles.
 
+Every answer of a slice leaves it through one path. The MSHR's answer engine
+writes one waiter of a walk result per cycle into the MSHR's output register.
+The slice's response output register takes these MSHR answers and the
+pipeline answers of P3, and it alternates between the two when both wait.
+It hands every answer to its fill buffer in the network, whose head leaves
+within ``NUM_SLICES`` cycles. When fills of other slices collide at the L1s,
+that head sets the pace of the whole path.
+
+Take a request whose walk result is shown at the walk unit's output in cycle
+*w*. At most these answers are ahead of its fill at the head of the fill
+buffer:
+
+* 3 that are in the response output register and the fill buffer in cycle
+  *w*.
+* ``2 * Q`` MSHR steps. A step is an answer, or a waiter that the result does
+  not serve and that goes back to HOLD. Up to ``Q - 1`` steps belong to the
+  pass that the answer engine is running in cycle *w*, and up to ``Q - 1`` to
+  the other waiters of the request's own walk, because misses keep joining the
+  walk in the entries that the first pass frees until the engine takes the
+  result. One more is the answer held in the MSHR's output register, and one
+  the RETRY of an abandoned entry that is answered in the cycle in which the
+  engine takes the result.
+* ``2 * Q + 5`` pipeline answers. The output register takes one ahead of each
+  MSHR step and ahead of the request's own answer, and up to two more at the
+  start of each of the two passes, while the MSHR's output register is still
+  empty.
+
+Each of these and the request's own fill holds the head for at most
+``NUM_SLICES`` cycles, so the answer part of an attempt takes at most
+``(4 * Q + 9) * NUM_SLICES`` cycles. The path row below counts the request's
+own cycles from the walk to its fill without waiting.
+
 The table gives what one attempt can spend outside page-table walks.
 
 .. list-table:: Cycles of one attempt outside walks
@@ -1503,12 +1535,13 @@ The table gives what one attempt can spend outside page-table walks.
      - 17
      - 17
      - 17
-   * - Slice intake: the misses that the network's round robin grants first
-       and the two in its buffer take one lookup slot each, walk results
-       take two slots each and fence probes one
-     - ``L + 1 + 2 * E + 4``
-     - 29
-     - 13
+   * - Slice intake: the misses that the network's round robin grants first,
+       the two in its buffer and the two in the slice's skid buffer take one
+       lookup slot each, walk results take two slots each and fence probes
+       one
+     - ``L + 2 * E + 7``
+     - 31
+     - 15
    * - Behind a head parked ahead of its slice: the slice finishes the at
        most four fences broadcast and not acknowledged, a flash clear in 3
        cycles and a probe in at most 9, and the parked misses ahead are
@@ -1520,17 +1553,15 @@ The table gives what one attempt can spend outside page-table walks.
      - 1
      - 1
      - 1
-   * - Answer: the other waiters of the walk leave the MSHR one per cycle,
-       and each answer in the slice's six-entry response queue and each fill
-       in the network's two-entry fill buffer can hold the head of that
-       buffer for ``NUM_SLICES`` cycles
-     - ``Q - 1 + 8 * NUM_SLICES``
-     - 47
-     - 23
+   * - Answer: the answers counted above pass the head of the fill buffer
+       one at a time
+     - ``(4 * Q + 9) * NUM_SLICES``
+     - 292
+     - 82
    * - Total
-     - ``61 + L + 2 * E + Q + 8 * NUM_SLICES``
-     - 133
-     - 93
+     - ``64 + L + 2 * E + (4 * Q + 9) * NUM_SLICES``
+     - 380
+     - 154
 
 The last part of the path is the L1's own. Take a fill that arrives at an
 L1 in cycle *f* while the L1's fence queue is empty, and suppose that no
@@ -1540,18 +1571,25 @@ its request is then presented with ``trsp_valid`` high by cycle *f* + 3 +
 same L1 that take the L1's compare port before it. A RETRY, a fill that
 the L1 drops because a fence applied after its count may cover it, and a fill
 that needs an A/D update are not answered, and the miss is sent again
-instead. The table counts this part with *c* = 0, and the constant of one
-attempt below adds 3 cycles for it, because an L1 has four miss slots.
+instead.
+
+*c* is at most 6. Each of the three lower-numbered slots can take the compare
+port twice before the fill: once for its own fill, and once more when that
+fill is dropped or needs an A/D update and the slot answers itself because
+the address is out of range under the current context. A further fill of that
+slot needs a new miss, and the network and the slice take at least 7 cycles
+from the handover of a miss to the fill at its L1. The table counts this part
+with *c* = 0, and the constant of one attempt below adds 6 cycles for it.
 
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and
-L2 hits wait as well. The total is at most 133 cycles at every size up to the
+L2 hits wait as well. The total is at most 380 cycles at every size up to the
 full configuration. One attempt therefore takes at most::
 
-   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 136
+   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 386
 
-That is ``16 * Twalk + 136`` for the full configuration and
-``15 * Twalk + 136`` for the reduced build of the top-level tests (``L`` 4,
+That is ``16 * Twalk + 386`` for the full configuration and
+``15 * Twalk + 386`` for the reduced build of the top-level tests (``L`` 4,
 ``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most

@@ -22,7 +22,7 @@ function automatic longint bsw_answer_bound(
   num_l1 = 2 * num_harts;
   walk = bsw_walk_bound(lat_read, lat_atomic, lat_pmp, fence_latency);
   attempt = ((num_l1 + 6 + num_walk - 1) / num_walk +
-             2 * ((mshr_entries + num_walk - 1) / num_walk) + 2) * walk + 136;
+             2 * ((mshr_entries + num_walk - 1) / num_walk) + 2) * walk + 386;
 
   // Add every retry and the lost compares, twice for a wait on an L1 miss slot
   tries = BSW_RETRY_LIMIT + 4 * num_harts + 4 + 1;
