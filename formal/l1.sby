@@ -22,7 +22,7 @@ install: mode prove
 install: depth 3
 bound: mode bmc
 answer: mode prove
-answer: depth 3
+answer: depth 12
 bound: depth 18
 reach: mode cover
 reach: depth 16

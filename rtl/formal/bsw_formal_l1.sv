@@ -734,6 +734,7 @@ module bsw_formal_l1 #(
   reg fill_taken_q;
   reg [BSW_SLOT_W-1:0] fill_watch_slot_q;
   reg [2:0] fill_delay_q;
+  reg [2:0] fill_behind_q;
 
   wire fill_watch_start = fill_valid && sl_busy[fill_slot] &&
       (sl_req[fill_slot][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id) &&
@@ -748,18 +749,40 @@ module bsw_formal_l1 #(
       fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= {BSW_SLOT_W{1'b0}};
       fill_delay_q      <= 3'd0;
+      fill_behind_q     <= 3'd0;
     end else if (fill_watch_q) begin
       if (fill_watch_end) begin
         fill_watch_q <= 1'b0;
       end else begin
         if (fill_watch_take) fill_taken_q <= 1'b1;
         if (!fill_watch_behind && (fill_delay_q != 3'd7)) fill_delay_q <= fill_delay_q + 3'd1;
+        if (fill_watch_behind && (fill_behind_q != 3'd7)) fill_behind_q <= fill_behind_q + 3'd1;
       end
     end else if (fill_watch_start) begin
       fill_watch_q      <= 1'b1;
       fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= fill_slot;
       fill_delay_q      <= 3'd1;
+      fill_behind_q     <= 3'd0;
+    end
+  end
+
+  // Count the cycles since each slot last handed over a miss, up to FILL_GAP_MIN
+  // The network and the slice take at least 7 cycles from the handover of a miss to its fill at
+  // the L1 (network 1, slice P0 to its response register 4, fill buffer and L1 fill register 2).
+  // The check lets a fill come 6 cycles after its miss at the earliest, which is enough to keep
+  // a slot whose fill took the compare port from filling again before the watched fill.
+  localparam [2:0] FILL_GAP_MIN = 3'd5;
+  reg [2:0] fill_gap_q[0:NSLOT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NSLOT; i = i + 1) fill_gap_q[i] <= FILL_GAP_MIN;
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (miss_fire && (miss_slot == i)) fill_gap_q[i] <= 3'd0;
+        else if (fill_gap_q[i] != FILL_GAP_MIN) fill_gap_q[i] <= fill_gap_q[i] + 3'd1;
+      end
     end
   end
 
@@ -767,7 +790,11 @@ module bsw_formal_l1 #(
 `ifdef BSW_CHECK_ANSWER
     if (rst_n) begin
       if (fill_watch_start || fill_watch_q) assume (rsp_ready && !fence_valid);
+      if (fill_valid) assume (fill_gap_q[fill_slot] == FILL_GAP_MIN);
       assert (!fill_watch_q || (fill_delay_q <= 3'd3));
+
+      // Each lower-numbered slot takes the port at most twice: its fill and its own answer
+      assert (!fill_watch_q || (fill_behind_q <= {fill_watch_slot_q, 1'b0}));
     end
 `endif
   end
@@ -916,6 +943,7 @@ module bsw_formal_l1 #(
       cover (fill_watch_q && (fill_delay_q == 3'd3));
       cover (fill_watch_q && fill_taken_q && (fill_delay_q == 3'd2) && !fill_watch_end);
       cover (fill_watch_q && sl_resend[fill_watch_slot_q]);
+      cover (fill_watch_q && (fill_behind_q == 3'd6));
     end
 `endif
   end

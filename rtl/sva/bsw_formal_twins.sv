@@ -41,7 +41,10 @@ bind bsw_l1 bsw_formal_twin_l1_answer u_twin_l1_answer (
     .fo_slot    (fo_slot),
     .sl_busy    (u_slots.sl_busy),
     .sl_resend  (u_slots.sl_resend),
-    .sl_req     (u_slots.sl_req)
+    .sl_req     (u_slots.sl_req),
+    .miss_valid (miss_valid),
+    .miss_ready (miss_ready),
+    .miss_msg   (miss_msg)
 );
 
 bind bsw_l2_cam bsw_formal_twin_l2_cam #(
