@@ -779,10 +779,15 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        Q - 1 waiters and as many pipeline answers can then be ahead, which
        is more than ``Q - 1 + 8 * N``.
      - medium
-     - Open. The answer row must be recounted, or the argument must show
-       that such collisions cannot last. Not changed here, because the
-       constant is shared with the checkers.
-     - Worked by hand from the RTL of ``bsw_l2_rsp``
+     - Fixed in the interface specification (Answer bound). The row now
+       counts every answer that can pass the head of the fill buffer ahead
+       of the request's own, ``(4 * Q + 9) * N`` cycles, and the attempt
+       constant of the checkers is 386, which also counts six fills of the
+       L1's lower-numbered slots (*c*).
+     - Worked by hand from the RTL of ``bsw_mshr``, ``bsw_l2_rsp``,
+       ``bsw_net`` and ``bsw_l1_slots``. ``dv/top/test_top_answer.py``
+       measures one walk joined by every L1 at full size, and ``l1 answer``
+       proves the bound on *c*
    * - 7
      - Slice contract, full size, where ``FILL_TRAIL`` is now 87 and
        ``FENCE_LEAD_LIMIT`` 116. An open miss is at most 71 fences behind

@@ -73,8 +73,8 @@ To run one case, or a comma-separated list of cases, name it in
 The top-level tests run on the reduced build (2 harts, 2 slices, 2 walk
 engines, 8-entry L1s) from a random initial state, with assertions on and a
 fixed seed. Only the target tests (``dv/top/test_top_targets.py`` and
-``dv/top/test_top_perf.py``) use the full size (8 harts, 4 slices, 4 walk
-engines). Every test logs its progress, and the scoreboard logs how many
+``dv/top/test_top_perf.py``) and ``dv/top/test_top_answer.py`` use the full
+size (8 harts, 4 slices, 4 walk engines). Every test logs its progress, and the scoreboard logs how many
 responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
 holds the cocotb results and the cover points of each case.
@@ -762,6 +762,10 @@ Test files
        after its RETRY reached the L1.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
+   * - ``dv/top/test_top_answer.py``
+     - On the full-size build, the answer of one walk joined by every L1
+       while fills of all slices collide at the same L1s, against the answer
+       row of the attempt bound (see `Answers that collide at the L1s`_).
    * - ``dv/top/test_top_perf.py``
      - On the full-size build, memory reads per miss with warm walk caches
        (Sv48 over Sv48x4, random 4 KiB pages over a 64 MiB guest footprint
@@ -962,6 +966,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
      - ``FenceStartAtPointerCheck``
    * - ``dv/top/test_top_targets.py``
      - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+   * - ``dv/top/test_top_answer.py``
+     - ``CollidingAnswers``
    * - ``dv/top/test_top_traffic.py``
      - ``CoalescedMisses``, ``HitsUnderMisses``, ``RandomTraffic``
    * - ``dv/top/test_top_twin.py``
@@ -2022,29 +2028,71 @@ request bound is used for it.
      - 8
      - 4
      - 16
-     - 11,598,336
-     - 11,598,336
-     - 11,598,352
+     - 11,619,492
+     - 11,619,492
+     - 11,619,508
    * - Reduced build of the top-level tests
      - 2
      - 2
      - 8
-     - 4,508,928
-     - 6,911,232
-     - 6,911,248
+     - 4,517,700
+     - 6,920,004
+     - 6,920,020
    * - ``bsw_top_formal``
      - 1
      - 1
      - 2
-     - 3,218,432
-     - 9,648,128
-     - 9,648,144
+     - 3,225,140
+     - 9,654,836
+     - 9,654,852
 
 The L1 and slice unit testbenches leave ``NUM_HARTS`` and ``NUM_WALK`` at
 their defaults, which are those of the full configuration, so their checkers
 use the bound of the full configuration. Their arrays are smaller (8 and 48
 L1 entries, and an L2 of 16 rows of 4 ways with 8 CAM entries and a 4-entry
 MSHR in the slice testbench).
+
+Answers that collide at the L1s
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CollidingAnswers`` in ``dv/top/test_top_answer.py`` runs on the full-size
+build and measures the answer row of the interface specification (Answer
+bound) at the ports and the observation wires of ``bsw_tb_top``. It maps 96
+stream pages in 2 MiB regions that cover all four slices, walks each once,
+and then keeps every port issuing reads to random stream pages, so that
+each L1 misses on pages of every slice. In four rounds, one per slice, all
+16 ports then read one fresh page of that slice. The leaf read of its walk
+is held until the miss of every L1 has reached the slice, or for 2,000
+cycles, so that the misses wait for the same walk.
+
+For each round the case takes the walk's end as the first cycle in which the
+result is shown at the walk unit's output (``obs_walk_rsp_valid`` with the
+walk's MSHR entry). It logs how many fills of the page the slice hands over,
+the longest time from a handover to the fill at its L1 against
+``2 * NUM_SLICES`` (8 cycles), the longest gap between two handovers, how
+many fills waited at the head of the fill buffer (more than 2 cycles from
+the handover), and the last response of a waiting request after the walk's
+end. That figure is compared with 307 cycles: 9 for the path after the walk
+(walk end to answer 4, answer to L1 fill 2, fill to ``trsp_valid`` 3), the
+answer row of 292 cycles and 6 for the L1's earlier fills. A figure over
+either bound fails the case, and so does a run in which no fill waited at
+the head. The case writes an ``ANSWER`` line to the measured targets.
+
+The case does not yet do what it is for, and it is an expected failure
+(``xfail``) in pytest. In the last run (seed 1) the stream misses walked
+instead of hitting in the L2: in the first 400 cycles of the stream the four
+slices counted 0, 3, 1 and 0 L2 hits against 15, 21, 24 and 19 misses. The
+cause was not found. The slices were therefore full of stream walks, only
+9 to 13 of the 16 misses of each round reached the slice within the 2,000
+cycles, and a miss that reached the slice could park rather than join the
+walk, because the MSHR was full. No fill of a watched walk waited at the
+head of the fill buffer (0 of 64), and the longest handover was 2 cycles. The
+last response of a request whose miss reached the slice came 606 cycles
+after the walk's end, against 307, but that request did not wait for the
+walk alone, so the figure says nothing about the answer row. The case must
+count as waiters only the misses that the MSHR allocated to the walk
+(``obs_mshr_alloc``), and its stream must hit in the L2, before it measures
+the row.
 
 Stamp age checks
 ----------------
@@ -2704,12 +2752,14 @@ other than ``ci``. Each is described with its proof below.
    * - A fill that arrives while the fence queue is empty is answered by
        the third cycle after it, plus one cycle for each fill of another
        slot that takes the compare port first, while no fence arrives and
-       the core takes every response. A RETRY, a dropped fill and a fill
-       that needs an A/D update resend the miss instead.
+       the core takes every response. At most two fills of each
+       lower-numbered slot take the port first while no fill comes within
+       6 cycles of its miss. A RETRY, a dropped fill and a fill that needs
+       an A/D update resend the miss instead.
      - ``bsw_l1``, 4 entries
      - ``l1 answer``
      - smtbmc, yices
-     - k-induction, depth 3
+     - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
        until it is taken, carries the L1's index, never names a slot whose
@@ -3166,13 +3216,28 @@ a fill of another slot takes the compare port before it, and must not exceed
 3 before the response is presented or the slot is resent. Its lemmas state
 that the watched fill waits in its buffer with the fence queue empty and room
 in the response buffer until it takes the port, spends one cycle in the
-second stage and is then at the head of the response buffer. The number of
-fills that take the port first is not bounded by this proof. Only fills of
-lower-numbered slots can, and a slot that is resent can take the port again
-after four cycles. A first version of the task with a fixed bound of 10
-cycles from the fill, without the allowance for other fills, was run once
-with smtbmc at depth 12 and once with abc pdr. Neither finished, after about
-five and ten minutes, and that version was not kept.
+second stage and is then at the head of the response buffer. A first version
+of the task with a fixed bound of 10 cycles from the fill, without the
+allowance for other fills, was run once with smtbmc at depth 12 and once with
+abc pdr. Neither finished, after about five and ten minutes, and that version
+was not kept.
+
+The same task bounds the fills taken first. Only fills of lower-numbered
+slots can take the port before the watched fill, and the task asserts that
+at most two of each do: the slot's fill, and the slot's own answer when that
+fill is dropped or needs an A/D update and the resent address is out of
+range under the current context. A third needs a new miss and its fill. The
+task assumes that no fill comes within 6 cycles of its miss (counted from
+the cycle after the handover), where the network and the slice take at
+least 7 (network 1, slice P0 to its response output register 4, fill buffer
+and L1 fill register 2). No proof asserts that minimum. It is the count of
+the fastest path in the interface specification (Answer bound). Without the
+assumption a slot
+can be resent and filled again within four cycles, and the count has no
+bound. The task runs at depth 12, longer than the longest watch of nine
+cycles, and passed in 174 s with smtbmc and yices. The twin
+``a_fill_taken_first`` drops its count when a fill comes within 6 cycles of
+its miss, as the L1 unit testbench allows.
 
 The fence checks decide the scope of each fence from its message and the
 L1's hart (``BCAST``, ``HART`` and ``NOP``), as the Scope table of the
@@ -3278,6 +3343,8 @@ requests that it covers.
      - The other L1 tasks, under the same environment
    * - The restrictions of ``l1 bound`` and ``l1 answer``
      - Nothing. They narrow each check to the runs that its row states.
+       The fill gap of ``l1 answer`` (no fill within 6 cycles of its miss)
+       rests on the count of the network and slice path, not on a proof.
 
 ``p_fill_window`` lets the count of a fill lie up to 77 fences below the
 stamp of its miss. A slice sends a lower count when a miss joins a walk
@@ -4610,10 +4677,13 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
    * - Count contract
      - The same properties in ``bsw_contract_count``, bound to ``bsw_top``
        with both sides asserted
-   * - L1 fill answered by the third cycle plus one per fill taken first
-     - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
-       every fill of every slot. Its watch of a fill ends without a verdict
-       when a fence arrives or ``rsp_ready`` is low before the answer.
+   * - L1 fill answered by the third cycle plus one per fill taken first,
+       with at most two fills of each lower-numbered slot taken first
+     - ``a_fill_answer`` and ``a_fill_taken_first`` in
+       ``bsw_formal_twin_l1_answer``, which follow every fill of every slot.
+       A watch ends without a verdict when a fence arrives or ``rsp_ready``
+       is low before the answer, and ``a_fill_taken_first`` also stops
+       counting when any fill comes within 6 cycles of its miss.
    * - Network delivery and the network sides of the L1 and slice
        contracts
      - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
@@ -4894,7 +4964,8 @@ same target took 4 minutes 32 seconds before the install task was added.
    * - ``l1 bound``
      - 33 s
    * - ``l1 answer``
-     - 114 s
+     - 114 s at depth 3, and 174 s at depth 12 with the bound on the fills
+       taken first, run alone with ``sby``
 
 The L1 tasks were timed again after they took their environment from the
 contracts, with a copy of ``formal/run_formal.sh`` that lists only those
