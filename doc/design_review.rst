@@ -785,9 +785,10 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        constant of the checkers is 386, which also counts six fills of the
        L1's lower-numbered slots (*c*).
      - Worked by hand from the RTL of ``bsw_mshr``, ``bsw_l2_rsp``,
-       ``bsw_net`` and ``bsw_l1_slots``. ``dv/top/test_top_answer.py``
-       measures one walk joined by every L1 at full size, and ``l1 answer``
-       proves the bound on *c*
+       ``bsw_net`` and ``bsw_l1_slots``. ``l1 answer`` proves the bound on
+       *c*. ``dv/top/test_top_answer.py`` does not yet make fills collide
+       and is an expected failure (test plan, Answers that collide at the
+       L1s)
    * - 7
      - Slice contract, full size, where ``FILL_TRAIL`` is now 87 and
        ``FENCE_LEAD_LIMIT`` 116. An open miss is at most 71 fences behind
