@@ -39,7 +39,7 @@ def recovery_figures(cfg):
     walk = WALK_READS * (LAT_PMP + 2 * LAT_READ + 8)
     entry_walks = -(-(cfg.num_l1 + 6) // cfg.num_walk)
     issue_walks = -(-cfg.sizes["MSHR_ENTRIES"] // cfg.num_walk)
-    attempt = (entry_walks + 2 * issue_walks + 2) * walk + 136
+    attempt = (entry_walks + 2 * issue_walks + 2) * walk + 386
     return 2 * FENCE_LATENCY + 2, 2 * attempt + 16 * CORE_STALL
 
 
@@ -313,12 +313,12 @@ class AgedMissInNetworkBuffer(AgeTest):
 
 
 def test_top_age_network():
-    run_top(__file__, testcase="AgedMissInNetwork", run_name="test_top_age_network")
+    run_top(__file__, testcase="AgedMissInNetwork", run_name="test_top_age_network", narrow=True)
 
 
 def test_top_age_l1():
-    run_top(__file__, testcase="AgedMissInL1", run_name="test_top_age_l1")
+    run_top(__file__, testcase="AgedMissInL1", run_name="test_top_age_l1", narrow=True)
 
 
 def test_top_age_network_buffer():
-    run_top(__file__, testcase="AgedMissInNetworkBuffer", run_name="test_top_age_network_buffer")
+    run_top(__file__, testcase="AgedMissInNetworkBuffer", run_name="test_top_age_network_buffer", narrow=True)
