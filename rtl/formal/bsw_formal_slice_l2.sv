@@ -75,7 +75,11 @@ module bsw_formal_slice_l2 #(
   // Take no open ID from the network, and answers only for misses in the MSHR
   always @(*) begin
     if (rst_n) begin
+`ifdef BSW_SLICE_NET_CONTRACT
+      a_miss_closed : assert (!miss_valid || (miss_id != watch_id) || !watch_open);
+`else
       a_miss_closed : assume (!miss_valid || (miss_id != watch_id) || !watch_open);
+`endif
 `ifdef BSW_SLICE_WHOLE
       a_mshr_answer : assert (!mshr_rsp_valid || (mshr_rsp_id != watch_id) || watch_in_mshr);
 `else

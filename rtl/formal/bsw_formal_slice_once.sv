@@ -186,7 +186,12 @@ module bsw_formal_slice_once #(
 
   always @(*) begin
     if (rst_n) begin
+      // Take the network rules from the contract text where it is bound
+`ifdef BSW_SLICE_NET_CONTRACT
+      a_miss_stable : assert (!miss_hold_q || (miss_valid && (miss_msg == miss_msg_q)));
+`else
       a_miss_stable : assume (!miss_hold_q || (miss_valid && (miss_msg == miss_msg_q)));
+`endif
       p_fill_stable : assert (!fill_hold_q || (fill_valid && (fill_msg == fill_msg_q)));
 
       // Check one watched ID in every unit, and tie the units' views of their ports together
