@@ -2647,14 +2647,15 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 37 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 38 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 37, 31 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 38, 32 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
-``shoot reach`` and ``shoot harts_reach`` are cover tasks. Eight tasks have
-their own limit in the script. ``top ci``, ``top_match match`` and ``l1
-answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
-``slice_once slice`` and ``slice_fence l2fence`` have 400 s. The model of
+``shoot reach`` and ``shoot harts_reach`` are cover tasks. Nine tasks have
+their own limit in the script. ``top ci``, ``top_match match``, ``l1
+answer`` and ``slice_once count`` have 600 s, and ``l2_sa match``, ``l2_sa
+lemmas``, ``l2_sa row``, ``slice_once contracts`` and ``slice_fence
+l2fence`` have 400 s. The model of
 ``top ci`` alone takes up to three minutes to build on a loaded machine, and
 its last steps take about a minute each. The target fails if any task fails,
 is undecided or runs out of time. Each task runs in
@@ -2664,7 +2665,7 @@ folder.
 The other tasks of ``formal/*.sby`` are run by hand and are not in ``make
 formal``: ``l1 reach``, ``l1 answer_reach`` and ``l1 bound_reach``, ``l2_sa
 ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
-``slice_once contracts``, ``slice_fence slice``, ``top_match sa``,
+``slice_once slice``, ``slice_fence slice``, ``top_match sa``,
 ``top_match sa_full`` and ``top_match sa_reach``, and the ``top`` tasks
 other than ``ci``. Each is described with its proof below.
 
@@ -2822,11 +2823,22 @@ other than ``ci``. Each is described with its proof below.
    * - Every miss taken from the network is held in exactly one place in
        the slice until its fill is taken, and a fill is presented only for
        an open ID, so every miss is answered by exactly one fill. The slice
-       also keeps the target side of the fence contract.
+       keeps its side of the slice contract (``p_fill_stable``,
+       ``p_fill_open`` and ``p_fill_count``) under the network side of the
+       same contract, and the target side of the fence contract.
      - ``bsw_slice``, formal size
-     - ``slice_once slice``
-     - smtbmc, yices
+     - ``slice_once contracts``
+     - smtbmc, bitwuzla
      - k-induction, depth 3
+   * - Every fence number that the slice holds for an answer (walk engine,
+       walk output register, MSHR result and answer register, L2 pipeline,
+       response queue and fill output register) lies between two fences
+       ahead of the finished count and ``BSW_AGE_LIMIT`` + 9 fences behind
+       the last broadcast (see `Slice exactly-once proofs`_).
+     - ``bsw_slice``, formal size
+     - ``slice_once count``
+     - smtbmc, bitwuzla
+     - k-induction, depth 2
    * - The same through the L2 pipeline, park buffer, response queue and
        output register, with the MSHR ports free.
      - ``bsw_l2``, 16 rows, 2 ways, 2 CAM entries
@@ -2911,7 +2923,7 @@ from the fill to the response, is proved by ``l1 answer`` (see `L1 proof`_).
 Composition of the invariants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit proofs meet at five contracts, one per boundary that the invariants
+The unit proofs meet at six contracts, one per boundary that the invariants
 cross. Each contract is one checker in ``rtl/sva`` that both neighbours read.
 A parameter per side turns that side's rules into assertions or assumptions,
 so the unit that drives the signals proves its side and its neighbour assumes
@@ -2960,6 +2972,13 @@ case that only a unit testbench reaches is checked against the same text (see
        memory and checker, so its side is always assumed and is a rule of
        the interface specification
      - Every top-level test, and the memory port testbench
+   * - ``bsw_contract_seq``
+     - SEQ only
+     - The slice fence sequencer and the walk unit and MSHR inside the slice:
+       the start and finish events, ``sf_msg`` and the finished count
+       ``sf_seq``. Its one parameter (``SEQ_ASSERT``) asserts or assumes
+       the rules, and the monitor state is exported for the walk proof
+     - Every top-level test, on the sequencer of every slice
 
 Each invariant follows from the proved guarantees below. A step marked open
 is not proved and is not counted.
@@ -2984,12 +3003,11 @@ is not proved and is not counted.
        ``p_fill_index`` of the L1 contract. The network proves both, and
        delivers every miss to its home slice and every fill to its L1
        exactly once (``net once``), if the slice keeps ``p_fill_open`` and
-       ``p_fill_stable`` of the slice contract. ``slice_once slice`` proves
-       that the slice holds every taken miss in exactly one place until its
-       fill is taken and fills only open IDs, stated in the checker's own
-       words for the watched ID. The contract instance itself is proved
-       only in ``slice_once contracts``, outside CI, which fails on
-       ``p_fill_count`` (open). That answers come at all, and within the
+       ``p_fill_stable`` of the slice contract. ``slice_once contracts``
+       proves both on the whole slice, through the contract text, with the
+       network side of the same contract assumed, and also that the slice
+       holds every taken miss in exactly one place until its fill is taken.
+       That answers come at all, and within the
        bound, is not proved as a whole (open): the proofs are safety
        properties, and the bound rests on ``a_answer_bound`` and the cluster
        twins in simulation. The parts where a unit's own wait is fixed are
@@ -3009,7 +3027,9 @@ is not proved and is not counted.
        ``l1 install``). This rests on the count of every fill, which the L1
        takes from ``p_fill_window`` and ``p_fill_age`` of the L1 contract.
        The network proves those from ``p_fill_count`` of the slice contract
-       (``net once``). In the slice, ``slice_fence`` proves unit by unit
+       (``net once``), which ``slice_once contracts`` proves on the whole
+       slice with the number lemmas of ``slice_once count``. In the slice,
+       ``slice_fence`` proves unit by unit
        that the fence sequencer counts and orders fences (``seq``), that a
        walk running at a covering start is abandoned or carries the number
        before it and writes nothing into the walk caches (``walk``), that
@@ -3018,11 +3038,10 @@ is not proved and is not counted.
        removes covered CAM entries and whole-space bank entries and refuses
        a covered fill by rule 2 for every form (``l2fence``), and that the
        MSHR answers with the stamp of the walk result it took (``mshr``).
-       Open: ``p_fill_count`` on the whole slice, the by-address forms for
-       walks and bank entries, the ASID and single-VMID forms for bank
-       entries, the numbers in the fill queue, response queue and park
-       buffer, and the MSHR's held-result mark. These rest on the simulation
-       checkers and the scoreboard.
+       Open: the by-address forms for walks and bank entries, the ASID and
+       single-VMID forms for bank entries, the numbers in the fill queue
+       and park buffer, and the MSHR's held-result mark. These rest on the
+       simulation checkers and the scoreboard.
 
 .. list-table:: Assumptions and the proofs that assert them
    :header-rows: 1
@@ -3042,29 +3061,27 @@ is not proved and is not counted.
      - every ``net`` task
    * - Slice contract, NET: ``p_miss_stable``, ``p_miss_home``,
        ``p_miss_l1``, ``p_miss_fresh``, ``p_miss_age``, ``p_open_age``
-     - ``slice_once contracts`` (outside CI). ``slice_once slice``
-       assumes the stability and freshness rules in its checker's own
-       words, and ``slice_fence slice`` these and the age limit
+     - ``slice_once contracts``, which also asserts the stability and
+       freshness rules of its checkers as they follow from the contract.
+       ``slice_once slice`` (by hand) assumes those rules in its checkers'
+       own words, and ``slice_fence slice`` these and the age limit
      - every ``net`` task
-   * - Slice contract, SLICE: ``p_fill_stable``, ``p_fill_open``
+   * - Slice contract, SLICE: ``p_fill_stable``, ``p_fill_open``,
+       ``p_fill_count``
      - every ``net`` task
-     - ``slice_once slice``, in the checker's own words for the watched ID
-   * - Slice contract, SLICE: ``p_fill_count``
-     - every ``net`` task
-     - Open. ``slice_once contracts`` fails by induction, and
-       ``slice_fence slice`` checks it bounded to 17 cycles only. In
-       simulation it is asserted in every top-level test and in the slice
-       pipeline testbench, whose ``test_join_waiting_result`` makes fills
-       that trail their miss's stamp
+     - ``slice_once contracts``. Its number lemmas are assumed there and
+       proved by ``slice_once count``, under the shootdown side of the
+       fence contract only, which ``slice_once contracts`` also assumes
    * - Fence contract, SHOOT: ``p_seq_next``, ``p_open_limit``,
        ``p_aged_stop``, and for a slice ``p_hold_bcast``, ``p_hold_idle``
-     - every ``l1`` task, ``slice_once slice``, ``slice_fence`` ``seq``,
-       ``l2``, ``l2fence``
+     - every ``l1`` task, ``slice_once contracts``, ``slice_once count``
+       (without the hold rules), ``slice_fence`` ``seq``, ``l2``,
+       ``l2fence``
      - ``shoot fence``, ``shoot harts``
    * - Fence contract, TARGET: ``p_ack_open``, and for a slice
        ``p_issue_hold``, ``p_issue_wait``
      - ``shoot fence``, ``shoot harts``
-     - every ``l1`` task (L1), ``slice_once slice`` (slice)
+     - every ``l1`` task (L1), ``slice_once contracts`` (slice)
    * - Count contract, SHOOT: ``p_fence_step``, ``p_next_seq``,
        ``p_aged_hold``
      - every ``net`` task
@@ -3074,16 +3091,18 @@ is not proved and is not counted.
      - every ``net`` task
    * - Memory contract, SLICE: every rule
      - Nothing (the memory is a testbench model)
-     - ``slice_once slice``
+     - ``slice_once contracts``
    * - Memory contract, MEM: ``p_r_open``, ``p_b_open``,
        ``p_pmp_rsp_open``
-     - ``slice_once slice``, ``slice_fence slice``
+     - ``slice_once contracts``, ``slice_fence slice``
      - Not proved. These are rules of the interface specification for the
        memory and checker outside the block (AXI5 manager, PMA/PMP check
        port), and the testbench models keep them with the contract bound
-   * - Sequencer rules of the slice (counts, message held while busy)
-     - ``slice_fence walk``, in its checker's own words
-     - ``slice_fence seq``
+   * - Sequencer contract: ``p_seq_count``, ``p_seq_apart``,
+       ``p_seq_start``, ``p_seq_finish``, ``p_seq_msg``
+     - ``slice_fence walk``
+     - ``slice_fence seq``, and ``slice_fence l2``, ``l2fence`` and
+       ``slice``, which bind the same sequencer checker
    * - Bank port rules (read follows, bubble, fill size, row interlock)
      - ``l2_sa row``, ``l2_sa lemmas``
      - ``top_match match``
@@ -3634,6 +3653,44 @@ broadcasts of its port checks.
      - NET
      - ``miss_aged`` is low in the first cycle after reset.
 
+Sequencer contract
+~~~~~~~~~~~~~~~~~~
+
+The sequencer contract ``rtl/sva/bsw_contract_seq.sv`` covers the fence
+events that ``bsw_l2_fence`` hands to the rest of its slice. Task
+``slice_fence seq`` asserts it (``SEQ_ASSERT`` 1) in
+``bsw_formal_l2_fence``, and ``slice_fence walk`` assumes it (``SEQ_ASSERT``
+0) and reads the contract's monitor of the fence in progress, its message
+and the last finished number. In simulation
+``rtl/sva/bsw_bind_contract_seq.sv`` binds it, asserted, to the sequencer
+of every slice.
+
+.. list-table:: Sequencer contract
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Rule
+   * - ``p_seq_count``
+     - ``sf_seq`` is the number of the last fence finished, and 0 after
+       reset.
+   * - ``p_seq_apart``
+     - A start and a finish never share a cycle.
+   * - ``p_seq_start``
+     - A fence starts only while none is in progress, with the number one
+       past ``sf_seq``.
+   * - ``p_seq_finish``
+     - A fence finishes only while one is in progress, and not in the cycle
+       after its start.
+   * - ``p_seq_msg``
+     - ``sf_msg`` keeps the message of the fence in progress until it
+       finishes.
+
+To tie the contract's monitor to the unit, ``bsw_formal_l2_fence`` adds
+lemmas that its fence in progress, its start flag and its message equal the
+sequencer's own state. With them ``slice_fence seq`` closes at depth 3 as
+before.
+
 Network proof
 ~~~~~~~~~~~~~
 
@@ -3940,9 +3997,8 @@ network is constrained only by two rules, which are written in the slice
 checker with the same expressions as ``p_miss_stable`` and ``p_miss_fresh``
 of ``bsw_contract_slice``: a miss is held stable until it is accepted, and an
 open ID is not presented again. The memory is constrained by the MEM side of
-``bsw_contract_mem``. The slice side of ``bsw_contract_slice`` is
-instantiated in task ``slice_once contracts``, which is not in ``make
-formal`` (see below).
+``bsw_contract_mem``. Task ``slice_once contracts`` replaces the two
+network rules with the contract text (see below).
 
 .. list-table:: Assumptions and guarantees of task ``slice``
    :header-rows: 1
@@ -4013,29 +4069,31 @@ Task ``slice_once reach`` (cover mode, not in ``make formal``) shows that the
 watched miss can be answered after a walk. It reaches such an answer at step
 9. On this machine, under a load average of 8 to 12 on 8 cores, ``slice``
 took 47 s to 151 s, ``l2`` 27 s, ``mem`` 6 s, ``walk`` 3 s and ``mshr`` 2 s,
-each run by itself. ``make formal`` gives ``slice`` a limit of 400 s.
+each run by itself, with 8-bit fence numbers. ``slice`` is now run by hand,
+because ``slice_once contracts`` proves everything it proves.
 
 The proofs show that no miss is lost or answered twice. They do not show
 that a miss is answered within a bound, because a fence stream or repeated
 retries can hold a miss for longer than any induction depth reaches. The
 answer bound is checked in simulation by ``a_answer_bound``.
 
-Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
-(NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
-the fill of every ID, the slice checker adds lemmas over every ID at this
-task: an ID is open exactly when one of the 17 places of the table above
-holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
-entries and its output register), and no two places hold one ID. The base
-case passes at depth 3, but the induction step fails at ``p_fill_count``, so
-the task is not in ``make formal`` and proves nothing yet. On a copy of the
-tree without ``p_fill_count``, the task proved in 152 s, so ``p_fill_stable``
-and ``p_fill_open`` of the contract hold with these lemmas. With the same
-lemmas written as counts per ID instead of pairs, it took 768 s. You run the
-task with ``sby -f slice_once.sby contracts`` in ``formal``.
+Task ``slice_once contracts`` proves the slice side of
+``bsw_contract_slice`` (``p_fill_stable``, ``p_fill_open`` and
+``p_fill_count``) on the whole slice, with the network side of the same
+contract assumed. It reads everything that task ``slice`` reads. The two
+network rules that ``slice`` assumes in its checkers' words are asserted
+here instead, so they follow from the contract text and are not assumed.
+Because the contract checks the fill of every ID, the slice checker adds
+lemmas over every ID at this task: an ID is open exactly when one of the 17
+places of the table above holds it (the L2's flag of a miss in the MSHR is
+replaced by the two MSHR entries and its output register), and no two
+places hold one ID. With the same lemmas written as counts per ID instead of
+pairs, an earlier run took 768 s.
 
-``p_fill_count`` asks that the number of a fill be at most 77 fences behind
-the stamp of its miss and at most four fences past the last broadcast, and
-that the stamp be less than 122 fences behind the last broadcast. The
+``p_fill_count`` asks that the number of a fill be at most ``BSW_AGE_FILL``
+fences behind the stamp of its miss and at most four past the last
+broadcast, and that the stamp be less than ``BSW_AGE_MISS_LIMIT`` fences
+behind the last broadcast, both lowered by the network's cycles. The
 contracts give it two rules that the slice cannot see for itself.
 
 * A miss can wait in an MSHR entry (HOLD or WALK) for as long as the memory
@@ -4046,26 +4104,96 @@ contracts give it two rules that the slice cannot see for itself.
   of the L1 contract states it for every miss that the L1 has handed over,
   and the network carries it to ``p_miss_age`` and ``p_open_age`` of the
   slice contract, which this task assumes. They also exclude a miss stamped
-  ahead of the last broadcast, which an earlier cover run on the slice had
-  found 128 fences ahead and answered with a RETRY numbered below its stamp.
+  ahead of the last broadcast.
 * By the protocol, misses may join a walk result held in the walk unit's
   output register until a fence of its context finishes. Fences of another
   context can finish first, and a miss stamped with them is then answered
   with the held number, below its stamp. The case
   ``test_join_waiting_result`` of ``dv/unit/slice/test_slice.py`` makes such
-  fills, one to nine fences below the stamp. The window of 77 fences below
-  the stamp admits them.
+  fills, one to nine fences below the stamp.
 
-With both in place the age part of ``p_fill_count`` follows from
-``p_open_age`` for the filled ID. The induction step still fails, in its
-first step (35 s, smtbmc with yices): the counterexample presents a fill
-numbered 19 for a miss stamped 7 while the last broadcast is 14, so the fill
-leads the broadcast by five. The checker has no lemma that bounds the
-numbers held in the slice against the slice's finished count and the
-broadcast, so induction starts from states that hold a number ahead of
-every fence sent. Such lemmas are needed for the L2 pipeline, the fill and
-response queues, the MSHR entries and output register, the walk engines and
-the walk unit's output register before the task can close.
+The rest comes from the number lemmas of ``bsw_formal_slice_count``, which
+bound every number that the slice holds for an answer. They need no stamp of
+any ID. Every such number is at most two fences ahead of the finished count
+(a RETRY carries the started count), and once it is ``BSW_AGE_LIMIT``
+fences behind the finished count its place reports it on ``aged``. From
+then on the shootdown unit can broadcast only while the report travels
+through the slice's flag and the two flops of ``p_aged_stop``. The lemma
+counts those broadcasts as the allowance, one for each of ``aged``,
+``cf_aged_q`` and ``cf_aged_qq`` that is still low, and holds the distance
+from the number to the last broadcast plus the allowance to
+``BSW_AGE_LIMIT`` + 9. A broadcast uses up one unit of allowance, so the sum
+never grows. With the stamp of an open miss at or behind the last
+broadcast, every fill is then at most ``BSW_AGE_LIMIT`` + 9 fences behind
+its miss's stamp, inside the window of ``BSW_AGE_FILL``.
+
+.. list-table:: Number lemmas of ``slice_once count``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Lemma
+   * - Fence sequencer
+     - The last broadcast leads the finished count by the queued fences plus
+       the one in progress, the started count is the finished count plus
+       one while a fence is in progress, and the queued fences carry the
+       numbers after it in order. The queue pointers and state are in
+       range and agree with the contract's open count.
+   * - Walk engine and walk output register
+     - A busy engine's result carries the finished count. The output
+       register is in the window and, once aged, within the budget.
+   * - MSHR result and answer register
+     - In the window and, once aged, within the budget.
+   * - L2 P2 and P3
+     - From the second cycle after reset, the P2 stamp is at most one fence
+       behind the finished count, the P3 stamp one behind the P2 stamp, and
+       the started count in P3 at most two ahead of the P3 stamp.
+   * - L2 response queue
+     - A ghost copy keeps the P3 stamp of each answer as it is pushed. The
+       answer is at most two ahead of its stamp, the stamps do not
+       decrease from head to tail, the P3 stamp is not behind the tail's,
+       and the head is in the window and, once aged, within the budget by
+       its stamp. The queue pointers and the room kept for lookups in
+       flight are those of the exactly-once checker.
+   * - Fill output register
+     - In the window and, once aged, within the budget.
+
+A RETRY pushed while a fence is in progress carries the started count, one
+ahead of the finished count, and an answer pushed behind it in the next
+cycle can carry the finished count. The queue is then one fence out of
+order, so the budget of the head is taken from the P3 stamp of the answer,
+which never decreases, and not from its number.
+
+Task ``slice_once count`` proves the number lemmas on the whole slice with
+only the shootdown side of the fence contract assumed, without its A/D hold
+rules, and with the memory and network inputs free. Task
+``slice_once contracts`` assumes them (``BSW_SLICE_COUNT_PROVED``). This is
+sound because its environment is a restriction of that of ``count``, which
+assumes less. Both tasks have their own copy of the fence contract, and
+``l_net_seq`` ties the last broadcast of the network contract to it.
+
+Both tasks are in ``make formal``. At 25-bit fence numbers, each run alone
+under a load average of about 12 on 8 cores, ``count`` proved by
+k-induction at depth 2 in 370 s and ``contracts`` at depth 3 in 96 s to
+106 s, both on bitwuzla. At 8-bit numbers they took 70 s and 76 s. On
+yices, ``count`` at depth 2 was stopped unfinished after 10 minutes in its
+induction step, and so was a version of ``contracts`` that asserted the
+number lemmas itself instead of assuming them, after 15 minutes at depth 3.
+
+To check that the lemmas can fail, ``count`` was run once on a copy of the
+tree with a deliberate test bug, which is not in the design.
+
+.. list-table:: Deliberate test bugs of ``slice_once count``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault
+     - Result
+   * - The L2 response path reports an aged answer at the queue head only,
+       not in the fill output register (``rsp_aged`` without ``out_aged``)
+     - The base case passes at depth 2, and the induction step fails at
+       ``l_fill_budget`` in 8 s. From reset the bug shows only after
+       ``BSW_AGE_LIMIT`` fences, which no bounded run reaches.
 
 Slice fence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -4185,25 +4313,22 @@ state and stored context.
      - ``slice``
      - ``bsw_contract_fence``, shootdown side
    * - The network side of the slice contract (``p_miss_stable``,
-       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``).
+       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``, and the age
+       limits ``p_miss_age`` and ``p_open_age``).
      - ``slice``
      - ``bsw_contract_slice``, network side
    * - The memory side of the memory contract.
      - ``slice``
      - ``bsw_contract_mem``, memory side
-   * - A miss carries a count at most 70 fences behind the last fence
-       broadcast.
-     - ``slice``
-     - The slice checker, since no contract states it
    * - The fence events inside the slice follow the sequencer rules of the
-       first row.
+       first row (``bsw_contract_seq``).
      - ``walk``
-     - Proved by ``seq``
+     - ``bsw_contract_seq``, asserted by ``seq``
 
 The tasks that read the fence contract assert its target side
 (``p_ack_open``). Task ``slice`` also asserts the slice sides of the slice and
-memory contracts, bounded only, so ``p_fill_count`` can pass there although
-the slice does not keep it (see below).
+memory contracts, bounded only. ``slice_once contracts`` proves
+``p_fill_count`` without a bound (see `Slice exactly-once proofs`_).
 
 The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
 task is free, which includes page-table data, walk-cache hits and memory
@@ -4232,10 +4357,11 @@ for every fence form.
 
 The proofs leave out by-address fences for walks and bank entries, fences with
 an ASID for bank entries, bank entries of one VMID (the bank flops keep only
-hashes of the VMID and ASID), the transit of stamps through the response
-queue, the fill queue and the park buffer, the MSHR's mark on a held result,
-and the bound of 77 fences on the age of a stamp. These are checked in
-simulation only.
+hashes of the VMID and ASID), the transit of stamps through the fill queue
+and the park buffer, and the MSHR's mark on a held result. These are checked
+in simulation only. The numbers in the response queue and on their way to it,
+and the bound on the age of a fill's number against its miss's stamp, are
+proved by ``slice_once count`` and ``slice_once contracts``.
 
 Task ``slice`` runs on the whole slice outside ``make formal``. You run it
 with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
@@ -4937,7 +5063,7 @@ Results
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 37
+runs of the script as the tasks were added, and ``make formal`` with all 38
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
@@ -5552,12 +5678,16 @@ Limitations
 * The formal top has one hart with APB idle, so the broadcast scope, other
   harts' L1s and the SPACE register are not in the cluster checks. The
   shootdown proofs run at one and two harts.
-* The slice side of the fill count window (``p_fill_count``) is not proved,
-  and the slice fence proofs leave out the by-address forms for walks and
-  bank entries, the ASID and single-VMID forms for bank entries, the numbers
-  in the fill queue, response queue and park buffer, and the MSHR's
-  held-result mark. The open steps are listed in `Composition of the
-  invariants`_.
+* The slice fence proofs leave out the by-address forms for walks and bank
+  entries, the ASID and single-VMID forms for bank entries, the numbers in
+  the fill queue and park buffer, and the MSHR's held-result mark. The open
+  steps are listed in `Composition of the invariants`_.
+* The slice side of the fill count window (``p_fill_count``) is proved at
+  the formal size (one walk engine, two MSHR entries). The number lemmas
+  name the places of that size, so a slice with more engines or MSHR
+  entries needs a lemma for each added place.
+* The bounded ``slice_fence slice`` states the miss age limit in its
+  checker's own words, not through the slice contract.
 * That every request is answered, and within the bound, is proved only for
   the fixed waits of the L1, the network and the shootdown unit. The whole
   bound is checked in simulation by ``a_answer_bound`` and the cluster

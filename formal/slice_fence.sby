@@ -36,11 +36,11 @@ slice: smtbmc bitwuzla
 read_verilog -formal rtl/formal/bsw_formal_anyconst.v
 seq: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include --top bsw_l2_fence \
 seq:   rtl/common/bsw_fifo.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_fence.v \
-seq:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv
+seq:   rtl/sva/bsw_contract_fence.sv rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv
 walk: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_WALK=1 --top bsw_walk \
 walk:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
 walk:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
-walk:   rtl/formal/bsw_formal_walk_fence.sv rtl/formal/bsw_formal_bind_walk_fence.sv
+walk:   rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_walk_fence.sv rtl/formal/bsw_formal_bind_walk_fence.sv
 pwc: read_slang --allow-use-before-declare -I rtl/include -G PWC_ENTRIES=2 --top bsw_pwc \
 pwc:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v \
 pwc:   rtl/formal/bsw_formal_pwc_fence.sv rtl/formal/bsw_formal_bind_pwc_fence.sv
@@ -49,7 +49,7 @@ l2:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
 l2:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
 l2:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
 l2:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
-l2:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2:   rtl/sva/bsw_contract_fence.sv rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 l2:   rtl/formal/bsw_formal_l2_stamp.sv rtl/formal/bsw_formal_bind_l2_stamp.sv
 mshr: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G MSHR_ENTRIES=2 --top bsw_mshr \
 mshr:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_miss.v rtl/mshr/bsw_mshr.v \
@@ -59,7 +59,7 @@ l2fence:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
 l2fence:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
 l2fence:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
 l2fence:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
-l2fence:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2fence:   rtl/sva/bsw_contract_fence.sv rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 l2fence:   rtl/formal/bsw_formal_l2_fenced.sv rtl/formal/bsw_formal_bind_l2_fenced.sv
 slice: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
 slice:   -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
@@ -70,7 +70,7 @@ slice:   rtl/mshr/bsw_mshr.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v r
 slice:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
 slice:   rtl/pwc/bsw_pwc_pick.v rtl/pwc/bsw_pwc_node.v rtl/pwc/bsw_pwc_leaf.v rtl/pwc/bsw_pwc.v \
 slice:   rtl/mem/bsw_mem.v rtl/slice/bsw_slice.v \
-slice:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+slice:   rtl/sva/bsw_contract_fence.sv rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 slice:   rtl/sva/bsw_contract_slice.sv rtl/sva/bsw_contract_mem.sv \
 slice:   rtl/formal/bsw_formal_slice_fence.sv rtl/formal/bsw_formal_bind_slice_fence.sv
 seq: prep -top bsw_l2_fence

@@ -17,6 +17,8 @@ rtl/sva/bsw_shoot_sva.sv
 rtl/sva/bsw_bind_shoot.sv
 rtl/sva/bsw_contract_fence.sv
 rtl/sva/bsw_bind_contract_fence.sv
+rtl/sva/bsw_contract_seq.sv
+rtl/sva/bsw_bind_contract_seq.sv
 rtl/sva/bsw_contract_count.sv
 rtl/sva/bsw_bind_contract_count.sv
 rtl/sva/bsw_top_sva.sv

@@ -60,6 +60,29 @@ module bsw_formal_l2_fence (
       .acked_seq  (acked_seq)
   );
 
+  // Sequencer contract, sequencer side asserted
+  wire                  seq_busy;
+  wire                  seq_start;
+  wire [BSW_FMSG_W-1:0] seq_msg;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bsw_contract_seq #(
+      .SEQ_ASSERT(1)
+  ) u_contract_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sf_start_valid (sf_start_valid),
+      .sf_finish_valid(sf_finish_valid),
+      .sf_msg         (sf_msg),
+      .sf_seq         (sf_seq),
+      .seq_busy       (seq_busy),
+      .seq_start      (seq_start),
+      .seq_finish     (),
+      .seq_msg        (seq_msg),
+      .seq_finished   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Remember the message of the fence in progress
   reg                   start_q;
   reg  [BSW_FMSG_W-1:0] start_msg_q;
@@ -105,6 +128,8 @@ module bsw_formal_l2_fence (
   always @(*) begin
     if (rst_n) begin
       assert (open_count == queue_count + fence_busy + fence_ack);
+      assert ((seq_busy == fence_busy) && (seq_start == start_q));
+      assert (!fence_busy || (seq_msg == fence_cur));
       assert (open_count <= BSW_L2_FENCE_DEPTH);
       assert (!fence_busy || (fence_cur == start_msg_q));
       assert (sent_seq == fence_started + queue_count);

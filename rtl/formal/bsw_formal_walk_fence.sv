@@ -63,49 +63,30 @@ module bsw_formal_walk_fence #(
   bsw_formal_anyconst u_watch (.value(watch_value));
   wire [ BSW_SEQ_W-1:0] watch_seq = watch_value[BSW_SEQ_W-1:0];
 
-  // Follow the fence events of the sequencer
-  reg                   fence_busy_q;
-  reg                   fence_start_q;
-  reg                   fence_finish_q;
-  reg  [BSW_FMSG_W-1:0] fence_msg_q;
-  reg  [ BSW_SEQ_W-1:0] finished_q;
+  // Take the fence events under the sequencer contract, which slice_fence seq asserts
+  wire                  fence_busy_q;
+  wire                  fence_start_q;
+  wire                  fence_finish_q;
+  wire [BSW_FMSG_W-1:0] fence_msg_q;
+  wire [ BSW_SEQ_W-1:0] finished_q;
 
   wire [ BSW_SEQ_W-1:0] sf_msg_seq = sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fence_busy_q  <= 1'b0;
-      fence_start_q <= 1'b0;
-      fence_finish_q <= 1'b0;
-      fence_msg_q   <= {BSW_FMSG_W{1'b0}};
-      finished_q    <= {BSW_SEQ_W{1'b0}};
-    end else begin
-      fence_start_q  <= sf_start_valid;
-      fence_finish_q <= sf_finish_valid;
-      if (sf_start_valid) begin
-        fence_busy_q <= 1'b1;
-        fence_msg_q  <= sf_msg;
-      end else if (sf_finish_valid) begin
-        fence_busy_q <= 1'b0;
-        finished_q   <= sf_msg_seq;
-      end
-    end
-  end
-
-  // Constrain the fence sequencer
-  // These are the guarantees of the sequencer proof, which runs on bsw_l2_fence alone.
-  always @(*) begin
-    if (rst_n) begin
-      assume (sf_seq == finished_q);
-      assume (!(sf_start_valid && sf_finish_valid));
-      if (sf_start_valid) begin
-        assume (!fence_busy_q);
-        assume (sf_msg_seq == sf_seq + 1'b1);
-      end
-      if (sf_finish_valid) assume (fence_busy_q && !fence_start_q);
-      if (fence_busy_q) assume (sf_msg == fence_msg_q);
-    end
-  end
+  bsw_contract_seq #(
+      .SEQ_ASSERT(0)
+  ) u_contract_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sf_start_valid (sf_start_valid),
+      .sf_finish_valid(sf_finish_valid),
+      .sf_msg         (sf_msg),
+      .sf_seq         (sf_seq),
+      .seq_busy       (fence_busy_q),
+      .seq_start      (fence_start_q),
+      .seq_finish     (fence_finish_q),
+      .seq_msg        (fence_msg_q),
+      .seq_finished   (finished_q)
+  );
 
   // Judge a walk by a fence without an address, from the request alone
   // A fence with an ASID leaves global translations, so it is judged here without the G bit, and

@@ -125,7 +125,7 @@ cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
-| Formal proofs of the three invariants | proved | 37 tasks pass, all by k-induction or pdr except three bounded checks and two cover tasks, with the open steps listed under Known issues | `make formal` |
+| Formal proofs of the three invariants | proved | 38 tasks, all by k-induction or pdr except three bounded checks and two cover tasks, with the open steps listed under Known issues. The whole target has not been run since the slice contract tasks were added and the fence numbers widened. | `make formal` |
 | Worst slack after layout, finished units | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner) | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps, `bsw_net` -11.4 ps, `bsw_l1` and `bsw_pwc` +1.4 ps | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
@@ -198,12 +198,12 @@ four RAM macros).
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
-| The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
+| The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue and park buffer, and the MSHR's held-result mark are not proved. Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | The answer part of one attempt's bound may be short when fills collide at the L1s | The interface specification (Answer bound) lets the other waiters of a walk leave one per cycle, but each handover can take `NUM_SLICES` cycles. This was found by reading the RTL, and the bound and the checkers' attempt constant must be recounted. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
-| No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one, and the slice side of that window is not proved. |
-| Two unit proofs state their neighbours' rules in their own words | The slice proofs restate the network rules, and the walk proof the sequencer rules, rather than using the contract text. |
+| No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
+| The bounded whole-slice fence check states the miss age limit in its own words | `slice_fence slice` (outside `make formal`) assumes a miss age limit written in its checker rather than the slice contract's `p_miss_age` and `p_open_age`. |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
