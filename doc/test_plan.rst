@@ -832,13 +832,15 @@ level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
 ``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
 pytest item for each case, except that ``test_top_ad`` runs every case of its file but
-``RandomAdue``, which ``test_top_ad_random`` runs alone.
+``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
+``test_top_targets`` runs every case of its file but ``FenceStreamLatency``,
+which ``test_top_targets_fence_stream`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 229 pytest items.
+``make test`` collects 230 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -961,7 +963,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
    * - ``dv/top/test_top_taint.py``
      - ``FenceStartAtPointerCheck``
    * - ``dv/top/test_top_targets.py``
-     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``,
+       ``FenceStreamLatency``
    * - ``dv/top/test_top_traffic.py``
      - ``CoalescedMisses``, ``HitsUnderMisses``, ``RandomTraffic``
    * - ``dv/top/test_top_twin.py``
@@ -2568,6 +2571,13 @@ list of the README.
    * - Full flush, accept to done, same traffic
      - 128 cycles
      - ``dv/top/test_top_targets.py`` FullFlushLatency
+   * - Broadcast by-address fence, accept to done, in a stream of 320 from
+       one hart under mostly nested traffic on all 16 ports
+     - 96 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
+   * - Full flush, accept to done, during that stream
+     - 128 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
    * - Warm walk caches, Sv48 over Sv48x4 misses to random 4 KiB pages
        across a 64 MiB guest footprint mapped with 4 KiB host pages
      - 2.5 memory reads per miss
@@ -2577,6 +2587,57 @@ The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
 its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
 ``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
 build for information only.
+
+Fence stream
+~~~~~~~~~~~~
+
+``FenceStreamLatency`` measures the fence targets in the way a hypervisor
+uses the block every day, with one hart that moves pages and fences each of
+them by address. Every port issues random reads and writes with gaps of up
+to 2 cycles and core response stalls of up to 16 cycles, and every slice
+answers its reads in 60 to 120 cycles. The harts run the following contexts,
+with one SPACE value for all of them and every BCAST_EN bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harts
+     - Context and traffic
+   * - 0 and 1
+     - Sv48, ASID 5, 48 host pages (V=0)
+   * - 2 to 4
+     - Sv48 over Sv48x4, guest ASID 0x11, VMID 0x21, 192 guest pages (V=1)
+   * - 5 to 7
+     - As harts 2 to 4 with VMID 0x22 and its own pair of tables
+
+Each guest page and each guest-physical page lies in its own 2 MiB region,
+so each has its own level 0 table in both stages, and twelve of the 16
+ports make nested walks. A by-address HFENCE.GVMA also removes every V=1
+TLB entry and VS-stage walk-cache entry of its VMID, so the guests keep
+walking throughout the stream.
+
+After 1,000 cycles of traffic, hart 0 presents 320 broadcast by-address
+fences as fast as its fence port takes them. Before each fence it moves one
+page that the traffic uses to a new host page. Three quarters of the fences
+are HFENCE.GVMA of a guest page's GPA, with the guest's VMID or with rs2
+``x0``, and the others are SFENCE.VMA of a host page's VA, with ASID 5 or
+with rs2 ``x0``. Meanwhile hart 1 presents a full flush (rs1 and rs2 ``x0``)
+every 100 to 300 cycles, alternating SFENCE.VMA and HFENCE.GVMA, and waits
+for its done each time. The traffic runs 500 cycles past the last done and
+then drains. The scoreboard judges every response against the moved pages.
+
+Every by-address fence must be done within 96 cycles of its acceptance and
+every full flush within 128. The case counts raw cycles and does not leave
+out cycles with the aged hold raised. It fails if the stream has not been
+presented in full 60,000 cycles after it began. It writes one ``TARGET``
+line for each kind of fence (largest, mean, count, late fences, fences that
+met the aged hold and the largest of those that did not) and a
+``MEASURED fence_stream`` line with the cycles of the stream, the rises and
+cycles of the aged hold (``obs_aged_hold`` of the testbench wrapper), the
+cycles in which hart 0 presented a fence that was not taken, and the share
+of nested requests. ``make test`` prints these lines with the other measured
+targets at its end.
 
 Formal proofs
 -------------
