@@ -3,7 +3,6 @@
 import bisect
 
 import cocotb
-import pytest
 import pyuvm
 
 from top_build import run_top
@@ -310,7 +309,5 @@ def test_top_targets():
     run_top(__file__, size="full", testcase=["HitLatencies", "BroadcastFenceLatency", "FullFlushLatency"])
 
 
-@pytest.mark.xfail(strict=True, reason="With 8-bit fence numbers a request outstanding across 64 fences raises the "
-                                       "aged hold, and the fences accepted before it wait past 96 cycles")
 def test_top_targets_fence_stream():
     run_top(__file__, size="full", testcase="FenceStreamLatency", run_name="test_top_targets_fence_stream")
