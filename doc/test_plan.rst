@@ -844,7 +844,7 @@ seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 230 pytest items.
+``make test`` collects 233 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
