@@ -34,9 +34,9 @@ watch: read_verilog -formal rtl/formal/bsw_formal_anyseq.v
 match: read_slang -D BSW_CHECK_MATCH --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 --top bsw_l2 \
 reach: read_slang -D BSW_COVER_FILL --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 --top bsw_l2 \
 match: rtl/common/bsw_fifo.v rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v \
-match: rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
+match: rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2_intake.v rtl/l2/bsw_l2.v \
 reach: rtl/common/bsw_fifo.v rtl/chk/bsw_chk.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v \
-reach: rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2.v \
+reach: rtl/l2/bsw_l2_cam.v rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2_intake.v rtl/l2/bsw_l2.v \
 lemmas: read_slang -D BSW_CHECK_STRENGTHEN -D BSW_SA_ALONE --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 --top bsw_l2_sa \
 ind: read_slang -D BSW_CHECK_MATCH -D BSW_CHECK_STRENGTHEN -D BSW_SA_ALONE --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 --top bsw_l2_sa \
 ~watch:  rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/l2/bsw_l2_sa.v \

@@ -17,6 +17,7 @@ rtl/l2/bsw_l2_cam.v
 rtl/l2/bsw_l2_fence.v
 rtl/l2/bsw_l2_rsp.v
 rtl/l2/bsw_l2_park.v
+rtl/l2/bsw_l2_intake.v
 rtl/l2/bsw_l2.v
 rtl/mshr/bsw_mshr.v
 rtl/walk/bsw_walk_pte.v

@@ -45,6 +45,13 @@ bind bsw_l2 bsw_formal_slice_l2 #(
       u_rsp.u_queue.fifo_mem[2][BSW_FILL_ID_LSB+:BSW_MISS_ID_W],
       u_rsp.u_queue.fifo_mem[1][BSW_FILL_ID_LSB+:BSW_MISS_ID_W],
       u_rsp.u_queue.fifo_mem[0][BSW_FILL_ID_LSB+:BSW_MISS_ID_W]
+    }),
+    .intake_head(u_intake.intake_head),
+    .intake_tail(u_intake.intake_tail),
+    .intake_fill(u_intake.intake_fill),
+    .intake_ids({
+      u_intake.intake_buf[1][BSW_MISS_ID_LSB+:BSW_MISS_ID_W],
+      u_intake.intake_buf[0][BSW_MISS_ID_LSB+:BSW_MISS_ID_W]
     })
 );
 

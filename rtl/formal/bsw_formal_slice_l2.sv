@@ -33,7 +33,11 @@ module bsw_formal_slice_l2 #(
     input wire [       2:0] queue_rd,
     input wire [       2:0] queue_wr,
     input wire [       2:0] queue_count,
-    input wire [6*ID_W-1:0] queue_ids
+    input wire [6*ID_W-1:0] queue_ids,
+    input wire              intake_head,
+    input wire              intake_tail,
+    input wire [       1:0] intake_fill,
+    input wire [2*ID_W-1:0] intake_ids
 );
 
   `include "bsw_defs.vh"
@@ -87,14 +91,21 @@ module bsw_formal_slice_l2 #(
   // Count the copies of the watched miss
   wire [1:0] park_used = park_tail - park_head;
   wire [2:0] queue_used = (queue_wr >= queue_rd) ? (queue_wr - queue_rd) : (queue_wr + 3'd6 - queue_rd);
+  wire intake_used = intake_tail - intake_head;
+  wire [1:0] intake_slot_used;
   wire [3:0] park_slot_used;
   wire [5:0] queue_slot_used;
+  reg [3:0] intake_copies;
   reg [3:0] park_copies;
   reg [3:0] queue_copies;
   integer i;
 
   genvar slot;
   generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_intake
+      wire age = (slot != 0) ^ intake_head;
+      assign intake_slot_used[slot] = ({1'b0, age} < intake_fill);
+    end
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_park
       wire [1:0] age = slot - park_head;
       assign park_slot_used[slot] = ({1'b0, age} < park_fill);
@@ -106,8 +117,13 @@ module bsw_formal_slice_l2 #(
   endgenerate
 
   always @(*) begin
-    park_copies  = 4'd0;
-    queue_copies = 4'd0;
+    intake_copies = 4'd0;
+    park_copies   = 4'd0;
+    queue_copies  = 4'd0;
+    for (i = 0; i < 2; i = i + 1) begin
+      if (intake_slot_used[i] && (intake_ids[i*ID_W+:ID_W] == watch_id))
+        intake_copies = intake_copies + 4'd1;
+    end
     for (i = 0; i < 4; i = i + 1) begin
       if (park_slot_used[i] && (park_ids[i*ID_W+:ID_W] == watch_id))
         park_copies = park_copies + 4'd1;
@@ -118,7 +134,7 @@ module bsw_formal_slice_l2 #(
     end
   end
 
-  wire [3:0] copies = park_copies + queue_copies + {3'd0, p1_look && (p1_id == watch_id)} +
+  wire [3:0] copies = intake_copies + park_copies + queue_copies + {3'd0, p1_look && (p1_id == watch_id)} +
       {3'd0, p2_look && (p2_id == watch_id)} + {3'd0, p3_look && (p3_id == watch_id)} +
       {3'd0, watch_in_mshr} + {3'd0, fill_valid && (fill_id == watch_id)};
 
@@ -129,6 +145,8 @@ module bsw_formal_slice_l2 #(
       p_alloc_closed : assert (!alloc_watch || !watch_in_mshr);
       p_p3_one_way :
       assert (!p3_look || (({1'b0, rsp_push} + {1'b0, park_push} + {1'b0, mshr_alloc_valid}) <= 2'd1));
+      l_intake_pointers : assert ((intake_fill <= 2'd2) && (intake_used == intake_fill[0]));
+      l_intake_room : assert (!miss_ready || (intake_fill != 2'd2));
       l_park_pointers : assert ((park_fill <= 3'd4) && (park_used == park_fill[1:0]));
       l_queue_pointers :
       assert ((queue_rd < 3'd6) && (queue_wr < 3'd6) && (queue_count <= 3'd6) &&

@@ -35,8 +35,8 @@ module bsw_formal_slice_once #(
     input wire [             15:0] walk_open,
 
     // Places that hold a miss
-    input wire [17*BSW_MISS_ID_W-1:0] place_id,
-    input wire [                16:0] place_used,
+    input wire [19*BSW_MISS_ID_W-1:0] place_id,
+    input wire [                18:0] place_used,
 
     // Slice fence sequencer
     input wire [2:0] seq_state,
@@ -93,16 +93,16 @@ module bsw_formal_slice_once #(
   genvar pb;
   generate
     for (id = 0; id < NUM_IDS; id = id + 1) begin : g_id
-      wire [16:0] here;
-      for (pa = 0; pa < 17; pa = pa + 1) begin : g_here
+      wire [18:0] here;
+      for (pa = 0; pa < 19; pa = pa + 1) begin : g_here
         assign here[pa] = place_used[pa] && (place_id[pa*BSW_MISS_ID_W+:BSW_MISS_ID_W] == id);
       end
       always @(*) begin
-        if (rst_n) l_id_held : assert ((here != 17'd0) == miss_open[id]);
+        if (rst_n) l_id_held : assert ((here != 19'd0) == miss_open[id]);
       end
     end
-    for (pa = 0; pa < 17; pa = pa + 1) begin : g_pair
-      for (pb = pa + 1; pb < 17; pb = pb + 1) begin : g_other
+    for (pa = 0; pa < 19; pa = pa + 1) begin : g_pair
+      for (pb = pa + 1; pb < 19; pb = pb + 1) begin : g_other
         always @(*) begin
           if (rst_n && place_used[pa] && place_used[pb]) begin
             l_id_apart :
@@ -115,7 +115,7 @@ module bsw_formal_slice_once #(
 
   genvar place_known;
   generate
-    for (place_known = 0; place_known < 17; place_known = place_known + 1) begin : g_place
+    for (place_known = 0; place_known < 19; place_known = place_known + 1) begin : g_place
       always @(*) begin
         if (rst_n && place_used[place_known]) begin
           l_id_known : assert (place_id[place_known*BSW_MISS_ID_W+:BSW_MISS_ID_W] < NUM_IDS);

@@ -42,6 +42,7 @@ localparam BSW_L2_RAM_W = 256;
 localparam BSW_L2_FENCE_DEPTH = 4;
 localparam BSW_L2_FILL_DEPTH = 2;
 localparam BSW_L2_PARK_DEPTH = 4;
+localparam BSW_L2_INTAKE_DEPTH = 2;
 localparam BSW_L2_RSP_DEPTH = 6;
 localparam BSW_L2_HIST = 8;
 

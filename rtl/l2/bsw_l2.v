@@ -152,8 +152,6 @@ module bsw_l2 #(
   reg  [ BSW_L2E_W-1:0] p3_sa_entry;
   reg  [ BSW_L2E_W-1:0] p3_cam_entry;
 
-  reg                   l2_live;
-
   // Fence sequencer
   wire                  fence_flash;
   wire                  fence_probe_req;
@@ -256,6 +254,25 @@ module bsw_l2 #(
   wire                  fq_is_napot = (fq_size == BSW_SIZE_64K);
   wire                  fq_is_cam = !fq_is_4k && !fq_is_napot;
 
+  // Miss intake
+  wire                  intake_valid;
+  wire [BSW_MISS_W-1:0] intake_msg;
+  wire                  intake_aged;
+  wire                  issue_new;
+
+  bsw_l2_intake u_intake (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .miss_valid         (miss_valid),
+      .miss_ready         (miss_ready),
+      .miss_msg           (miss_msg),
+      .intake_take        (issue_new),
+      .intake_finished_seq(sf_seq),
+      .intake_valid       (intake_valid),
+      .intake_msg         (intake_msg),
+      .intake_aged        (intake_aged)
+  );
+
   // Parked misses
   wire                  p3_early;
   wire                  park_push;
@@ -354,11 +371,10 @@ module bsw_l2 #(
   wire park_wake = !park_head_early && (park_entry || park_head_ahead);
   wire park_ready = (park_count != 0) && park_wake;
   wire issue_park = !slot_taken && park_ready && !ram_bubble && rsp_room;
-  wire new_ok = l2_live && !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room;
-  wire issue_new = new_ok && miss_valid;
-  wire look_waiting = l2_live && rsp_room && ((miss_valid && park_room) || park_ready);
+  wire new_ok = !slot_taken && !issue_park && !ram_bubble && rsp_room && park_room;
+  wire look_waiting = rsp_room && ((intake_valid && park_room) || park_ready);
 
-  assign miss_ready = new_ok;
+  assign issue_new = new_ok && intake_valid;
   assign fence_probe_grant = issue_probe;
   assign fq_pop = issue_fill || issue_cam_fill;
   assign park_pop = issue_park;
@@ -383,9 +399,9 @@ module bsw_l2 #(
 
   always @(*) begin
     p0_op   = BSW_L2_OP_LOOK;
-    p0_vpn  = miss_msg[BSW_MISS_VPN_LSB+:BSW_VPN_W];
-    p0_key  = make_key(miss_msg, fq_fill, 1'b0);
-    p0_miss = miss_msg;
+    p0_vpn  = intake_msg[BSW_MISS_VPN_LSB+:BSW_VPN_W];
+    p0_key  = make_key(intake_msg, fq_fill, 1'b0);
+    p0_miss = intake_msg;
     p0_seq  = fq_fill[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
     if (issue_probe) begin
       p0_op  = BSW_L2_OP_PROBE;
@@ -405,13 +421,11 @@ module bsw_l2 #(
   // P0 to P1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l2_live  <= 1'b0;
       p1_valid <= 1'b0;
       p1_op    <= BSW_L2_OP_LOOK;
       p1_counted <= 1'b0;
       p1_parked <= 1'b0;
     end else begin
-      l2_live  <= 1'b1;
       p1_valid <= issue_any;
       p1_op    <= p0_op;
       p1_counted <= issue_park && park_head_counted;
@@ -692,7 +706,7 @@ module bsw_l2 #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) l2_aged_q <= 1'b0;
-    else l2_aged_q <= park_aged || rsp_aged;
+    else l2_aged_q <= intake_aged || park_aged || rsp_aged;
   end
 
   assign l2_aged = l2_aged_q;

@@ -177,6 +177,23 @@ bind bsw_l2_park bsw_age_ring_sva #(
     .ring_msg (park_msg)
 );
 
+// Every miss in the L2 intake buffer
+bind bsw_l2_intake bsw_age_ring_sva #(
+    .NUM    (BSW_L2_INTAKE_DEPTH),
+    .PLACE  ("L2 intake buffer entry"),
+    .MSG_W  (BSW_MISS_W),
+    .SEQ_LSB(BSW_MISS_SEQ_LSB),
+    .PTR_W  (INTAKE_IDX_W),
+    .FILL_W (INTAKE_IDX_W + 1)
+) u_age_intake_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .age_count(intake_finished_seq),
+    .ring_head(intake_head),
+    .ring_fill(intake_fill),
+    .ring_msg (intake_buf)
+);
+
 // Every answer in the L2 response queue
 // Only the head reports an aged stamp, and no tighter figure bounds the answers behind it, so they
 // are held to the same window as the head.

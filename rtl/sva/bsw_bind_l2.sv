@@ -50,7 +50,13 @@ bind bsw_l2 bsw_l2_sva #(
     .sa_flash        (fence_flash),
     .fill_p1         (p1_valid && p1_fill_op),
     .fill_seq_p1     (p1_seq),
-    .started_seq     (fence_started_seq)
+    .started_seq     (fence_started_seq),
+    .intake_valid    (intake_valid),
+    .intake_push     (u_intake.intake_push),
+    .intake_pop      (u_intake.intake_pop),
+    .intake_fill     (u_intake.intake_fill),
+    .issue_new       (issue_new),
+    .issue_new_msg   (p0_miss)
 );
 
 bind bsw_mshr bsw_mshr_sva #(

@@ -26,7 +26,10 @@ module bsw_formal_twin_slice_l2 (
     input logic [4*BSW_MISS_ID_W-1:0] park_ids,
     input logic [                2:0] queue_rd,
     input logic [                2:0] queue_count,
-    input logic [6*BSW_MISS_ID_W-1:0] queue_ids
+    input logic [6*BSW_MISS_ID_W-1:0] queue_ids,
+    input logic                       intake_head,
+    input logic [                1:0] intake_fill,
+    input logic [2*BSW_MISS_ID_W-1:0] intake_ids
 );
 
   `include "bsw_defs.vh"
@@ -49,11 +52,17 @@ module bsw_formal_twin_slice_l2 (
     end
   end
 
-  // Mark the park and queue entries in use
+  // Mark the intake, park and queue entries in use
+  logic [1:0] intake_used;
   logic [3:0] park_used;
   logic [5:0] queue_used;
 
   always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      logic age;
+      age = 1'(slot) - intake_head;
+      intake_used[slot] = ({1'b0, age} < intake_fill);
+    end
     for (int slot = 0; slot < 4; slot++) begin
       logic [1:0] age;
       age = 2'(slot) - park_head;
@@ -80,6 +89,9 @@ module bsw_formal_twin_slice_l2 (
       copies[id] += 4'(p2_look && (p2_id == BSW_MISS_ID_W'(id)));
       copies[id] += 4'(p3_look && (p3_id == BSW_MISS_ID_W'(id)));
       copies[id] += 4'(fill_valid && (fill_id == BSW_MISS_ID_W'(id)));
+      for (int slot = 0; slot < 2; slot++) begin
+        copies[id] += 4'(intake_used[slot] && (intake_ids[slot*BSW_MISS_ID_W+:BSW_MISS_ID_W] == BSW_MISS_ID_W'(id)));
+      end
       for (int slot = 0; slot < 4; slot++) begin
         copies[id] += 4'(park_used[slot] && (park_ids[slot*BSW_MISS_ID_W+:BSW_MISS_ID_W] == BSW_MISS_ID_W'(id)));
       end

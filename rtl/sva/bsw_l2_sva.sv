@@ -58,7 +58,13 @@ module bsw_l2_sva #(
     input logic                                                       sa_flash,
     input logic                                                       fill_p1,
     input logic [                                      BSW_SEQ_W-1:0] fill_seq_p1,
-    input logic [                                      BSW_SEQ_W-1:0] started_seq
+    input logic [                                      BSW_SEQ_W-1:0] started_seq,
+    input logic                                                       intake_valid,
+    input logic                                                       intake_push,
+    input logic                                                       intake_pop,
+    input logic [                                                1:0] intake_fill,
+    input logic                                                       issue_new,
+    input logic [                                     BSW_MISS_W-1:0] issue_new_msg
 );
 
   `include "bsw_defs.vh"
@@ -168,6 +174,26 @@ module bsw_l2_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(park_pop && park_count == 0))
   else $error("bsw_l2: park buffer underflow");
 
+  // Intake buffer never overflows or underflows
+  a_intake_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(intake_push && !intake_pop && intake_fill == BSW_L2_INTAKE_DEPTH))
+  else $error("bsw_l2: intake buffer overflow");
+  a_intake_under :
+  assert property (@(posedge clk) disable iff (!rst_n) !(intake_pop && intake_fill == 0))
+  else $error("bsw_l2: intake buffer underflow");
+
+  // Ready is the registered room of the intake buffer, low in the first cycle after reset
+  logic ready_live;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_live <= 1'b0;
+    else ready_live <= 1'b1;
+  end
+  a_intake_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_ready == (ready_live && intake_fill != BSW_L2_INTAKE_DEPTH))
+  else $error("bsw_l2: miss_ready %0d with %0d misses in the intake", miss_ready, intake_fill);
+
   // Fence events
   a_start_finish :
   assert property (@(posedge clk) disable iff (!rst_n) !(sf_start_valid && sf_finish_valid))
@@ -213,6 +239,51 @@ module bsw_l2_sva #(
       end
     end
   end
+
+  // Keep the accepted misses that have not entered P0, in arrival order
+  localparam MODEL_DEPTH = BSW_L2_INTAKE_DEPTH + 1;
+  logic [BSW_MISS_W-1:0] intake_model[MODEL_DEPTH];
+  int intake_model_count;
+  wire [BSW_MISS_W-1:0] intake_oldest = (intake_model_count == 0) ? miss_msg : intake_model[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_model_count <= 0;
+    end else begin
+      logic [BSW_MISS_W-1:0] next_model[MODEL_DEPTH];
+      int next_count;
+      next_model = intake_model;
+      next_count = intake_model_count;
+      if (miss_fire && next_count < MODEL_DEPTH) begin
+        next_model[next_count] = miss_msg;
+        next_count++;
+      end
+      if (issue_new && next_count > 0) begin
+        for (int i = 0; i < MODEL_DEPTH - 1; i++) next_model[i] = next_model[i+1];
+        next_count--;
+      end
+      intake_model <= next_model;
+      intake_model_count <= next_count;
+    end
+  end
+
+  // Misses enter P0 in arrival order, and at most two wait
+  a_intake_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_new |-> (intake_model_count != 0 || miss_fire) && issue_new_msg == intake_oldest)
+  else
+    $error(
+        "bsw_l2: miss ID %0d entered P0 ahead of an older miss",
+        issue_new_msg[BSW_MISS_ID_LSB+:BSW_MISS_ID_W]
+    );
+  a_intake_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_model_count <= BSW_L2_INTAKE_DEPTH)
+  else $error("bsw_l2: %0d accepted misses wait for P0", intake_model_count);
+
+  c_intake_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) miss_fire && issue_new && intake_model_count == 0);
+  c_intake_full :
+  cover property (@(posedge clk) disable iff (!rst_n) intake_fill == BSW_L2_INTAKE_DEPTH);
 
   // Each open miss is answered within the bound
   logic [31:0] open_age[1<<BSW_MISS_ID_W];
@@ -325,7 +396,7 @@ module bsw_l2_sva #(
 
   // NAPOT installs and lookups sharing the P0 slot
   c_napot_over_lookup :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_issue && fill_napot && miss_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) fill_issue && fill_napot && intake_valid);
   c_look_due :
   cover property (@(posedge clk) disable iff (!rst_n) look_due && !fill_queue_empty);
 

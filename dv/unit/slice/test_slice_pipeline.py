@@ -149,7 +149,7 @@ async def test_lookup_bubble_after_fill(dut):
             bench.send_miss(CTX_A, pages[state["turn"] % 2].vpn)
             state["turn"] += 1
         held = stage(bench, 2)
-        if held is not None and held[0] == OPS["FILL"] and bench.misses and value(l2.l2_live) and \
+        if held is not None and held[0] == OPS["FILL"] and value(l2.intake_valid) and \
                 not value(l2.slot_taken) and not value(l2.issue_park) and value(l2.rsp_room) and \
                 value(l2.park_room):
             state["meetings"].append(now)
