@@ -480,7 +480,7 @@ broadcasts nor accepts fences.
    * - Network fill buffers
      - The fill's number
      - The last number broadcast
-   * - Slice park buffer
+   * - Slice intake buffer and park buffer
      - The miss's number
      - The slice's finished count
    * - Head of the L2 response queue, and its output register
@@ -538,7 +538,8 @@ first.
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
 No aged entry needs a new fence to leave its place: a miss waits only for a
-slot, an MSHR entry, a park slot, a walk, its answer or the network, a fill
+slot, a lookup slot of its slice, an MSHR entry, a park slot, a walk, its
+answer or the network, a fill
 in the network waits only for other fills, a RETRY
 and a miss ahead of its slice wait only for fences already broadcast, an L1 fill buffer
 waits only for the L1's fence queue to empty and the core to take a
@@ -1377,7 +1378,9 @@ including ``treq_ready``, ``trsp_valid``, ``ctx_ready``, ``fence_ready``,
 ``s_apb_pready``. No port accepts a transfer during reset. The outputs go low
 when ``rst_n`` falls, without waiting for a clock edge.
 
-Reset clears every TLB entry, walk-cache entry, miss and walk, every fence
+Reset clears every TLB entry, walk-cache entry, miss and walk (including the
+misses that wait in the network and in a slice's intake and park buffers),
+every fence
 queue and count, every AXI and PMA/PMP transaction in flight, the context
 shadows (every mode Bare, ASID, VMID and PPN zero, ADUE and PBMTE clear), the
 registers to the values in the map, and every counter. RAM contents are not

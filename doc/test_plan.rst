@@ -294,6 +294,9 @@ have not been swept over other stimulus seeds.
      - 5
      - None
 
+``dv/unit/slice/test_slice_intake.py`` was added after the sweep and has not
+been swept.
+
 Test files
 ----------
 
@@ -381,6 +384,9 @@ Test files
        fence's probe one cycle behind, and the one in P2 in the probe's
        finish cycle must answer the old translation with the count before
        the fence.
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - Misses that wait in the L2's intake buffer, in the slice pipeline
+       testbench. See `L2 intake buffer`_.
    * - ``dv/unit/slice/test_slice_pwc.py``
      - The whole ``bsw_slice`` in the slice walk testbench, with models of
        the memory, the PMA/PMP checker, the L1s and the fence broadcast. A
@@ -764,7 +770,7 @@ each case, except that ``test_top_ad`` runs every case of its file but
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 222 pytest items.
+parametrized. ``make test`` collects 223 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -805,6 +811,9 @@ parametrized. ``make test`` collects 222 pytest items.
      - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
        ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``,
        ``test_fence_start_around_fill_p2``
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - ``test_intake_behind_fills_and_probes``,
+       ``test_intake_fence_while_waiting``, ``test_intake_reset_holding_miss``
    * - ``dv/unit/slice/test_slice_pwc.py``
      - ``test_vs_lookup_meets_fence_start``,
        ``test_gnode_lookup_meets_fence_start``
@@ -1962,6 +1971,53 @@ use the bound of the full configuration. Their arrays are smaller (8 and 48
 L1 entries, and an L2 of 16 rows of 4 ways with 8 CAM entries and a 4-entry
 MSHR in the slice testbench).
 
+L2 intake buffer
+----------------
+
+``miss_ready`` of the L2, and so of the slice, is a flop in front of a
+two-entry intake buffer. A miss that waits there has been accepted by the
+slice but not yet looked up. The cases of ``test_slice_intake.py`` hold
+misses in the buffer and check the result against the slice model. Which
+miss waits in the buffer is established from the testbench's own acceptance
+record and the P1 register of ``bsw_l2``: a miss waits while it has been
+accepted and has not entered P1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Stimulus and expected result
+   * - ``test_intake_behind_fills_and_probes``
+     - Eight rounds of four walks (three 4 KiB pages and one 2 MiB page)
+       that end together, with three hits queued at the port in every cycle
+       and three by-address fences of another ASID whose probes take P0
+       among the fills. The case fails unless P0 goes to a fill and to a
+       probe in cycles in which the intake holds two misses (21 and 5 times
+       at seed 81). Every miss must enter P1 in the order in which the
+       testbench saw it accepted, and every answer must match the model.
+   * - ``test_intake_fence_while_waiting``
+     - Answers are held until a hit stays in the intake, then a miss to a
+       page in the L2 is queued behind it, the page is remapped and a
+       covering fence is sent. The answers are released in the cycle in
+       which the fence starts at the slice, or only after it is
+       acknowledged, for SFENCE.VMA by ASID, by address, by address and
+       ASID, and of everything. The miss must be retried when the model's
+       rule 3 retries it, and otherwise answered with the new translation,
+       or with the old one only if it is stamped before the fence. After
+       the acknowledgment only the new translation is correct.
+   * - ``test_intake_reset_holding_miss``
+     - Reset is asserted for three cycles with two misses in the intake, and
+       a miss is presented in the first cycle after reset. ``miss_ready``
+       must be low in reset and in that cycle, the miss must be taken in the
+       second cycle and answered from a walk, and no miss accepted before
+       reset may be answered after it (the new testbench leaves their IDs
+       unused, so such an answer has no open miss).
+
+The L2 checker adds the intake properties listed under Checkers in the L2
+design document. Both cover points (``c_intake_bypass``, ``c_intake_full``)
+are reached by ``test_slice.py`` as well.
+
 Stamp age checks
 ----------------
 
@@ -1972,8 +2028,8 @@ L1. In every cycle it checks each valid entry's stamp against the count that
 the place compares it with, and fails when the stamp is 96 or more fences
 behind that count or more than eight ahead of it. Because a count moves by
 one fence at a time, a stamp cannot wrap without first failing the check.
-``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
-response queue from their head pointer and fill count, and
+``bsw_age_ring_sva`` marks the valid entries of the L2 intake buffer, the
+park buffer and the response queue from their head pointer and fill count, and
 ``bsw_age_net_sva`` reaches the tail entry of each network slice buffer,
 which the slice port does not show, and both entries of each network fill
 buffer. The instances are listed below.
@@ -1997,8 +2053,8 @@ buffer. The instances are listed below.
      - Network: presented misses, skid registers, both entries of each
        slice buffer and of each fill buffer
      - The last number broadcast
-   * - ``u_age_park_sva``
-     - Every parked miss
+   * - ``u_age_intake_sva``, ``u_age_park_sva``
+     - Every miss in the L2 intake buffer, every parked miss
      - The slice's finished count
    * - ``u_age_queue_sva``, ``u_age_out_sva``
      - Every answer in the L2 response queue, its output register
@@ -3705,7 +3761,8 @@ twice or without a request.
    * - Unit
      - Places
    * - ``bsw_l2``
-     - P1, P2 and P3 lookups, the four park entries between head and tail,
+     - The two intake entries between head and tail, P1, P2 and P3
+       lookups, the four park entries between head and tail,
        the six response queue entries, the fill output register, and a flag
        for a miss handed to the MSHR
    * - ``bsw_mshr``
@@ -3751,8 +3808,9 @@ MSHR holds as walking.
 
 The L2 checker also asserts that a P3 lookup leaves by at most one way
 (answer, park buffer or MSHR). The lemmas that make the proofs inductive state where the
-state of a unit stands. In the L2, the park pointers and count agree, the response queue
-pointers and count agree, and the park and response room that P0 checks
+state of a unit stands. In the L2, the intake pointers and count agree, the
+intake is not full while ``miss_ready`` is high, the park pointers and count
+agree, the response queue pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
 second cycle after reset, the one-hot grant of a presented walk request
@@ -3864,7 +3922,7 @@ answer bound is checked in simulation by ``a_answer_bound``.
 Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
 (NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
 the fill of every ID, the slice checker adds lemmas over every ID at this
-task: an ID is open exactly when one of the 17 places of the table above
+task: an ID is open exactly when one of the 19 places of the table above
 holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
 entries and its output register), and no two places hold one ID. The base
 case passes at depth 3, but the induction step fails at ``p_fill_count``, so

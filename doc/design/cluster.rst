@@ -196,7 +196,7 @@ document allows a place that does not report (Sequence-number limit).
        ``bsw_shoot``, and both entries of every fill buffer against the last
        number broadcast
    * - ``aged`` of each ``bsw_slice``
-     - The OR of ``l2_aged`` (park buffer and response queue),
+     - The OR of ``l2_aged`` (intake buffer, park buffer and response queue),
        ``mshr_aged`` (the result being answered and the answer register) and
        ``walk_aged`` (the result in the walk unit's output register), each a
        flop in its unit. The walk unit also checks its busy engines, but an

@@ -22,6 +22,9 @@ Modules
    * - ``bsw_l2``
      - P0 arbitration, stage registers, P3 outcome with ``bsw_chk``, fill
        queue
+   * - ``bsw_l2_intake``
+     - Intake buffer of two misses behind the registered ``miss_ready``, and
+       the age check of both entries
    * - ``bsw_l2_park``
      - Park buffer of misses that wait for an MSHR entry or for a fence, and
        the age check of every parked miss
@@ -186,8 +189,35 @@ Pipeline
 
 P0 takes, in this order: the probe of a by-address fence, the fill at the
 head of the fill queue (4 KiB, NAPOT or CAM), the parked miss at the head of
-the park buffer, and a new miss. When no fill or probe takes the slot, the L2
-starts one lookup per cycle.
+the park buffer, and a new miss from the intake. When no fill or probe takes
+the slot, the L2 starts one lookup per cycle.
+
+Intake
+~~~~~~
+
+Every miss enters the L2 through a two-entry intake buffer
+(``bsw_l2_intake``, ``BSW_L2_INTAKE_DEPTH``). ``miss_ready`` is the flop
+``intake_ready_q``, so no path runs from an input of ``bsw_l2`` to
+``miss_ready``. The flop is loaded at every edge with whether the buffer
+holds fewer than two misses after that cycle. ``miss_ready`` is therefore
+high exactly while the buffer has room, and low in reset and in the first
+cycle after it.
+
+The new miss offered to P0 is the oldest miss in the buffer or, when the
+buffer is empty, the miss at the port. A miss that arrives at an empty buffer
+in a cycle in which P0 takes a new miss goes straight to P1, so an idle slice
+takes a miss in the same cycle as a slice without the buffer, and the L2 hit
+latency is unchanged. Otherwise the miss is written into the buffer and waits
+behind the misses already there. Misses leave the buffer in the order in
+which the slice accepted them.
+
+A miss in the buffer has not been looked up yet. It is stamped, judged by the
+fence rules and counted only when it reaches P1 to P3, as a miss that
+arrives later would be. The buffer only delays misses, so no miss reaches P1
+earlier than it could without it, and every rule stated below for a new miss
+holds for it. Each entry is checked for age against ``sf_seq`` like a parked
+miss (see ``l2_aged`` below). Reset empties the buffer, and the misses it
+held get no answer.
 
 Fills and lookups share the slots as follows. A counter (``fill_run``) counts
 the fills that issue in a row while a lookup could issue, that is, while the
@@ -203,8 +233,7 @@ bank, leaves none. Under a steady stream of bank fills to different rows and
 lookups, and no probes, the slots run fill, fill, bubble, bubble, lookup, so
 neither side can starve the other. A fill held by the row interlock takes no
 slot.
-``look_due`` and the other slot conditions depend only on flops, which keeps
-``miss_ready`` a function of flops.
+``look_due`` and the other slot conditions depend only on flops.
 
 Two rules keep the read-modify-write of a row correct. P0 issues no fill or
 probe that reads a row which a fill in P1, P2 or P3 will write. P0
@@ -220,7 +249,8 @@ room for every lookup in P1 to P3 and for itself. The parked head needs the
 same room in the response queue but none in the park buffer, because it
 frees its own slot when it issues. The park buffer's occupancy plus the
 lookups in P1 to P3 is therefore never more than 4, and the pipeline never
-stalls. ``miss_ready`` is low in reset and in the first cycle after it.
+stalls. While a new miss cannot issue, misses collect in the intake buffer,
+and ``miss_ready`` falls in the cycle after the second one is written.
 
 An L2 hit on an idle slice is answered four cycles after its miss is accepted:
 P3 loads the answer straight into the ``fill_*`` output register when the
@@ -277,7 +307,8 @@ an entry and none is free, it parks again at the tail. Such a miss takes its
 place in arrival order when it is looked up again, not when it first
 arrived. While it waits for its fence it holds back every miss behind it.
 Misses that go to the MSHR park behind it even while entries are free, and
-once the park buffer is full ``miss_ready`` stays low, so L2 hits wait too.
+once the park buffer is full the intake fills and ``miss_ready`` stays low, so
+L2 hits wait too.
 This lasts until the slice finishes the fences already broadcast, at most
 four.
 
@@ -286,9 +317,9 @@ miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
 decided. A miss parked only because it was ahead of the slice is counted when
 it is looked up again.
 
-``l2_aged`` is a flop that is set in the cycle after a parked miss, the head
-of the response queue or the answer in the output register carries a
-sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
+``l2_aged`` is a flop that is set in the cycle after a miss in the intake
+buffer, a parked miss, the head of the response queue or the answer in the
+output register carries a sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
 number ahead of ``sf_seq``, such as the started count of a retry, is never
 aged. The fill queue is not checked, because a walk result leaves it within
 17 cycles (see `Fills <l2-fills_>`_).
@@ -622,8 +653,15 @@ Checkers
      - ``miss``, ``fill``, MSHR answers, walk requests and walk results
        hold until accepted (walk requests except after a finish)
    * - Queues
-     - No overflow of the fence, response and park queues, no underflow of
-       the park buffer
+     - No overflow of the fence, response and park queues and of the intake
+       buffer, no underflow of the park and intake buffers
+   * - Intake
+     - ``miss_ready`` is high exactly while the intake buffer holds fewer
+       than two misses, and never in the first cycle after reset
+       (``a_intake_ready``). Misses enter P0 in acceptance order, checked
+       against the checker's own queue of accepted misses
+       (``a_intake_order``), and at most two accepted misses wait for P0
+       (``a_intake_depth``)
    * - Single match
      - The set-associative hit vector and the CAM hit vector of every
        lookup have at most one bit set
@@ -661,8 +699,10 @@ Checkers
        (``a_held_fenced_mark``), and no miss stamped with that fence or a
        later one joins it (``a_held_fenced_join``)
 
-The L2 checker also covers a NAPOT install that takes the P0 slot while a new
-miss waits (``c_napot_over_lookup``), a fill held back for a lookup by
+The L2 checker also covers a miss that goes straight to P1 from an empty
+intake (``c_intake_bypass``), a full intake (``c_intake_full``), a NAPOT
+install that takes the P0 slot while a new miss waits
+(``c_napot_over_lookup``), a fill held back for a lookup by
 ``look_due`` (``c_look_due``) and a fill that reaches P1 more than 8 fences
 behind the started count (``c_fill_past_history``).
 

@@ -149,7 +149,7 @@ keep stamps fresh by design. A walk engine is restamped at every fence
 finish that does not abandon it, and an MSHR RETRY takes the finished count
 when it is sent. Every other holder that can wait on traffic (L1 slots until
 the answer, replay entries, miss register and fill buffers, the network, the
-park buffer, the L2 response queue, the MSHR's result and answer register,
+L2 intake and park buffers, the L2 response queue, the MSHR's result and answer register,
 and a walk result shown to the MSHR) marks an entry aged at 64 fences behind
 its unit's count, and ``bsw_shoot`` broadcasts and accepts no fence while any
 entry is aged. The limits, the worst case and the hold are specified in the
