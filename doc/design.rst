@@ -87,9 +87,18 @@ timed on commits 1325934 and e80d315 with the boundary registers of the MSHR
 lookup, of the MSHR fill to the L2 and of the slice fence events (``make
 synth SYN_TOP=bsw_mshr``, ``make synth SYN_TOP=bsw_walk SYN_PARAMS="NUM_WALK
 4"`` and ``make sta`` of each).
-The walk unit has not changed since commit e80d315. The L2 changed after
-commit 85bb98c only in presenting its lookup to the MSHR from P1, a flop,
-and was not timed again.
+The walk unit has not changed since commit e80d315.
+
+On commit 85bb98c the L2 also had a path from ``mshr_free_count`` to
+``miss_ready`` (+268.8 ps, 9 levels). Since commit ff6569b ``miss_ready`` is
+a flop in front of the intake buffer, and that path ends at the flop. The
+whole ``bsw_l2`` at ``L2_WAYS 2 L2_CAM 4`` was timed again on that RTL
+(``make synth SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2 L2_CAM 4"``, then ``make
+sta``). Its only paths from an input to an output are ``fill_ready`` to
+``mshr_rsp_ready`` (+391.3 ps, 6 levels), ``mshr_rsp_valid`` to
+``mshr_rsp_ready`` (+426.8 ps, 5 levels) and ``mshr_alloc_ready`` to
+``mshr_alloc_valid`` (+552.5 ps, 3 levels). The full-size rows of the L2
+below are from commit 85bb98c.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
@@ -101,12 +110,6 @@ and was not timed again.
      - Levels
      - Slack (ps)
      - RTL
-   * - ``bsw_l2``
-     - ``mshr_free_count``
-     - ``miss_ready``
-     - 9
-     - +268.8
-     - 85bb98c
    * - ``bsw_mem``
      - ``mem_req_valid``
      - ``mem_req_ready``
@@ -152,9 +155,8 @@ and was not timed again.
 
 ``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net``, ``bsw_walk`` and
 ``bsw_l1`` at both sizes have no path from an input to an output. The paths
-that remain are ready and valid handshakes between the slice's own units, the
-L2's check of the free MSHR count before it takes a miss, and the memory
-port's counter pulses on the AR and AW handshakes. No path misses setup or
+that remain are ready and valid handshakes between the slice's own units and
+the memory port's counter pulses on the AR and AW handshakes. No path misses setup or
 comes within 50 ps of it. Note that on the RTL of commit 85bb98c, before the
 walk result was registered, ``bsw_walk`` (28,910 cells) had +8.5 ps in 12
 levels from ``sf_msg`` through an engine's cover compare to ``walk_rsp_msg``

@@ -784,9 +784,31 @@ setup there by 58.1 ps at the slow corner, on the path from the input
 ``miss_ready``, and missed by 101.0 ps after clock tree synthesis on the path
 from the fill queue's read pointer to ``miss_ready``. The clock tree of this
 unit reaches its flops about 470 ps after the clock edge, which the 30%
-output budget does not allow for. ``miss_ready`` must come from a flop, or
-``mshr_free_count`` must be registered where it enters the L2, before the
-next run of this unit.
+output budget does not allow for. Both paths now end at the intake's ready
+flop (see `Intake`_), and the unit has not been laid out again since.
+
+.. list-table:: Whole ``bsw_l2`` after synthesis, ``L2_WAYS 2 L2_CAM 4``, commit ff6569b
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells (``make sta``)
+     - 69,922
+   * - Worst setup slack, slow corner
+     - +391.3 ps, 6 levels, ``fill_ready`` to ``mshr_rsp_ready``
+   * - Worst register-to-register setup slack
+     - +721.1 ps, 15 levels, ``mshr_look_msg`` register to ``p2_covered``
+   * - Paths from an input to an output
+     - ``fill_ready`` to ``mshr_rsp_ready`` (+391.3 ps), ``mshr_rsp_valid``
+       to ``mshr_rsp_ready`` (+426.8 ps), ``mshr_alloc_ready`` to
+       ``mshr_alloc_valid`` (+552.5 ps)
+   * - Paths to ``miss_ready``
+     - None from an input, and none from ``mshr_free_count`` to any output
+
+These are post-synthesis figures with an ideal clock, from ``make synth
+SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2 L2_CAM 4"`` and ``make sta`` with the
+same parameters.
 
 The MSHR was first laid out alone on the RTL before the held-result mark.
 Every net was routed without a DRC violation, and setup

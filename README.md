@@ -491,9 +491,9 @@ worst path after global route (-58.1 ps) runs from the input
 path from input to output through logic. After clock tree synthesis the
 worst was -101.0 ps from the fill queue's read pointer to `miss_ready`,
 whose flop sees about 470 ps of clock insertion delay in this unit of four
-macros and 66,618 cells. The fix is a register at the L2's boundary for
-`miss_ready` or for `mshr_free_count`, and it has not been made (see known
-issues).
+macros and 66,618 cells. `miss_ready` now comes from a flop in front of a
+two-entry intake buffer, so both paths end at that flop. The unit has not been
+laid out again (see known issues).
 
 The `bsw_regs`, `bsw_mem` and `bsw_shoot` figures were printed by `make
 pnr-report`. The RTL of `bsw_shoot` has not changed since commit f4de4eb, and
@@ -508,12 +508,13 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` misses setup after global route on a path from input to output that needs a register at its boundary, and `bsw_net` with its fill buffer misses by 11.4 ps after global route on its miss path. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` missed setup after global route on a path from input to output, which now ends at the flop of `miss_ready`, and has not been laid out again, and `bsw_net` with its fill buffer misses by 11.4 ps after global route on its miss path. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 to 41,000 cells holds about 12 to 13 GB and takes one and a half to two hours, so only one can run at a time on a 23 GB machine, and the whole `bsw_l2` (up to 18 GB) must run alone. `bsw_l1` (`ENTRIES 16`) and `bsw_pwc` (`PWC_ENTRIES 16`) reached +1.4 ps after global route in the fourth run, on their current RTL, and were not routed in detail. |
-| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` (`NUM_L1 8`) missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. With the fill buffer it misses by 11.4 ps after global route on the miss path, from `l1_miss_msg` through the home fold of VA bits 49 to 21 and the slice round robin into a slice buffer register. The fix planned is to send the home slice with each miss from the L1's miss register, which keeps the L1-to-slice latency; it has not been made, and the unit was not routed in detail. |
+| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. That layout predates the L2's intake buffer, which makes `miss_ready` a flop, so both paths now end at that flop. After synthesis at the same size the unit has +391.3 ps, and no path from an input reaches `miss_ready` (`make synth SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2 L2_CAM 4"`, `make sta`). It has not been laid out again. `bsw_net` (`NUM_L1 8`) missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. With the fill buffer it misses by 11.4 ps after global route on the miss path, from `l1_miss_msg` through the home fold of VA bits 49 to 21 and the slice round robin into a slice buffer register. The fix planned is to send the home slice with each miss from the L1's miss register, which keeps the L1-to-slice latency; it has not been made, and the unit was not routed in detail. |
 | The joined full-size netlist predates the last L2, walk, MSHR and network changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register, the MSHR's held-result mark and the network's fill buffer came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were last synthesized and timed on the RTL of commit cc29fc4, before the walk unit's output register, and met setup. Neither they nor the joined top and its table of boundary paths were built again on the current RTL. |
 | Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. `bsw_walk` met with +14.9 ps after detailed route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone after synthesis, and misses in the whole `bsw_l2` after global route (see failing paths). |
+| The answer bound does not count the L2 intake buffer yet | Two misses in a slice's intake buffer can be ahead of a miss that the network holds. The interface specification (Answer bound) and `bsw_answer_bound` in `rtl/include/bsw_bound.vh` still count `L + 6` freed MSHR entries and `L + 1 + 2 * E + 4` cycles of slice intake, where `L + 8` and `L + 3 + 2 * E + 4` hold, so the attempt constant is 138 rather than 136. At full size the walk-time factor stays 16 and the bound grows by 2 cycles per attempt, and on the reduced build it grows from 15 to 16 walk times. The path without waiting is unchanged. The slowest answer listed below (4,245 cycles) is far inside either figure. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks the entry of a result waiting in the walk unit's output register one cycle after any fence of its V, VMID and ASID finishes, whatever the fence's address, so a later miss to that page walks again even when the fence named another page. A walk still running in an engine when a covering by-address fence finishes is abandoned but not marked, so a miss stamped with that fence can join it and be retried, which the interface allows. Each costs only a walk or a retry. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
