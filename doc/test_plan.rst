@@ -37,6 +37,9 @@ while the hart held it, so it is ruled out by the done of a fence without an
 address that covers that stage and was accepted after the hart left the root.
 Each G-stage translation of a walk can take its own root, as an entry of the
 G-stage walk caches can serve one table access and a new walk the next.
+The scoreboard accepts an older root if the hart held it at some cycle after
+the last covering fence, without tying that cycle to the PTE versions that
+the walk read.
 
 Running the tests
 -----------------
@@ -70,8 +73,8 @@ To run one case, or a comma-separated list of cases, name it in
 The top-level tests run on the reduced build (2 harts, 2 slices, 2 walk
 engines, 8-entry L1s) from a random initial state, with assertions on and a
 fixed seed. Only the target tests (``dv/top/test_top_targets.py`` and
-``dv/top/test_top_perf.py``) use the full size (8 harts, 4 slices, 4 walk
-engines). Every test logs its progress, and the scoreboard logs how many
+``dv/top/test_top_perf.py``) and ``dv/top/test_top_answer.py`` use the full
+size (8 harts, 4 slices, 4 walk engines). Every test logs its progress, and the scoreboard logs how many
 responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
 holds the cocotb results and the cover points of each case.
@@ -212,6 +215,13 @@ Each case of ``dv/top/test_top_gvma.py`` has run at seeds 1, 2 and 3 from
 the initial state of its seed, one case at a time with pytest, and every run
 passed. At seed 2 (memory latency of 60 to 120 cycles) a case took 160 to
 175 s of simulation, at seed 1 75 to 105 s and at seed 3 47 to 65 s.
+The Sv48 cases with global pages have run at seed 1 only, each alone with
+``BSW_JOBS=2``, and passed in 45 s (``GvmaWholeFormsSv48``), 70 s
+(``GvmaAddressFormsSv48``), 61 s (``FaultsNeverCachedSv48``) and 43 s
+(``MixedGuestFencesSv48``) of wall time with the model already built.
+Sv39 with global pages and Sv48 without them are not run. No run has shown
+a global entry made under one ASID serving the other, although the harts
+switch ASIDs with such entries cached.
 
 At seed 6, ``RandomAdue`` in ``dv/top/test_top_ad.py`` failed from both
 initial states at the same edge, because the check of landed AtomicCompares
@@ -325,7 +335,10 @@ Test files
        Random traffic over every page size, first-cycle miss, L2 hit latency,
        a miss stamped with an unfinished fence, coalescing, a miss that joins
        a walk whose result waits to be taken and gets the result's older
-       stamp, which the L1 model uses or drops by rule 1, a miss stamped with
+       stamp, which the L1 model uses or drops by rule 1 (in the nine-fence
+       round the resent miss can reach P1 one cycle before the install and
+       walk again, which the interface allows, so that round accepts one or
+       two walks and then requires every mapped page to hit), a miss stamped with
        a fence of its context that finished while the walk result waited,
        which must lead its own walk, fill races on one
        row, global overlap, the fill and fence race, a covering fence that
@@ -400,7 +413,9 @@ Test files
        only. Nothing is accepted or driven during reset, and the ID and CONFIG
        registers read back. A request presented in the first cycle after
        reset must find every ready low, be taken in the second cycle and get
-       its Bare translation two cycles later.
+       its Bare translation two cycles later. It runs on the reduced build
+       unless ``BSW_SMOKE_SIZE=full`` is set, because the full-size model
+       with every signal public takes over 30 minutes to compile.
    * - ``dv/top/test_top_basic.py``
      - Register map, Bare and M-mode translation with every access type, and
        reset under traffic with a request and a fence across the release.
@@ -587,8 +602,9 @@ Test files
        old VS-stage leaves after done, and the case also compares with the
        model on memory as it is now.
    * - ``dv/top/test_top_gvma.py``
-     - The broad guest fences and faults under random nested traffic (Sv39
-       over Sv39x4), one pytest function per case. In
+     - The broad guest fences and faults under random nested traffic, one
+       pytest function per case, each run on Sv39 over Sv39x4 and on Sv48
+       over Sv48x4 (the cases ending in ``Sv48``). In
        ``GvmaWholeForms`` and ``GvmaAddressForms`` two guests, VMID 9 and
        VMID 10 with the same ASID and the same guest physical addresses, run
        on their own harts while the hypervisor changes one of them and fences
@@ -636,7 +652,15 @@ Test files
        the other hart presents HFENCE.GVMA, HFENCE.VVMA and SFENCE.VMA forms
        that cover none of the change, and after every done the changed
        addresses are read on their ports and compared with the model on
-       memory as it is now.
+       memory as it is now. The Sv48 cases also make every other 4 KiB
+       VS-stage leaf and the 2 MiB VS-stage page global, and the guest harts
+       switch between guest ASIDs 4 and 6 under one VS-stage root before
+       each round, so global entries made under one ASID can serve the
+       other. Every VS-stage fence of these cases that must cover a change
+       then names no ASID, and a global page keeps its guest page in both
+       VS-stage tables of ``MixedGuestFencesSv48`` and moves in both.
+       ``MixedGuestFencesSv48`` runs ten rounds, so each kind of change comes
+       twice.
    * - ``dv/top/test_top_reuse.py``
      - Address-space reuse and mode changes under traffic, one pytest
        function per case. ``AsidVmidReuseUnderTraffic``: each hart runs host
@@ -694,9 +718,60 @@ Test files
        recovery in the interface document with ``D`` 128, ``Lr`` 120,
        ``Lp`` 6, ``S`` 16 and an Sv39 walk of three reads. The fence
        latencies from acceptance and from presentation to done are printed
-       for fences that saw the hold and for the others.
+       for fences that saw the hold and for the others. At seed 1 the hold
+       was raised for 4,608, 4,303 and 6,976 cycles in the three cases, and
+       the fences that met it reached done up to 2,412, 2,253 and 4,056
+       cycles after acceptance. Without the cycles of the hold every fence
+       was done within 33 cycles of its presentation. The replay limit is
+       23,388 cycles on the reduced build, and the replayed miss was
+       answered 1,565 cycles after the release, so that check is loose.
+   * - ``dv/top/test_top_hashed.py``
+     - Retries for fences of other contexts (interface specification,
+       Answer bound). Hart 1 sends eight misses to slice 1 whose leaf reads
+       are held, so every MSHR entry is taken, and a request of hart 0 parks
+       behind them. ``ParkedMissHashedHistory`` then runs ten fences from
+       hart 0 in each of seven rounds and releases the leaf reads. The
+       request must be sent once more, after a RETRY, when the oldest fence
+       is an rs1 ``x0`` form of its V whose ASID (V=0, SFENCE.VMA) or VMID
+       (V=1, HFENCE.GVMA, G-stage-only request) hash equals its own. It must
+       be sent once only when every fence is of a neutral context, when the
+       colliding fence is one of only eight, when it is a by-address form,
+       and when a V=0 fence names the V=1 request's ASID. The request ASID
+       and VMID are 0x120 and the colliding ones 0x210, which collide under
+       the XOR or the sum of the nibbles, the low nibble and the value modulo
+       15, and the neutral ones are 0x125, which differ under all four.
+       ``HashedRetriesCloseGuard`` parks four requests of hart 0's DTLB
+       and, after each run of ten colliding fences from hart 1, releases one
+       held walk, so the freed entry is taken by one request and every other
+       parked request is retried. After four steps one slot has been
+       retried four times, and ``fence_ready`` must be low on every hart from
+       no later than two cycles after that slot's miss is sent again until
+       its request is answered, must have stayed high on hart 0 before, and
+       a fence presented meanwhile must be accepted only after the answer.
+       Every request of both cases is checked by the scoreboard and within
+       ``(2 + r) * Ttry + 16 * S`` of the release of the leaf reads, with
+       *r* its retries (Fence wait and recovery in the interface document,
+       with the terms of ``test_top_age.py``). ``WaitingResultBehindFences``
+       holds walk B in the walk unit's output register while the MSHR
+       answers walk A, joined by misses of every port, and walk C of the
+       other slice meets A's answers at the L1s, with both harts streaming
+       fences of a neutral ASID. It requires a fill that reaches its L1 more
+       than eight fences after its count to be dropped and sent again, and
+       runs as a strict expected failure, because B's fill trailed at most
+       four fence starts of its slice in eight trials (listed under Known
+       issues). The interface specification names 4-bit hashes without
+       their function, which only the microarchitecture document gives, so
+       the colliding contexts are chosen to collide under every usual fold.
+       It also does not say at which port-visible cycle the retry that
+       closes the guard falls. At seed 1 ``fence_ready`` fell on every hart
+       in the cycle in which the fourth resend left the L1, three cycles
+       after its RETRY reached the L1.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
+   * - ``dv/top/test_top_answer.py``
+     - On the full-size build, the answer of one walk joined by every L1
+       while fills of all slices collide at the same L1s, against the answer
+       row of the attempt bound (see `Answers that collide at the L1s`_).
    * - ``dv/top/test_top_perf.py``
      - On the full-size build, memory reads per miss with warm walk caches
        (Sv48 over Sv48x4, random 4 KiB pages over a 64 MiB guest footprint
@@ -756,7 +831,8 @@ Test files
        images. Spike runs the 16 single-stage images, and QEMU runs the 26
        images with V 1 (G-stage only, nested, HLV and HLVX). A missing tool
        fails ``test_tools_present`` and every image case. The four known QEMU
-       10.0 deviations run as strict expected failures.
+       10.0 deviations run as strict expected failures. QEMU reports only the
+       first 16-bit parcel of a fetch, so a fetch checks PA bits 15:0 only.
 
 Test cases
 ~~~~~~~~~~
@@ -764,13 +840,15 @@ Test cases
 The unit and top-level files hold cocotb cases (pyuvm tests at the top
 level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
-``test_top_reuse.py``, ``test_top_gvma.py`` and ``test_slice_napot.py`` have a pytest item for
-each case, except that ``test_top_ad`` runs every case of its file but
+``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
+pytest item for each case, except that ``test_top_ad`` runs every case of its file but
 ``RandomAdue``, which ``test_top_ad_random`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
-parametrized. ``make test`` collects 223 pytest items.
+parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
+``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
+``make test`` collects 233 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -862,7 +940,12 @@ parametrized. ``make test`` collects 223 pytest items.
        ``GvmaRemovesGuestEntries``
    * - ``dv/top/test_top_gvma.py``
      - ``GvmaWholeForms``, ``GvmaAddressForms``, ``FaultsNeverCachedSv39``,
-       ``MixedGuestFencesSv39``
+       ``MixedGuestFencesSv39``, ``GvmaWholeFormsSv48``,
+       ``GvmaAddressFormsSv48``, ``FaultsNeverCachedSv48``,
+       ``MixedGuestFencesSv48``
+   * - ``dv/top/test_top_hashed.py``
+     - ``ParkedMissHashedHistory``, ``HashedRetriesCloseGuard``,
+       ``WaitingResultBehindFences`` (expected failure)
    * - ``dv/top/test_top_initial.py``
      - ``test_top_initial_state``
    * - ``dv/top/test_top_modes.py``
@@ -892,6 +975,8 @@ parametrized. ``make test`` collects 223 pytest items.
      - ``FenceStartAtPointerCheck``
    * - ``dv/top/test_top_targets.py``
      - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+   * - ``dv/top/test_top_answer.py``
+     - ``CollidingAnswers``
    * - ``dv/top/test_top_traffic.py``
      - ``CoalescedMisses``, ``HitsUnderMisses``, ``RandomTraffic``
    * - ``dv/top/test_top_twin.py``
@@ -1890,6 +1975,11 @@ with every operand form. Its fence cases hit ``c_held_fenced``,
 ``MixedGuestFencesSv39`` also hits ``c_fence_at_walk_fill``,
 ``c_rsp_load_finish`` and ``c_rsp_taken_finish``. ``FaultsNeverCachedSv39``
 hits ``c_implicit_guest_fault``.
+In ``dv/top/test_top_hashed.py``, every case hits ``c_full``, and
+``WaitingResultBehindFences`` also hits ``c_rsp_held_finish``,
+``c_rsp_load_finish``, ``c_rsp_taken_finish``, ``c_fence_at_walk_fill``
+and ``c_waiters_woken``, but not ``c_fill_past_history``, because no walk
+result fell more than eight fences behind its slice.
 
 Answer bound of the checkers
 ----------------------------
@@ -1947,29 +2037,71 @@ request bound is used for it.
      - 8
      - 4
      - 16
-     - 11,598,336
-     - 11,598,336
-     - 11,598,352
+     - 11,619,492
+     - 11,619,492
+     - 11,619,508
    * - Reduced build of the top-level tests
      - 2
      - 2
      - 8
-     - 4,508,928
-     - 6,911,232
-     - 6,911,248
+     - 4,517,700
+     - 6,920,004
+     - 6,920,020
    * - ``bsw_top_formal``
      - 1
      - 1
      - 2
-     - 3,218,432
-     - 9,648,128
-     - 9,648,144
+     - 3,225,140
+     - 9,654,836
+     - 9,654,852
 
 The L1 and slice unit testbenches leave ``NUM_HARTS`` and ``NUM_WALK`` at
 their defaults, which are those of the full configuration, so their checkers
 use the bound of the full configuration. Their arrays are smaller (8 and 48
 L1 entries, and an L2 of 16 rows of 4 ways with 8 CAM entries and a 4-entry
 MSHR in the slice testbench).
+
+Answers that collide at the L1s
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CollidingAnswers`` in ``dv/top/test_top_answer.py`` runs on the full-size
+build and measures the answer row of the interface specification (Answer
+bound) at the ports and the observation wires of ``bsw_tb_top``. It maps 96
+stream pages in 2 MiB regions that cover all four slices, walks each once,
+and then keeps every port issuing reads to random stream pages, so that
+each L1 misses on pages of every slice. In four rounds, one per slice, all
+16 ports then read one fresh page of that slice. The leaf read of its walk
+is held until the miss of every L1 has reached the slice, or for 2,000
+cycles, so that the misses wait for the same walk.
+
+For each round the case takes the walk's end as the first cycle in which the
+result is shown at the walk unit's output (``obs_walk_rsp_valid`` with the
+walk's MSHR entry). It logs how many fills of the page the slice hands over,
+the longest time from a handover to the fill at its L1 against
+``2 * NUM_SLICES`` (8 cycles), the longest gap between two handovers, how
+many fills waited at the head of the fill buffer (more than 2 cycles from
+the handover), and the last response of a waiting request after the walk's
+end. That figure is compared with 307 cycles: 9 for the path after the walk
+(walk end to answer 4, answer to L1 fill 2, fill to ``trsp_valid`` 3), the
+answer row of 292 cycles and 6 for the L1's earlier fills. A figure over
+either bound fails the case, and so does a run in which no fill waited at
+the head. The case writes an ``ANSWER`` line to the measured targets.
+
+The case does not yet do what it is for, and it is an expected failure
+(``xfail``) in pytest. In the last run (seed 1) the stream misses walked
+instead of hitting in the L2: in the first 400 cycles of the stream the four
+slices counted 0, 3, 1 and 0 L2 hits against 15, 21, 24 and 19 misses. The
+cause was not found. The slices were therefore full of stream walks, only
+9 to 13 of the 16 misses of each round reached the slice within the 2,000
+cycles, and a miss that reached the slice could park rather than join the
+walk, because the MSHR was full. No fill of a watched walk waited at the
+head of the fill buffer (0 of 64), and the longest handover was 2 cycles. The
+last response of a request whose miss reached the slice came 606 cycles
+after the walk's end, against 307, but that request did not wait for the
+walk alone, so the figure says nothing about the answer row. The case must
+count as waiters only the misses that the MSHR allocated to the walk
+(``obs_mshr_alloc``), and its stream must hit in the L2, before it measures
+the row.
 
 L2 intake buffer
 ----------------
@@ -2676,12 +2808,14 @@ other than ``ci``. Each is described with its proof below.
    * - A fill that arrives while the fence queue is empty is answered by
        the third cycle after it, plus one cycle for each fill of another
        slot that takes the compare port first, while no fence arrives and
-       the core takes every response. A RETRY, a dropped fill and a fill
-       that needs an A/D update resend the miss instead.
+       the core takes every response. At most two fills of each
+       lower-numbered slot take the port first while no fill comes within
+       6 cycles of its miss. A RETRY, a dropped fill and a fill that needs
+       an A/D update resend the miss instead.
      - ``bsw_l1``, 4 entries
      - ``l1 answer``
      - smtbmc, yices
-     - k-induction, depth 3
+     - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
        until it is taken, carries the L1's index, never names a slot whose
@@ -3138,13 +3272,28 @@ a fill of another slot takes the compare port before it, and must not exceed
 3 before the response is presented or the slot is resent. Its lemmas state
 that the watched fill waits in its buffer with the fence queue empty and room
 in the response buffer until it takes the port, spends one cycle in the
-second stage and is then at the head of the response buffer. The number of
-fills that take the port first is not bounded by this proof. Only fills of
-lower-numbered slots can, and a slot that is resent can take the port again
-after four cycles. A first version of the task with a fixed bound of 10
-cycles from the fill, without the allowance for other fills, was run once
-with smtbmc at depth 12 and once with abc pdr. Neither finished, after about
-five and ten minutes, and that version was not kept.
+second stage and is then at the head of the response buffer. A first version
+of the task with a fixed bound of 10 cycles from the fill, without the
+allowance for other fills, was run once with smtbmc at depth 12 and once with
+abc pdr. Neither finished, after about five and ten minutes, and that version
+was not kept.
+
+The same task bounds the fills taken first. Only fills of lower-numbered
+slots can take the port before the watched fill, and the task asserts that
+at most two of each do: the slot's fill, and the slot's own answer when that
+fill is dropped or needs an A/D update and the resent address is out of
+range under the current context. A third needs a new miss and its fill. The
+task assumes that no fill comes within 6 cycles of its miss (counted from
+the cycle after the handover), where the network and the slice take at
+least 7 (network 1, slice P0 to its response output register 4, fill buffer
+and L1 fill register 2). No proof asserts that minimum. It is the count of
+the fastest path in the interface specification (Answer bound). Without the
+assumption a slot
+can be resent and filled again within four cycles, and the count has no
+bound. The task runs at depth 12, longer than the longest watch of nine
+cycles, and passed in 174 s with smtbmc and yices. The twin
+``a_fill_taken_first`` drops its count when a fill comes within 6 cycles of
+its miss, as the L1 unit testbench allows.
 
 The fence checks decide the scope of each fence from its message and the
 L1's hart (``BCAST``, ``HART`` and ``NOP``), as the Scope table of the
@@ -3250,6 +3399,8 @@ requests that it covers.
      - The other L1 tasks, under the same environment
    * - The restrictions of ``l1 bound`` and ``l1 answer``
      - Nothing. They narrow each check to the runs that its row states.
+       The fill gap of ``l1 answer`` (no fill within 6 cycles of its miss)
+       rests on the count of the network and slice path, not on a proof.
 
 ``p_fill_window`` lets the count of a fill lie up to 77 fences below the
 stamp of its miss. A slice sends a lower count when a miss joins a walk
@@ -4584,10 +4735,13 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
    * - Count contract
      - The same properties in ``bsw_contract_count``, bound to ``bsw_top``
        with both sides asserted
-   * - L1 fill answered by the third cycle plus one per fill taken first
-     - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
-       every fill of every slot. Its watch of a fill ends without a verdict
-       when a fence arrives or ``rsp_ready`` is low before the answer.
+   * - L1 fill answered by the third cycle plus one per fill taken first,
+       with at most two fills of each lower-numbered slot taken first
+     - ``a_fill_answer`` and ``a_fill_taken_first`` in
+       ``bsw_formal_twin_l1_answer``, which follow every fill of every slot.
+       A watch ends without a verdict when a fence arrives or ``rsp_ready``
+       is low before the answer, and ``a_fill_taken_first`` also stops
+       counting when any fill comes within 6 cycles of its miss.
    * - Network delivery and the network sides of the L1 and slice
        contracts
      - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
@@ -4868,7 +5022,8 @@ same target took 4 minutes 32 seconds before the install task was added.
    * - ``l1 bound``
      - 33 s
    * - ``l1 answer``
-     - 114 s
+     - 114 s at depth 3, and 174 s at depth 12 with the bound on the fills
+       taken first, run alone with ``sby``
 
 The L1 tasks were timed again after they took their environment from the
 contracts, with a copy of ``formal/run_formal.sh`` that lists only those

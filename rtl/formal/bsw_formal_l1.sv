@@ -46,14 +46,14 @@ module bsw_formal_l1 #(
     input wire [                             1:0] rsp_count,
     input wire [                             1:0] rsp_rd_ptr,
     input wire [                             1:0] rsp_wr_ptr,
-    input wire [                   BSW_SEQ_W-1:0] rsp_push_total,
-    input wire [                   BSW_SEQ_W-1:0] rsp_pop_total,
+    input wire [          BSW_L1_RSP_COUNT_W-1:0] rsp_push_total,
+    input wire [          BSW_L1_RSP_COUNT_W-1:0] rsp_pop_total,
     input wire [                             2:0] fq_count,
     input wire [                             1:0] fq_rd_ptr,
     input wire [                             1:0] fq_wr_ptr,
     input wire [                             1:0] aq_rd_ptr,
     input wire [                             1:0] aq_wr_ptr,
-    input wire [                   BSW_SEQ_W-1:0] aq_target     [        0:3],
+    input wire [          BSW_L1_RSP_COUNT_W-1:0] aq_target     [        0:3],
     input wire [                BSW_L1_RSP_W-1:0] rsp_entry     [        0:2],
     input wire [                             1:0] kind_s1,
     input wire [                 BSW_L1_RQ_W-1:0] req_s1,
@@ -402,8 +402,8 @@ module bsw_formal_l1 #(
   end
 
   // Queue and counter lemmas that make the fence checks inductive
-  reg [BSW_SEQ_W-1:0] target_ahead[0:3];
-  reg [BSW_SEQ_W-1:0] target_step [0:3];
+  reg [BSW_L1_RSP_COUNT_W-1:0] target_ahead[0:3];
+  reg [BSW_L1_RSP_COUNT_W-1:0] target_step [0:3];
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
@@ -420,22 +420,22 @@ module bsw_formal_l1 #(
       assert (rsp_count <= 2'd3 && rsp_rd_ptr <= 2'd2 && rsp_wr_ptr <= 2'd2);
       assert (rsp_wr_ptr == ((rsp_rd_ptr + rsp_count >= 3'd3) ?
               rsp_rd_ptr + rsp_count - 2'd3 : rsp_rd_ptr + rsp_count));
-      assert (rsp_push_total - rsp_pop_total == {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count});
+      assert (rsp_push_total - rsp_pop_total == {{(BSW_L1_RSP_COUNT_W - 2) {1'b0}}, rsp_count});
       for (i = 0; i < 4; i = i + 1) begin
         if (i < aq_count) begin
-          assert (!target_ahead[i][BSW_SEQ_W-1] ?
-                  (target_ahead[i] <= {{(BSW_SEQ_W - 2) {1'b0}}, rsp_count}) :
-                  ((i < 3) && (target_ahead[i] >= 8'hfd + i[BSW_SEQ_W-1:0])));
-          if (i + 1 < aq_count) assert (!target_step[i][BSW_SEQ_W-1]);
+          assert (!target_ahead[i][BSW_L1_RSP_COUNT_W-1] ?
+                  (target_ahead[i] <= {{(BSW_L1_RSP_COUNT_W - 2) {1'b0}}, rsp_count}) :
+                  ((i < 3) && (target_ahead[i] >= 8'hfd + i[BSW_L1_RSP_COUNT_W-1:0])));
+          if (i + 1 < aq_count) assert (!target_step[i][BSW_L1_RSP_COUNT_W-1]);
         end
       end
       if (watch_armed_q) begin
         assert (watch_ahead_q < aq_count);
         assert (watch_old_q <= {1'b0, rsp_count});
         if (watch_old_q != 3'd0) begin
-          assert (target_ahead[watch_ahead_q] == {{(BSW_SEQ_W - 3) {1'b0}}, watch_old_q});
+          assert (target_ahead[watch_ahead_q] == {{(BSW_L1_RSP_COUNT_W - 3) {1'b0}}, watch_old_q});
         end else begin
-          assert (target_ahead[watch_ahead_q][BSW_SEQ_W-1] || (target_ahead[watch_ahead_q] == 0));
+          assert (target_ahead[watch_ahead_q][BSW_L1_RSP_COUNT_W-1] || (target_ahead[watch_ahead_q] == 0));
         end
       end
       if (watch_acked_q) assert (watch_old_q == 3'd0);
@@ -734,6 +734,7 @@ module bsw_formal_l1 #(
   reg fill_taken_q;
   reg [BSW_SLOT_W-1:0] fill_watch_slot_q;
   reg [2:0] fill_delay_q;
+  reg [2:0] fill_behind_q;
 
   wire fill_watch_start = fill_valid && sl_busy[fill_slot] &&
       (sl_req[fill_slot][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id) &&
@@ -748,18 +749,40 @@ module bsw_formal_l1 #(
       fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= {BSW_SLOT_W{1'b0}};
       fill_delay_q      <= 3'd0;
+      fill_behind_q     <= 3'd0;
     end else if (fill_watch_q) begin
       if (fill_watch_end) begin
         fill_watch_q <= 1'b0;
       end else begin
         if (fill_watch_take) fill_taken_q <= 1'b1;
         if (!fill_watch_behind && (fill_delay_q != 3'd7)) fill_delay_q <= fill_delay_q + 3'd1;
+        if (fill_watch_behind && (fill_behind_q != 3'd7)) fill_behind_q <= fill_behind_q + 3'd1;
       end
     end else if (fill_watch_start) begin
       fill_watch_q      <= 1'b1;
       fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= fill_slot;
       fill_delay_q      <= 3'd1;
+      fill_behind_q     <= 3'd0;
+    end
+  end
+
+  // Count the cycles since each slot last handed over a miss, up to FILL_GAP_MIN
+  // The network and the slice take at least 7 cycles from the handover of a miss to its fill at
+  // the L1 (network 1, slice P0 to its response register 4, fill buffer and L1 fill register 2).
+  // The check lets a fill come 6 cycles after its miss at the earliest, which is enough to keep
+  // a slot whose fill took the compare port from filling again before the watched fill.
+  localparam [2:0] FILL_GAP_MIN = 3'd5;
+  reg [2:0] fill_gap_q[0:NSLOT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NSLOT; i = i + 1) fill_gap_q[i] <= FILL_GAP_MIN;
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (miss_fire && (miss_slot == i)) fill_gap_q[i] <= 3'd0;
+        else if (fill_gap_q[i] != FILL_GAP_MIN) fill_gap_q[i] <= fill_gap_q[i] + 3'd1;
+      end
     end
   end
 
@@ -767,7 +790,11 @@ module bsw_formal_l1 #(
 `ifdef BSW_CHECK_ANSWER
     if (rst_n) begin
       if (fill_watch_start || fill_watch_q) assume (rsp_ready && !fence_valid);
+      if (fill_valid) assume (fill_gap_q[fill_slot] == FILL_GAP_MIN);
       assert (!fill_watch_q || (fill_delay_q <= 3'd3));
+
+      // Each lower-numbered slot takes the port at most twice: its fill and its own answer
+      assert (!fill_watch_q || (fill_behind_q <= {fill_watch_slot_q, 1'b0}));
     end
 `endif
   end
@@ -916,6 +943,7 @@ module bsw_formal_l1 #(
       cover (fill_watch_q && (fill_delay_q == 3'd3));
       cover (fill_watch_q && fill_taken_q && (fill_delay_q == 3'd2) && !fill_watch_end);
       cover (fill_watch_q && sl_resend[fill_watch_slot_q]);
+      cover (fill_watch_q && (fill_behind_q == 3'd6));
     end
 `endif
   end
