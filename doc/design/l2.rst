@@ -319,8 +319,8 @@ it is looked up again.
 
 ``l2_aged`` is a flop that is set in the cycle after a miss in the intake
 buffer, a parked miss, the head of the response queue or the answer in the
-output register carries a sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
-number ahead of ``sf_seq``, such as the started count of a retry, is never
+output register carries a sequence number ``BSW_AGE_LIMIT`` (64) or more
+fences behind ``sf_seq``. A number ahead of ``sf_seq``, such as the started count of a retry, is never
 aged. The fill queue is not checked, because a walk result leaves it within
 17 cycles (see `Fills <l2-fills_>`_).
 
