@@ -1464,10 +1464,10 @@ presented later can enter a slice first. The MSHR issues walks round-robin
 over the index of its HOLD entries, so an entry allocated later can walk
 first, and an L1 slot freed by such a walk can send a new miss that also
 walks first. The walks ahead of a miss are therefore bounded by the slice's
-capacity. A miss gets an MSHR entry once at most ``L + 6`` entries have been
-freed (four parked or in P1 to P3, two in the network buffer, ``L - 1``
-granted first, and its own), which takes at most ``ceil((L + 6) / E)`` walk
-times. It is issued after at most ``Q - 1`` other entries, within
+capacity. A miss gets an MSHR entry once at most ``L + 8`` entries have been
+freed (four parked or in P1 to P3, two in the L2's miss intake, two in the
+network buffer, ``L - 1`` granted first, and its own), which takes at most
+``ceil((L + 8) / E)`` walk times. It is issued after at most ``Q - 1`` other entries, within
 ``ceil(Q / E)`` walk times. A miss that joined a walk whose result does not
 satisfy its access goes back to HOLD and waits as long again. A miss that its
 slice parked because it was ahead of the slice's fences takes its place only
@@ -1589,10 +1589,10 @@ park behind it, and once the park buffer is full ``miss_ready`` stays low and
 L2 hits wait as well. The total is at most 380 cycles at every size up to the
 full configuration. One attempt therefore takes at most::
 
-   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 386
+   Ttry = (ceil((L + 8) / E) + 2 * ceil(Q / E) + 2) * Twalk + 386
 
 That is ``16 * Twalk + 386`` for the full configuration and
-``15 * Twalk + 386`` for the reduced build of the top-level tests (``L`` 4,
+``16 * Twalk + 386`` for the reduced build of the top-level tests (``L`` 4,
 ``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most

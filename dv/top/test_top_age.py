@@ -37,7 +37,7 @@ def recovery_figures(cfg):
     within Lr again.
     """
     walk = WALK_READS * (LAT_PMP + 2 * LAT_READ + 8)
-    entry_walks = -(-(cfg.num_l1 + 6) // cfg.num_walk)
+    entry_walks = -(-(cfg.num_l1 + 8) // cfg.num_walk)
     issue_walks = -(-cfg.sizes["MSHR_ENTRIES"] // cfg.num_walk)
     attempt = (entry_walks + 2 * issue_walks + 2) * walk + 386
     return 2 * FENCE_LATENCY + 2, 2 * attempt + 16 * CORE_STALL

@@ -48,7 +48,7 @@ def hash_readings(value):
 def attempt_cycles(cfg):
     """Return Ttry of the interface specification (Answer bound) for an Sv39 or Sv39x4 walk here."""
     walk = WALK_READS * (LAT_PMP + 2 * LAT_READ + 8)
-    entry_walks = -(-(cfg.num_l1 + 6) // cfg.num_walk)
+    entry_walks = -(-(cfg.num_l1 + 8) // cfg.num_walk)
     issue_walks = -(-cfg.sizes["MSHR_ENTRIES"] // cfg.num_walk)
     return (entry_walks + 2 * issue_walks + 2) * walk + 136
 

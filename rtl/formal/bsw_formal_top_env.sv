@@ -100,7 +100,7 @@ module bsw_formal_top_env #(
   localparam LA = 2 * READY_WAIT + (NUM_AXI_IDS + 2) * LAT_ATOMIC;
   localparam LP = NUM_AXI_IDS * LAT_PMP;
   localparam TWALK = 24 * (LP + 2 * LR + 8) + 7 * (LP + 2 * LA + FENCE_LATENCY + 8);
-  localparam ENTRY_WALKS = (NUM_L1 + 6 + NUM_WALK - 1) / NUM_WALK;
+  localparam ENTRY_WALKS = (NUM_L1 + 8 + NUM_WALK - 1) / NUM_WALK;
   localparam ISSUE_WALKS = (MSHR_ENTRIES + NUM_WALK - 1) / NUM_WALK;
   localparam TTRY = (ENTRY_WALKS + 2 * ISSUE_WALKS + 2) * TWALK + 386;
   localparam ANSWER_BOUND = 2 * (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;

@@ -21,7 +21,7 @@ function automatic longint bsw_answer_bound(
   // Bound one attempt by the walks that can take an MSHR entry or issue first
   num_l1 = 2 * num_harts;
   walk = bsw_walk_bound(lat_read, lat_atomic, lat_pmp, fence_latency);
-  attempt = ((num_l1 + 6 + num_walk - 1) / num_walk +
+  attempt = ((num_l1 + 8 + num_walk - 1) / num_walk +
              2 * ((mshr_entries + num_walk - 1) / num_walk) + 2) * walk + 386;
 
   // Add every retry and the lost compares, twice for a wait on an L1 miss slot

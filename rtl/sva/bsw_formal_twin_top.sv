@@ -51,7 +51,7 @@ module bsw_formal_twin_top #(
   localparam NUM_IDS = 1 << BSW_REQ_ID_W;
   localparam WALKLESS_BOUND = 2 + 16 * CORE_STALL;
   localparam TWALK = 24 * (LAT_PMP + 2 * LAT_READ + 8) + 7 * (LAT_PMP + 2 * LAT_ATOMIC + FENCE_LATENCY + 8);
-  localparam ENTRY_WALKS = (NUM_L1 + 6 + NUM_WALK - 1) / NUM_WALK;
+  localparam ENTRY_WALKS = (NUM_L1 + 8 + NUM_WALK - 1) / NUM_WALK;
   localparam ISSUE_WALKS = (MSHR_ENTRIES + NUM_WALK - 1) / NUM_WALK;
   localparam TTRY = (ENTRY_WALKS + 2 * ISSUE_WALKS + 2) * TWALK + 386;
   localparam ANSWER_BOUND = 2 * (BSW_RETRY_LIMIT + 4 * NUM_HARTS + 5) * TTRY + 16 * CORE_STALL;

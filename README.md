@@ -187,7 +187,6 @@ four RAM macros).
 | `bsw_net` (`NUM_L1 8`) misses setup by 11.4 ps after global route (`make pnr`) | The path runs from `l1_miss_msg` through the home fold and the slice round robin. Sending the home slice with each miss from the L1's miss register would fix it without latency and has not been made. |
 | The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the last changes to the L2, MSHR, walk unit and network. |
 | Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
-| The answer bound counts `L + 6` freed MSHR entries ahead of a miss | The two misses of a slice's intake buffer can also take an entry first, so `L + 8` holds. The full configuration keeps 16 walk times per attempt, and the reduced build needs 16 rather than 15. The interface specification (Answer bound) and `bsw_answer_bound` in `rtl/include/bsw_bound.vh` have not been changed. |
 | One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | Installs clear 4 KiB entries by hashed contexts, a held walk result is dropped for an old fence of a matching hash, and a by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache. A walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks it whatever the fence's address, so a later miss to that page walks again. It costs only a walk. |
