@@ -83,10 +83,11 @@ prints the worst register-to-register path (``sta: register``), in which the
 L2 macros count as registers. The figures below were taken after ``make
 synth`` at the slow corner, with an ideal clock and no wire delay. Every unit
 was taken at its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``
-and ``bsw_walk`` at ``NUM_WALK 4``. The ``bsw_l2`` rows were not run again on
-the current RTL, which presents the L2 lookup to the MSHR from P1, a flop.
-The ``bsw_net`` row was not run again on the current RTL either, which takes
-every fill into a two-entry buffer per slice.
+and ``bsw_walk`` at ``NUM_WALK 4``, except ``bsw_l2``, whose rows were taken
+at ``L2_WAYS 2 L2_CAM 4`` on the RTL with the intake buffer (``make synth
+SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2 L2_CAM 4"``, then ``make sta``). The
+``bsw_net`` row was not run again on the current RTL, which takes every fill
+into a two-entry buffer per slice.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
@@ -97,11 +98,6 @@ every fill into a two-entry buffer per slice.
      - End port
      - Levels
      - Slack (ps)
-   * - ``bsw_l2``
-     - ``mshr_free_count``
-     - ``miss_ready``
-     - 9
-     - +268.8
    * - ``bsw_mem``
      - ``mem_req_valid``
      - ``mem_req_ready``
@@ -111,17 +107,17 @@ every fill into a two-entry buffer per slice.
      - ``fill_ready``
      - ``mshr_rsp_ready``
      - 6
-     - +379.3
+     - +391.3
    * - ``bsw_l2``
      - ``mshr_rsp_valid``
      - ``mshr_rsp_ready``
-     - 6
-     - +385.8
+     - 5
+     - +426.8
    * - ``bsw_l2``
      - ``mshr_alloc_ready``
      - ``mshr_alloc_valid``
-     - 1
-     - +585.2
+     - 3
+     - +552.5
    * - ``bsw_mshr``
      - ``mshr_fill_ready``
      - ``walk_rsp_ready``
@@ -140,13 +136,13 @@ every fill into a two-entry buffer per slice.
 
 ``bsw_regs``, ``bsw_shoot``, ``bsw_pwc``, ``bsw_net``, ``bsw_walk`` and
 ``bsw_l1`` at both sizes have no path from an input to an output. The paths
-that remain are ready and valid handshakes between the slice's own units, the
-L2's check of the free MSHR count before it takes a miss, and the memory
-port's counter pulses on the AR and AW handshakes. No path misses setup or
-comes within 50 ps of it after synthesis. Wires can take about 120 ps from a
-long path, so a margin below that must be confirmed after global route. The
-first of these paths, ``mshr_free_count`` to ``miss_ready``, is the one that
-misses in the layout of the whole ``bsw_l2`` (see `Layout`_).
+that remain are ready and valid handshakes between the slice's own units and
+the memory port's counter pulses on the AR and AW handshakes. No path misses
+setup or comes within 50 ps of it after synthesis. Wires can take about
+120 ps from a long path, so a margin below that must be confirmed after
+global route. The path from ``mshr_free_count`` to ``miss_ready``, which
+missed in the layout of the whole ``bsw_l2`` (see `Layout`_), now ends at
+the flop of ``miss_ready`` in front of the L2's intake buffer.
 
 The MSHR presents its fills to the L2 from a register (see "L2 TLB, MSHR and
 slice fence sequencing", Fills), so the only path through ``bsw_mshr`` runs
@@ -307,12 +303,13 @@ the walk unit and the network since.
      - 27
      - -49
 
-The worst path of the whole top runs between units, from the read pointer of
-the fence queue in a slice's L2, through the slice's ``miss_ready`` and the
-network's arbitration, into the network's request buffer. It is the path
-that limits the slice alone (+155 ps against the port budget, 20 levels), and
-it keeps +319 ps when the network's side is real logic rather than the
-budget. Every other path of the slice alone has +445 ps or more. The worst
+On the RTL of that run, the worst path of the whole top ran between units,
+from the read pointer of the fence queue in a slice's L2, through the slice's
+``miss_ready`` and the network's arbitration, into the network's request
+buffer. It was the path that limited the slice alone (+155 ps against the
+port budget, 20 levels), and it kept +319 ps when the network's side was real
+logic rather than the budget. ``miss_ready`` is now a flop, so that path ends
+inside the L2. Every other path of the slice alone has +445 ps or more. The worst
 hold path is the flop into the write data of an L2 macro, as in the slice
 alone. Synthesized alone on later RTL, which is not the current RTL either,
 the slice had 333,644 cells and +143.7 ps in 17 levels on the same path
@@ -632,9 +629,10 @@ input ``mshr_free_count`` through the park wake count to the output
 ``miss_ready``, a path from input to output through logic. After clock tree
 synthesis the worst was -101.0 ps, from the fill queue's read pointer to
 ``miss_ready``, whose flop sees about 470 ps of clock insertion delay in this
-unit of four macros. ``miss_ready`` must come from a flop, or
-``mshr_free_count`` must be registered where it enters the L2. Either
-changes the slice intake and its bounds, and neither has been made.
+unit of four macros. ``miss_ready`` now comes from a flop in front of a
+two-entry intake buffer (see "L2 TLB, MSHR and slice fence sequencing",
+Intake), so both paths end at that flop. The unit has not been laid out
+again.
 
 The worst path of ``bsw_net`` after global route (total negative slack
 -13.0 ps) runs from

@@ -480,7 +480,7 @@ broadcasts nor accepts fences.
    * - Network fill buffers
      - The fill's number
      - The last number broadcast
-   * - Slice park buffer
+   * - Slice intake buffer and park buffer
      - The miss's number
      - The slice's finished count
    * - Head of the L2 response queue, and its output register
@@ -538,7 +538,8 @@ first.
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
 No aged entry needs a new fence to leave its place: a miss waits only for a
-slot, an MSHR entry, a park slot, a walk, its answer or the network, a fill
+slot, a lookup slot of its slice, an MSHR entry, a park slot, a walk, its
+answer or the network, a fill
 in the network waits only for other fills, a RETRY
 and a miss ahead of its slice wait only for fences already broadcast, an L1 fill buffer
 waits only for the L1's fence queue to empty and the core to take a
@@ -1377,7 +1378,9 @@ including ``treq_ready``, ``trsp_valid``, ``ctx_ready``, ``fence_ready``,
 ``s_apb_pready``. No port accepts a transfer during reset. The outputs go low
 when ``rst_n`` falls, without waiting for a clock edge.
 
-Reset clears every TLB entry, walk-cache entry, miss and walk, every fence
+Reset clears every TLB entry, walk-cache entry, miss and walk (including the
+misses that wait in the network and in a slice's intake and park buffers),
+every fence
 queue and count, every AXI and PMA/PMP transaction in flight, the context
 shadows (every mode Bare, ASID, VMID and PPN zero, ADUE and PBMTE clear), the
 registers to the values in the map, and every counter. RAM contents are not
@@ -1461,10 +1464,10 @@ presented later can enter a slice first. The MSHR issues walks round-robin
 over the index of its HOLD entries, so an entry allocated later can walk
 first, and an L1 slot freed by such a walk can send a new miss that also
 walks first. The walks ahead of a miss are therefore bounded by the slice's
-capacity. A miss gets an MSHR entry once at most ``L + 6`` entries have been
-freed (four parked or in P1 to P3, two in the network buffer, ``L - 1``
-granted first, and its own), which takes at most ``ceil((L + 6) / E)`` walk
-times. It is issued after at most ``Q - 1`` other entries, within
+capacity. A miss gets an MSHR entry once at most ``L + 8`` entries have been
+freed (four parked or in P1 to P3, two in the L2's miss intake, two in the
+network buffer, ``L - 1`` granted first, and its own), which takes at most
+``ceil((L + 8) / E)`` walk times. It is issued after at most ``Q - 1`` other entries, within
 ``ceil(Q / E)`` walk times. A miss that joined a walk whose result does not
 satisfy its access goes back to HOLD and waits as long again. A miss that its
 slice parked because it was ahead of the slice's fences takes its place only
@@ -1586,10 +1589,10 @@ park behind it, and once the park buffer is full ``miss_ready`` stays low and
 L2 hits wait as well. The total is at most 380 cycles at every size up to the
 full configuration. One attempt therefore takes at most::
 
-   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 386
+   Ttry = (ceil((L + 8) / E) + 2 * ceil(Q / E) + 2) * Twalk + 386
 
 That is ``16 * Twalk + 386`` for the full configuration and
-``15 * Twalk + 386`` for the reduced build of the top-level tests (``L`` 4,
+``16 * Twalk + 386`` for the reduced build of the top-level tests (``L`` 4,
 ``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most

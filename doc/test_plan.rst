@@ -304,6 +304,9 @@ have not been swept over other stimulus seeds.
      - 5
      - None
 
+``dv/unit/slice/test_slice_intake.py`` was added after the sweep and has not
+been swept.
+
 Test files
 ----------
 
@@ -394,6 +397,9 @@ Test files
        fence's probe one cycle behind, and the one in P2 in the probe's
        finish cycle must answer the old translation with the count before
        the fence.
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - Misses that wait in the L2's intake buffer, in the slice pipeline
+       testbench. See `L2 intake buffer`_.
    * - ``dv/unit/slice/test_slice_pwc.py``
      - The whole ``bsw_slice`` in the slice walk testbench, with models of
        the memory, the PMA/PMP checker, the L1s and the fence broadcast. A
@@ -836,13 +842,15 @@ level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
 ``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
 pytest item for each case, except that ``test_top_ad`` runs every case of its file but
-``RandomAdue``, which ``test_top_ad_random`` runs alone.
+``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
+``test_top_targets`` runs every case of its file but ``FenceStreamLatency``,
+which ``test_top_targets_fence_stream`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 229 pytest items.
+``make test`` collects 233 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -883,6 +891,9 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
      - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
        ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``,
        ``test_fence_start_around_fill_p2``
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - ``test_intake_behind_fills_and_probes``,
+       ``test_intake_fence_while_waiting``, ``test_intake_reset_holding_miss``
    * - ``dv/unit/slice/test_slice_pwc.py``
      - ``test_vs_lookup_meets_fence_start``,
        ``test_gnode_lookup_meets_fence_start``
@@ -965,7 +976,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
    * - ``dv/top/test_top_taint.py``
      - ``FenceStartAtPointerCheck``
    * - ``dv/top/test_top_targets.py``
-     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``,
+       ``FenceStreamLatency``
    * - ``dv/top/test_top_answer.py``
      - ``CollidingAnswers``
    * - ``dv/top/test_top_traffic.py``
@@ -2094,6 +2106,53 @@ count as waiters only the misses that the MSHR allocated to the walk
 (``obs_mshr_alloc``), and its stream must hit in the L2, before it measures
 the row.
 
+L2 intake buffer
+----------------
+
+``miss_ready`` of the L2, and so of the slice, is a flop in front of a
+two-entry intake buffer. A miss that waits there has been accepted by the
+slice but not yet looked up. The cases of ``test_slice_intake.py`` hold
+misses in the buffer and check the result against the slice model. Which
+miss waits in the buffer is established from the testbench's own acceptance
+record and the P1 register of ``bsw_l2``: a miss waits while it has been
+accepted and has not entered P1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Stimulus and expected result
+   * - ``test_intake_behind_fills_and_probes``
+     - Eight rounds of four walks (three 4 KiB pages and one 2 MiB page)
+       that end together, with three hits queued at the port in every cycle
+       and three by-address fences of another ASID whose probes take P0
+       among the fills. The case fails unless P0 goes to a fill and to a
+       probe in cycles in which the intake holds two misses (21 and 5 times
+       at seed 81). Every miss must enter P1 in the order in which the
+       testbench saw it accepted, and every answer must match the model.
+   * - ``test_intake_fence_while_waiting``
+     - Answers are held until a hit stays in the intake, then a miss to a
+       page in the L2 is queued behind it, the page is remapped and a
+       covering fence is sent. The answers are released in the cycle in
+       which the fence starts at the slice, or only after it is
+       acknowledged, for SFENCE.VMA by ASID, by address, by address and
+       ASID, and of everything. The miss must be retried when the model's
+       rule 3 retries it, and otherwise answered with the new translation,
+       or with the old one only if it is stamped before the fence. After
+       the acknowledgment only the new translation is correct.
+   * - ``test_intake_reset_holding_miss``
+     - Reset is asserted for three cycles with two misses in the intake, and
+       a miss is presented in the first cycle after reset. ``miss_ready``
+       must be low in reset and in that cycle, the miss must be taken in the
+       second cycle and answered from a walk, and no miss accepted before
+       reset may be answered after it (the new testbench leaves their IDs
+       unused, so such an answer has no open miss).
+
+The L2 checker adds the intake properties listed under Checkers in the L2
+design document. Both cover points (``c_intake_bypass``, ``c_intake_full``)
+are reached by ``test_slice.py`` as well.
+
 Stamp age checks
 ----------------
 
@@ -2104,8 +2163,8 @@ L1. In every cycle it checks each valid entry's stamp against the count that
 the place compares it with, and fails when the stamp is 96 or more fences
 behind that count or more than eight ahead of it. Because a count moves by
 one fence at a time, a stamp cannot wrap without first failing the check.
-``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
-response queue from their head pointer and fill count, and
+``bsw_age_ring_sva`` marks the valid entries of the L2 intake buffer, the
+park buffer and the response queue from their head pointer and fill count, and
 ``bsw_age_net_sva`` reaches the tail entry of each network slice buffer,
 which the slice port does not show, and both entries of each network fill
 buffer. The instances are listed below.
@@ -2129,8 +2188,8 @@ buffer. The instances are listed below.
      - Network: presented misses, skid registers, both entries of each
        slice buffer and of each fill buffer
      - The last number broadcast
-   * - ``u_age_park_sva``
-     - Every parked miss
+   * - ``u_age_intake_sva``, ``u_age_park_sva``
+     - Every miss in the L2 intake buffer, every parked miss
      - The slice's finished count
    * - ``u_age_queue_sva``, ``u_age_out_sva``
      - Every answer in the L2 response queue, its output register
@@ -2616,6 +2675,13 @@ list of the README.
    * - Full flush, accept to done, same traffic
      - 128 cycles
      - ``dv/top/test_top_targets.py`` FullFlushLatency
+   * - Broadcast by-address fence, accept to done, in a stream of 320 from
+       one hart under mostly nested traffic on all 16 ports
+     - 96 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
+   * - Full flush, accept to done, during that stream
+     - 128 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
    * - Warm walk caches, Sv48 over Sv48x4 misses to random 4 KiB pages
        across a 64 MiB guest footprint mapped with 4 KiB host pages
      - 2.5 memory reads per miss
@@ -2625,6 +2691,57 @@ The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
 its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
 ``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
 build for information only.
+
+Fence stream
+~~~~~~~~~~~~
+
+``FenceStreamLatency`` measures the fence targets in the way a hypervisor
+uses the block every day, with one hart that moves pages and fences each of
+them by address. Every port issues random reads and writes with gaps of up
+to 2 cycles and core response stalls of up to 16 cycles, and every slice
+answers its reads in 60 to 120 cycles. The harts run the following contexts,
+with one SPACE value for all of them and every BCAST_EN bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harts
+     - Context and traffic
+   * - 0 and 1
+     - Sv48, ASID 5, 48 host pages (V=0)
+   * - 2 to 4
+     - Sv48 over Sv48x4, guest ASID 0x11, VMID 0x21, 192 guest pages (V=1)
+   * - 5 to 7
+     - As harts 2 to 4 with VMID 0x22 and its own pair of tables
+
+Each guest page and each guest-physical page lies in its own 2 MiB region,
+so each has its own level 0 table in both stages, and twelve of the 16
+ports make nested walks. A by-address HFENCE.GVMA also removes every V=1
+TLB entry and VS-stage walk-cache entry of its VMID, so the guests keep
+walking throughout the stream.
+
+After 1,000 cycles of traffic, hart 0 presents 320 broadcast by-address
+fences as fast as its fence port takes them. Before each fence it moves one
+page that the traffic uses to a new host page. Three quarters of the fences
+are HFENCE.GVMA of a guest page's GPA, with the guest's VMID or with rs2
+``x0``, and the others are SFENCE.VMA of a host page's VA, with ASID 5 or
+with rs2 ``x0``. Meanwhile hart 1 presents a full flush (rs1 and rs2 ``x0``)
+every 100 to 300 cycles, alternating SFENCE.VMA and HFENCE.GVMA, and waits
+for its done each time. The traffic runs 500 cycles past the last done and
+then drains. The scoreboard judges every response against the moved pages.
+
+Every by-address fence must be done within 96 cycles of its acceptance and
+every full flush within 128. The case counts raw cycles and does not leave
+out cycles with the aged hold raised. It fails if the stream has not been
+presented in full 60,000 cycles after it began. It writes one ``TARGET``
+line for each kind of fence (largest, mean, count, late fences, fences that
+met the aged hold and the largest of those that did not) and a
+``MEASURED fence_stream`` line with the cycles of the stream, the rises and
+cycles of the aged hold (``obs_aged_hold`` of the testbench wrapper), the
+cycles in which hart 0 presented a fence that was not taken, and the share
+of nested requests. ``make test`` prints these lines with the other measured
+targets at its end.
 
 Formal proofs
 -------------
@@ -3921,7 +4038,8 @@ twice or without a request.
    * - Unit
      - Places
    * - ``bsw_l2``
-     - P1, P2 and P3 lookups, the four park entries between head and tail,
+     - The two intake entries between head and tail, P1, P2 and P3
+       lookups, the four park entries between head and tail,
        the six response queue entries, the fill output register, and a flag
        for a miss handed to the MSHR
    * - ``bsw_mshr``
@@ -3967,8 +4085,9 @@ MSHR holds as walking.
 
 The L2 checker also asserts that a P3 lookup leaves by at most one way
 (answer, park buffer or MSHR). The lemmas that make the proofs inductive state where the
-state of a unit stands. In the L2, the park pointers and count agree, the response queue
-pointers and count agree, and the park and response room that P0 checks
+state of a unit stands. In the L2, the intake pointers and count agree, the
+intake is not full while ``miss_ready`` is high, the park pointers and count
+agree, the response queue pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
 second cycle after reset, the one-hot grant of a presented walk request
@@ -4084,7 +4203,7 @@ contract assumed. It reads everything that task ``slice`` reads. The two
 network rules that ``slice`` assumes in its checkers' words are asserted
 here instead, so they follow from the contract text and are not assumed.
 Because the contract checks the fill of every ID, the slice checker adds
-lemmas over every ID at this task: an ID is open exactly when one of the 17
+lemmas over every ID at this task: an ID is open exactly when one of the 19
 places of the table above holds it (the L2's flag of a miss in the MSHR is
 replaced by the two MSHR entries and its output register), and no two
 places hold one ID. With the same lemmas written as counts per ID instead of

@@ -183,10 +183,10 @@ four RAM macros).
 |---|---|
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
 | Layout of `bsw_l1` and `bsw_pwc` stopped after global route | Both reached +1.4 ps after global route (`make pnr`) and have not been routed in detail, because each detailed route needs about 12 GB and they run one at a time. |
-| The whole `bsw_l2` misses setup by 58.1 ps after global route (`make pnr`) | `miss_ready` is combinational from `mshr_free_count` and the pipeline state. A register at the L2 boundary would fix it, but it changes the slice intake and its bounds and has not been made. |
+| The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`) | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
 | `bsw_net` (`NUM_L1 8`) misses setup by 11.4 ps after global route (`make pnr`) | The path runs from `l1_miss_msg` through the home fold and the slice round robin. Sending the home slice with each miss from the L1's miss register would fix it without latency and has not been made. |
 | The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the last changes to the L2, MSHR, walk unit and network. |
-| Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). The slice's `miss_ready` path is the one that already misses in the whole `bsw_l2` after global route. |
+| Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
 | One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | Installs clear 4 KiB entries by hashed contexts, a held walk result is dropped for an old fence of a matching hash, and a by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache. A walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks it whatever the fence's address, so a later miss to that page walks again. It costs only a walk. |
