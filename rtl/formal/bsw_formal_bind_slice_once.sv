@@ -60,6 +60,17 @@ bind bsw_slice bsw_formal_slice_once #(
       u_mshr.ent_state[1] != 3'd0,
       u_mshr.out_valid
     }),
+    .place_stamp({
+      u_l2.p1_miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.p2_miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.p3_miss[BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.u_intake.intake_buf[1][BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.u_intake.intake_buf[0][BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.u_park.park_msg[3][BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.u_park.park_msg[2][BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.u_park.park_msg[1][BSW_MISS_SEQ_LSB+:BSW_SEQ_W],
+      u_l2.u_park.park_msg[0][BSW_MISS_SEQ_LSB+:BSW_SEQ_W]
+    }),
     .seq_state(u_l2.u_fence.fence_state),
     .seq_queue_count(u_l2.u_fence.u_queue.fifo_count),
     .seq_queue_rd(u_l2.u_fence.u_queue.fifo_rd_ptr),

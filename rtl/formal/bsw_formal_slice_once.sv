@@ -37,6 +37,7 @@ module bsw_formal_slice_once #(
     // Places that hold a miss
     input wire [19*BSW_MISS_ID_W-1:0] place_id,
     input wire [                18:0] place_used,
+    input wire [   9*BSW_SEQ_W-1:0] place_stamp,
 
     // Slice fence sequencer
     input wire [2:0] seq_state,
@@ -109,6 +110,22 @@ module bsw_formal_slice_once #(
             assert (place_id[pa*BSW_MISS_ID_W+:BSW_MISS_ID_W] != place_id[pb*BSW_MISS_ID_W+:BSW_MISS_ID_W]);
           end
         end
+      end
+    end
+  endgenerate
+
+  // Keep the stamp of every waiting miss as the network sent it
+  // Places 10 to 18 hold miss messages (park buffer, intake buffer, P3, P2, P1), so the age rules
+  // of the contract bound each of their stamps.
+  genvar waiting;
+  generate
+    for (waiting = 10; waiting < 19; waiting = waiting + 1) begin : g_waiting
+      wire [BSW_MISS_ID_W-1:0] held_id = place_id[waiting*BSW_MISS_ID_W+:BSW_MISS_ID_W];
+      wire [BSW_SEQ_W-1:0] held_stamp = place_stamp[(waiting-10)*BSW_SEQ_W+:BSW_SEQ_W];
+      wire [BSW_SEQ_W-1:0] sent_stamp = miss_stamp[held_id*BSW_SEQ_W+:BSW_SEQ_W];
+
+      always @(*) begin
+        if (rst_n && place_used[waiting]) l_stamp_held : assert (held_stamp == sent_stamp);
       end
     end
   endgenerate
