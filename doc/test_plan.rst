@@ -2942,7 +2942,9 @@ other than ``ci``. Each is described with its proof below.
        an open ID, so every miss is answered by exactly one fill. The slice
        keeps its side of the slice contract (``p_fill_stable``,
        ``p_fill_open`` and ``p_fill_count``) under the network side of the
-       same contract, and the target side of the fence contract.
+       same contract, and the target side of the fence contract. Every miss
+       waiting in the intake buffer, the park buffer or P1 to P3 keeps the
+       stamp that the network sent.
      - ``bsw_slice``, formal size
      - ``slice_once contracts``
      - smtbmc, bitwuzla
@@ -2985,7 +2987,7 @@ other than ``ci``. Each is described with its proof below.
        accepted from that hart, in every field that its form uses.
      - ``bsw_shoot``, 2 harts, 2 slices
      - ``shoot msg``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 4
 
 In an L1, the fence invariant of the requirements follows from the four
@@ -3156,9 +3158,9 @@ is not proved and is not counted.
        a covered fill by rule 2 for every form (``l2fence``), and that the
        MSHR answers with the stamp of the walk result it took (``mshr``).
        Open: the by-address forms for walks and bank entries, the ASID and
-       single-VMID forms for bank entries, the numbers in the fill queue
-       and park buffer, and the MSHR's held-result mark. These rest on the
-       simulation checkers and the scoreboard.
+       single-VMID forms for bank entries, the numbers in the fill queue,
+       and the MSHR's held-result mark. These rest on the simulation
+       checkers and the scoreboard.
 
 .. list-table:: Assumptions and the proofs that assert them
    :header-rows: 1
@@ -3659,7 +3661,11 @@ interface specification. When that hart's n-th broadcast is sent, its type,
 hart, ``BCAST``, ``NOP``, V, G-stage and filter fields must match wherever
 the form uses them (``a_msg_operands``). Two lemmas carry the recorded
 fields through the hart's queue. The task is proved by k-induction at depth
-4 in 68 s, and two covers in ``shoot harts_reach`` show a broadcast
+4. At 8-bit fence numbers it took 68 s on yices. At 25 bits its induction
+step on yices was stopped unfinished after 10 minutes, and on bitwuzla it
+proved in 58 s, so it runs on bitwuzla. The watched acceptance number is
+drawn from a free constant of its own, because a 25-bit number no longer fits
+beside the hart in one 32-bit constant. Two covers in ``shoot harts_reach`` show a broadcast
 HFENCE.VVMA with an address and an ASID from hart 1 at step 5 and an
 HFENCE.GVMA of one VMID at step 6. Without this task, ``shoot harts`` passes
 with ``BCAST`` forced to 0 in every broadcast, although the L1s of every
@@ -4277,6 +4283,13 @@ its miss's stamp, inside the window of ``BSW_AGE_FILL``.
    * - Fill output register
      - In the window and, once aged, within the budget.
 
+Task ``slice_once contracts`` adds one more lemma, ``l_stamp_held``, in the
+slice checker. Every miss waiting in the L2's intake buffer, the park buffer
+or a lookup in P1 to P3 carries the stamp that the network sent with its ID,
+which the contract records. The age rules ``p_miss_age`` and ``p_open_age``
+then bound the stamp of every waiting miss, so these places need no lemma of
+their own against the finished count.
+
 A RETRY pushed while a fence is in progress carries the started count, one
 ahead of the finished count, and an answer pushed behind it in the next
 cycle can carry the finished count. The queue is then one fence out of
@@ -4291,10 +4304,11 @@ sound because its environment is a restriction of that of ``count``, which
 assumes less. Both tasks have their own copy of the fence contract, and
 ``l_net_seq`` ties the last broadcast of the network contract to it.
 
-Both tasks are in ``make formal``. At 25-bit fence numbers, each run alone
-under a load average of about 12 on 8 cores, ``count`` proved by
-k-induction at depth 2 in 370 s and ``contracts`` at depth 3 in 96 s to
-106 s, both on bitwuzla. At 8-bit numbers they took 70 s and 76 s. On
+Both tasks are in ``make formal``. At 25-bit fence numbers with the L2's
+intake buffer, each run alone under a load average of about 12 on 8 cores,
+``count`` proved by k-induction at depth 2 in 290 s and ``contracts`` at
+depth 3 in 104 s, both on bitwuzla. Before the intake buffer they took 370 s
+and 96 s to 106 s, and at 8-bit numbers 70 s and 76 s. On
 yices, ``count`` at depth 2 was stopped unfinished after 10 minutes in its
 induction step, and so was a version of ``contracts`` that asserted the
 number lemmas itself instead of assuming them, after 15 minutes at depth 3.
@@ -4476,11 +4490,12 @@ for every fence form.
 
 The proofs leave out by-address fences for walks and bank entries, fences with
 an ASID for bank entries, bank entries of one VMID (the bank flops keep only
-hashes of the VMID and ASID), the transit of stamps through the fill queue
-and the park buffer, and the MSHR's mark on a held result. These are checked
-in simulation only. The numbers in the response queue and on their way to it,
-and the bound on the age of a fill's number against its miss's stamp, are
-proved by ``slice_once count`` and ``slice_once contracts``.
+hashes of the VMID and ASID), the transit of stamps through the fill queue,
+and the MSHR's mark on a held result. These are checked in simulation only.
+The numbers in the response queue and on their way to it, the bound on the
+age of a fill's number against its miss's stamp, and the stamps of misses in
+the intake buffer, park buffer and pipeline are proved by ``slice_once
+count`` and ``slice_once contracts``.
 
 Task ``slice`` runs on the whole slice outside ``make formal``. You run it
 with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
@@ -5799,8 +5814,8 @@ Limitations
   shootdown proofs run at one and two harts.
 * The slice fence proofs leave out the by-address forms for walks and bank
   entries, the ASID and single-VMID forms for bank entries, the numbers in
-  the fill queue and park buffer, and the MSHR's held-result mark. The open
-  steps are listed in `Composition of the invariants`_.
+  the fill queue, and the MSHR's held-result mark. The open steps are listed
+  in `Composition of the invariants`_.
 * The slice side of the fill count window (``p_fill_count``) is proved at
   the formal size (one walk engine, two MSHR entries). The number lemmas
   name the places of that size, so a slice with more engines or MSHR
