@@ -73,8 +73,9 @@ module bsw_formal_slice_count (
   localparam WALK_SEQ_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_SEQ_LSB;
 
   // A held number may lead the finished count by two, as a RETRY carries the started count.
-  // Once it is BSW_AGE_LIMIT behind, its place reports it, and the fences still to come are those
-  // broadcast and not finished plus one for each cycle before the report stops broadcasts.
+  // Once it is BSW_AGE_LIMIT behind, its place reports it. The budget above that limit is four
+  // fences in flight, three broadcasts while the report reaches p_aged_stop, and two for the
+  // lead of a RETRY over the P3 stamp in the response queue.
   localparam [W-1:0] ONE = 1;
   localparam [W-1:0] AHEAD = 2;
   localparam [W+1:0] BUDGET = BSW_AGE_LIMIT + 9;
