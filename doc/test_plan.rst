@@ -3714,7 +3714,9 @@ of the RTL and not in the design. In each copy ``bsw_shoot_sva`` was left out
 of the file list, so only the twin could see the messages, and
 ``dv/top/test_top_fences.py`` was run (reduced build, seed 1). The first two
 were run when the twin compared the queue head only, which is why they fail
-on ``a_msg_queue_head``. The third was run with the check of every entry.
+on ``a_msg_queue_head``. The third was run with the check of every entry and
+again with the head-only twin, on the tree before the fence numbers were
+widened.
 
 .. list-table::
    :header-rows: 1
@@ -3730,10 +3732,12 @@ on ``a_msg_queue_head``. The third was run with the check of every entry.
      - Failed at 2,010 ns in ``FenceSweepAcrossWalk`` on ``a_msg_operands``
        of hart 1, at the first broadcast of a fence accepted with its
        ``BCAST_EN`` bit set
-   * - A fence accepted while its hart's queue is not empty is stored with
-       ``BCAST`` inverted, so the bad entry is written behind another one
-     - Failed at 39,944 ns in ``AsidReuseOtherVmid`` on
-       ``a_msg_queue_entry`` of hart 1, queue entry 1
+   * - A fence accepted while its hart's queue holds two or more is stored
+       with ``BCAST`` inverted, so the bad entry is written behind another
+     - Failed at 39,948 ns in ``AsidReuseOtherVmid`` on
+       ``a_msg_queue_entry`` of hart 1, queue entry 3. With the head-only
+       twin on the same copy, ``a_msg_queue_head`` failed one cycle later,
+       at 39,950 ns, when the entry reached the head
 
 The TARGET side that the shootdown proofs assume is asserted by the L1 tasks
 for the L1s and by the slice proofs for the slices, with the same contract
@@ -4499,9 +4503,12 @@ count`` and ``slice_once contracts``.
 
 Task ``slice`` runs on the whole slice outside ``make formal``. You run it
 with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
-no fill is ahead of the started count or 96 fences or more behind it, with
-the sequencer checker bound in, to depth 17. A run at depth 20 was stopped
-after 30 minutes in its eighteenth step.
+no fill is ahead of the started count or ``BSW_AGE_WINDOW`` fences or more
+behind it, with the sequencer checker and its contract bound in, to depth 17.
+It takes the age of a miss from the network side of the slice contract. At
+8-bit fence numbers, with an age limit of its own in place of the contract's
+rules, a run at depth 20 was stopped after 30 minutes in its eighteenth
+step.
 
 .. list-table:: Slice fence results
    :header-rows: 1
@@ -4529,11 +4536,15 @@ after 30 minutes in its eighteenth step.
      - 1 s
      - Proved
    * - ``slice_fence slice``
-     - 11 minutes
-     - No failure in the first 17 cycles after reset (bounded, not a proof)
+     - 970 s
+     - No failure in the first 17 cycles after reset (bounded, not a proof),
+       at 25-bit fence numbers with the L2's intake buffer
 
 The times were measured one task at a time on the shared machine, with a load
-average between 8 and 14. The six proved tasks are in ``make formal`` and
+average between 8 and 14. With the sequencer contract added and 25-bit fence
+numbers, before the L2's intake buffer, ``seq`` proved in 13 s, ``walk`` in
+5 s, ``l2`` in 31 s and ``l2fence`` in 112 s. ``pwc`` and ``mshr`` were not
+run again. The six proved tasks are in ``make formal`` and
 took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.

@@ -203,7 +203,6 @@ four RAM macros).
 | The answer part of one attempt's bound may be short when fills collide at the L1s | The interface specification (Answer bound) lets the other waiters of a walk leave one per cycle, but each handover can take `NUM_SLICES` cycles. This was found by reading the RTL, and the bound and the checkers' attempt constant must be recounted. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
-| The bounded whole-slice fence check states the miss age limit in its own words | `slice_fence slice` (outside `make formal`) assumes a miss age limit written in its checker rather than the slice contract's `p_miss_age` and `p_open_age`. |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
