@@ -786,9 +786,10 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        L1's lower-numbered slots (*c*).
      - Worked by hand from the RTL of ``bsw_mshr``, ``bsw_l2_rsp``,
        ``bsw_net`` and ``bsw_l1_slots``. ``l1 answer`` proves the bound on
-       *c*. ``dv/top/test_top_answer.py`` does not yet make fills collide
-       and is an expected failure (test plan, Answers that collide at the
-       L1s)
+       *c*. ``CollidingAnswers`` in ``dv/top/test_top_answer.py``
+       makes fills of four slices collide at the L1s and measures 41
+       cycles against the 307 that the row allows after the walk (test
+       plan, Answers that collide at the L1s)
    * - 7
      - Slice contract, full size, where ``FILL_TRAIL`` is now 87 and
        ``FENCE_LEAD_LIMIT`` 116. An open miss is at most 71 fences behind

@@ -2058,41 +2058,89 @@ Answers that collide at the L1s
 ``CollidingAnswers`` in ``dv/top/test_top_answer.py`` runs on the full-size
 build and measures the answer row of the interface specification (Answer
 bound) at the ports and the observation wires of ``bsw_tb_top``. It maps 96
-stream pages in 2 MiB regions that cover all four slices, walks each once,
-and then keeps every port issuing reads to random stream pages, so that
-each L1 misses on pages of every slice. In four rounds, one per slice, all
-16 ports then read one fresh page of that slice. The leaf read of its walk
-is held until the miss of every L1 has reached the slice, or for 2,000
-cycles, so that the misses wait for the same walk.
+stream pages in 2 MiB regions that cover all four slices and walks each once.
+Every hart runs the same table under one ASID, so the case first sets SPACE
+to 0 for every hart. Left at its reset value, SPACE gives each hart its own
+space, and a page walked by one hart then misses the L2 for the other seven,
+whose misses do not join its walk either. All 16 ports then issue reads to
+random stream pages, and the case reads L2_HITS and L2_MISSES to check that
+every slice hits and none misses in the first 200 cycles of the stream.
 
-For each round the case takes the walk's end as the first cycle in which the
-result is shown at the walk unit's output (``obs_walk_rsp_valid`` with the
-walk's MSHR entry). It logs how many fills of the page the slice hands over,
-the longest time from a handover to the fill at its L1 against
-``2 * NUM_SLICES`` (8 cycles), the longest gap between two handovers, how
-many fills waited at the head of the fill buffer (more than 2 cycles from
-the handover), and the last response of a waiting request after the walk's
-end. That figure is compared with 307 cycles: 9 for the path after the walk
-(walk end to answer 4, answer to L1 fill 2, fill to ``trsp_valid`` 3), the
-answer row of 292 cycles and 6 for the L1's earlier fills. A figure over
-either bound fails the case, and so does a run in which no fill waited at
-the head. The case writes an ``ANSWER`` line to the measured targets.
+While the stream runs, all 16 ports read one fresh page of one slice, in
+four rounds, one per slice. A fifth round reads one fresh page of every slice
+at once, so that the answers of four walks meet at the same L1s. The leaf
+read of each walk is held until the MSHR has taken the miss of every L1
+(``obs_mshr_alloc`` with the miss ID in ``obs_p3_id``), or for 1,000 cycles.
+These 16 misses are the waiters of the walk, and the case requires all of
+them and exactly one walk of the page.
 
-The case does not yet do what it is for, and it is an expected failure
-(``xfail``) in pytest. In the last run (seed 1) the stream misses walked
-instead of hitting in the L2: in the first 400 cycles of the stream the four
-slices counted 0, 3, 1 and 0 L2 hits against 15, 21, 24 and 19 misses. The
-cause was not found. The slices were therefore full of stream walks, only
-9 to 13 of the 16 misses of each round reached the slice within the 2,000
-cycles, and a miss that reached the slice could park rather than join the
-walk, because the MSHR was full. No fill of a watched walk waited at the
-head of the fill buffer (0 of 64), and the longest handover was 2 cycles. The
-last response of a request whose miss reached the slice came 606 cycles
-after the walk's end, against 307, but that request did not wait for the
-walk alone, so the figure says nothing about the answer row. The case must
-count as waiters only the misses that the MSHR allocated to the walk
-(``obs_mshr_alloc``), and its stream must hit in the L2, before it measures
-the row.
+The walk's end is the first cycle in which its result is shown at the walk
+unit's output (``obs_walk_rsp_valid`` with the walk's MSHR entry). The case
+follows every fill that the home slice hands to the network during the
+round, in order, to the cycle in which its L1 is shown it. A fill that does
+not lose at the head of the fill buffer is shown two cycles after its
+handover, or one cycle after the fill ahead of it in the same buffer,
+whichever is later. Any later cycle counts as lost at the head, to a head of
+another slice addressed to the same L1.
+
+.. list-table:: Checks of each walk
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Bound
+     - Source of the bound
+   * - Handover to L1 of each waiter's fill
+     - 8 cycles
+     - ``2 * NUM_SLICES``, interface specification (Answer bound)
+   * - Walk's end to the last ``trsp_valid`` of a waiter
+     - 307 cycles
+     - Path after the walk 9 (walk end to answer 4, answer to L1 fill 2,
+       fill to ``trsp_valid`` 3), the answer row 292 and the L1's earlier
+       fills 6
+   * - Waiters' fills that lost at the head, over all rounds
+     - at least 1
+     - Shows that the fills collided
+
+A figure outside its bound fails the case. The case writes an ``ANSWER``
+line to the measured targets. The figures below come from runs of
+``dv/top/test_top_answer.py`` alone, which ``make test`` includes.
+
+.. list-table:: Colliding answers, full configuration
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - Last response after the walk's end (bound 307)
+     - 41
+     - 41
+     - 42
+   * - Longest handover of a waiter's fill (bound 8)
+     - 5
+     - 6
+     - 6
+   * - Waiters' fills that took more than 2 cycles
+     - 24 of 128
+     - 21 of 128
+     - 19 of 128
+   * - Waiters' fills that lost at the head
+     - 14 of 128
+     - 14 of 128
+     - 11 of 128
+
+The case takes about 45 seconds once the full-size model is built. The
+build is shared with ``dv/top/test_top_targets.py`` and takes about ten
+minutes on its own.
+
+Note that the answers stay far inside the row. The stream keeps the other
+slices' fills colliding with the waiters' fills, but it does not build the
+worst case that the row counts, in which the answer engine is running
+another pass when the result is shown and a full response queue alternates
+with every MSHR answer. The case shows that collisions happen and that the
+answers of one walk survive them. It does not show that the row is tight.
 
 Stamp age checks
 ----------------

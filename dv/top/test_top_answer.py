@@ -264,7 +264,8 @@ class CollidingAnswers(AnswerTest):
                    for port in range(self.cfg.num_l1)]
         await self.edges(STREAM_CHECK)
         after = await self.l2_counts()
-        counts = [(hits - old_hits, misses - old_misses) for (old_hits, old_misses), (hits, misses) in zip(before, after)]
+        counts = [(hits - old_hits, misses - old_misses)
+                  for (old_hits, old_misses), (hits, misses) in zip(before, after)]
         self.logger.info(f"L2 hits and misses of each slice in the first {STREAM_CHECK} cycles of the stream: "
                          + ", ".join(f"{hits}/{misses}" for hits, misses in counts))
         self.expect(all(hits > 0 and misses == 0 for hits, misses in counts),
