@@ -45,16 +45,16 @@ bound_reach: smtbmc yices
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
-fence: read_slang -D BSW_ASSUME_L1_SIDE -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-once: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-fill: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_FILL -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-install: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_INSTALL -D BSW_CHECK_INSTALL_LEMMA -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-answer: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_ANSWER -D BSW_CHECK_ANSWER_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-stale: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-reach: read_slang -D BSW_COVER_L1 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-answer_reach: read_slang -D BSW_CHECK_ANSWER -D BSW_COVER_ANSWER --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
-bound_reach: read_slang -D BSW_CHECK_BOUND -D BSW_COVER_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 --top bsw_l1 \
+fence: read_slang -D BSW_ASSUME_L1_SIDE -D BSW_CHECK_FENCE --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+once: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_ONCE -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+fill: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_FILL -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+install: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_INSTALL -D BSW_CHECK_INSTALL_LEMMA -D BSW_CHECK_FILL_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+bound: read_slang -D BSW_CHECK_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+answer: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_ANSWER -D BSW_CHECK_ANSWER_LEMMA -D BSW_CHECK_LEMMA -D BSW_CHECK_REQ_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+stale: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+reach: read_slang -D BSW_COVER_L1 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+answer_reach: read_slang -D BSW_CHECK_ANSWER -D BSW_COVER_ANSWER --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
+bound_reach: read_slang -D BSW_CHECK_BOUND -D BSW_COVER_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
   bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_contract_l1.sv bsw_contract_fence.sv bsw_formal_l1.sv bsw_formal_bind_l1.sv
 prep -top bsw_l1

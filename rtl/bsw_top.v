@@ -210,6 +210,7 @@ module bsw_top #(
           .ENTRIES   ((g % 2 == 0) ? ITLB_ENTRIES : DTLB_ENTRIES),
           .L1_INDEX  (g),
           .HART_INDEX(g / 2),
+          .NUM_SLICES(NUM_SLICES),
           .NUM_HARTS (NUM_HARTS),
           .NUM_WALK  (NUM_WALK)
       ) u_l1 (

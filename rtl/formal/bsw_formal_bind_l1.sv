@@ -4,7 +4,8 @@
 bind bsw_l1 bsw_formal_l1 #(
     .ENTRIES(ENTRIES),
     .L1_INDEX(L1_INDEX),
-    .HART_INDEX(HART_INDEX)
+    .HART_INDEX(HART_INDEX),
+    .NUM_SLICES(NUM_SLICES)
 ) u_formal_l1 (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -24,7 +24,6 @@ bind bsw_net bsw_formal_net #(
     .miss_aged     (miss_aged),
     .skid_valid    (net_skid_valid_q),
     .skid_msg      (net_skid_msg_q),
-    .skid_home     (net_skid_home_q),
     .buf_valid     ({g_req[1].net_buf_valid_q, g_req[0].net_buf_valid_q}),
     .buf_head      ({g_req[1].net_buf_head_q, g_req[0].net_buf_head_q}),
     .buf_tail      ({g_req[1].net_buf_tail_q, g_req[0].net_buf_tail_q}),

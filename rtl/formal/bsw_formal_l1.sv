@@ -13,6 +13,7 @@ module bsw_formal_l1 #(
     parameter NSLOT = 4,
     parameter L1_INDEX = 0,
     parameter HART_INDEX = 0,
+    parameter NUM_SLICES = 4,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
     parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
@@ -199,7 +200,8 @@ module bsw_formal_l1 #(
   bsw_contract_l1 #(
       .L1_ASSERT (L1_SIDE_ASSERT),
       .NET_ASSERT(0),
-      .L1_INDEX  (L1_INDEX)
+      .L1_INDEX  (L1_INDEX),
+      .NUM_SLICES(NUM_SLICES)
   ) u_contract (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -845,9 +847,37 @@ module bsw_formal_l1 #(
     end
   endfunction
 
+  // Fold VA bits 49:21 into the home slice
+  localparam GROUP_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+
+  function automatic [BSW_HOME_W-1:0] home_of(input [BSW_L1_RQ_W-1:0] req);
+    integer b;
+    begin
+      home_of = {BSW_HOME_W{1'b0}};
+      if (NUM_SLICES > 1) begin
+        for (b = 21; b <= 49; b = b + 1) begin
+          home_of[(b-21)%GROUP_W] = home_of[(b-21)%GROUP_W] ^ req[BSW_L1_RQ_VA_LSB+b];
+        end
+      end
+    end
+  endfunction
+
+  function automatic req_homed(input [BSW_L1_RQ_W-1:0] req);
+    req_homed = (req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W] == home_of(req));
+  endfunction
+
   always @(*) begin
 `ifdef BSW_CHECK_MISS_LEMMA
     if (rst_n) begin
+      // Carried home slice of every held request
+      if (kind_s1 == BSW_L1_OP_LOOKUP) assert (req_homed(req_s1));
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (sl_busy[i]) assert (req_homed(sl_req[i]));
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        if (rp_valid[i]) assert (req_homed(rp_req[i]));
+      end
+
       assert (fq_wr_ptr == fq_rd_ptr + fq_count[1:0]);
       assert (aq_wr_ptr == aq_rd_ptr + aq_count[1:0]);
       assert (fq_count <= 3'd4 && aq_count <= 3'd4);

@@ -24,7 +24,6 @@ module bsw_formal_net #(
     input wire                             miss_aged,
     input wire [               NUM_L1-1:0] skid_valid,
     input wire [    NUM_L1*BSW_MISS_W-1:0] skid_msg,
-    input wire [       NUM_L1*SLICE_W-1:0] skid_home,
     input wire [         2*NUM_SLICES-1:0] buf_valid,
     input wire [NUM_SLICES*BSW_MISS_W-1:0] buf_head,
     input wire [NUM_SLICES*BSW_MISS_W-1:0] buf_tail,
@@ -197,7 +196,8 @@ module bsw_formal_net #(
       bsw_contract_l1 #(
           .L1_ASSERT (0),
           .NET_ASSERT(1),
-          .L1_INDEX  (g)
+          .L1_INDEX  (g),
+          .NUM_SLICES(NUM_SLICES)
       ) u_contract (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -500,7 +500,7 @@ module bsw_formal_net #(
           entry = skid_msg[i*BSW_MISS_W+:BSW_MISS_W];
           assert (miss_id_of(entry) >> BSW_SLOT_W == i);
           assert (miss_path_q[miss_id_of(entry)]);
-          assert (skid_home[i*SLICE_W+:SLICE_W] == home_of(entry));
+          assert (entry[BSW_MISS_HOME_LSB+:BSW_HOME_W] == home_of(entry));
           assert (home_q[miss_id_of(entry)*SLICE_W+:SLICE_W] == home_of(entry));
           assert (miss_seq_of(entry) == l1_stamp[miss_id_of(entry)*BSW_SEQ_W+:BSW_SEQ_W]);
           if (miss_id_of(entry) == watch) assert (entry == watch_miss_q);

@@ -35,6 +35,11 @@ localparam BSW_RETRY_LIMIT = 4;
 localparam BSW_MODE_W = 2;
 localparam BSW_SIZE_W = 3;
 
+// Home slice of a miss: the fold of VPN bits 37:9 (VA bits 49:21), in a field wide enough for eight
+// slices
+localparam BSW_HOME_W = 3;
+localparam BSW_HOME_FOLD_LSB = 9;
+
 // AXI manager
 localparam BSW_AXI_ID_W = 3;
 localparam BSW_AXI_DATA_W = 64;
@@ -132,7 +137,8 @@ localparam BSW_MISS_S2_ADUE_BIT = BSW_MISS_S1_PBMTE_BIT + 1;
 localparam BSW_MISS_S2_PBMTE_BIT = BSW_MISS_S2_ADUE_BIT + 1;
 localparam BSW_MISS_SPACE_LSB = BSW_MISS_S2_PBMTE_BIT + 1;
 localparam BSW_MISS_SEQ_LSB = BSW_MISS_SPACE_LSB + BSW_SPACE_W;
-localparam BSW_MISS_W = BSW_MISS_SEQ_LSB + BSW_SEQ_W;
+localparam BSW_MISS_HOME_LSB = BSW_MISS_SEQ_LSB + BSW_SEQ_W;
+localparam BSW_MISS_W = BSW_MISS_HOME_LSB + BSW_HOME_W;
 
 // Fill message fields, LSB first
 localparam BSW_FILL_ID_LSB = 0;

@@ -35,7 +35,8 @@ localparam BSW_L1_RQ_VSUM_BIT = BSW_L1_RQ_MXR_BIT + 1;
 localparam BSW_L1_RQ_VMXR_BIT = BSW_L1_RQ_VSUM_BIT + 1;
 localparam BSW_L1_RQ_HLVX_BIT = BSW_L1_RQ_VMXR_BIT + 1;
 localparam BSW_L1_RQ_HIGH_BIT = BSW_L1_RQ_HLVX_BIT + 1;
-localparam BSW_L1_RQ_W = BSW_L1_RQ_HIGH_BIT + 1;
+localparam BSW_L1_RQ_HOME_LSB = BSW_L1_RQ_HIGH_BIT + 1;
+localparam BSW_L1_RQ_W = BSW_L1_RQ_HOME_LSB + BSW_HOME_W;
 
 // Translation context of a request, LSB first
 localparam BSW_L1_CX_S1_MODE_LSB = 0;

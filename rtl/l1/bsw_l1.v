@@ -5,6 +5,7 @@ module bsw_l1 #(
     parameter ENTRIES = 32,
     parameter L1_INDEX = 0,
     parameter HART_INDEX = 0,
+    parameter NUM_SLICES = 4,
     // Cluster size, read only by the bound checker
     parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4
@@ -58,6 +59,7 @@ module bsw_l1 #(
   `include "bsw_l1.vh"
 
   localparam RSP_CNT_W = 2;
+  localparam HOME_GROUP_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   // Decode a page-size code into its ignore mask
   function [BSW_L1_IGN_W-1:0] size_ign;
@@ -98,6 +100,21 @@ module bsw_l1 #(
         ign[1] ? vpn[8:4] : ppn[8:4],
         ign[0] ? vpn[3:0] : ppn[3:0]
       };
+    end
+  endfunction
+
+  // Fold VPN bits 37:9 into the home slice, one group of log2(NUM_SLICES) bits at a time
+  function [BSW_HOME_W-1:0] home_fold;
+    input [BSW_VPN_W-1:0] vpn;
+    integer b;
+    begin
+      home_fold = {BSW_HOME_W{1'b0}};
+      if (NUM_SLICES > 1) begin
+        for (b = BSW_HOME_FOLD_LSB; b < BSW_VPN_W; b = b + 1) begin
+          home_fold[(b-BSW_HOME_FOLD_LSB)%HOME_GROUP_W] =
+              home_fold[(b-BSW_HOME_FOLD_LSB)%HOME_GROUP_W] ^ vpn[b];
+        end
+      end
     end
   endfunction
 
@@ -399,7 +416,9 @@ module bsw_l1 #(
   reg [13:0] l1_va_hi_s1;
   reg [BSW_FILL_W-1:0] l1_fill_s1;
 
+  // Fold the home slice at acceptance, so that the miss carries it from a flop and a resend keeps it
   wire [BSW_L1_RQ_W-1:0] l1_req_s0 = {
+    home_fold(req_va[BSW_PAGE_SHIFT+:BSW_VPN_W]),
     req_va[BSW_VA_W-1],
     req_hlvx,
     req_vmxr,

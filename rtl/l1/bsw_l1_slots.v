@@ -91,6 +91,7 @@ module bsw_l1_slots #(
       miss_pack[BSW_MISS_S2_PBMTE_BIT] = ctx[BSW_L1_CX_S2_PBMTE_BIT];
       miss_pack[BSW_MISS_SPACE_LSB+:BSW_SPACE_W] = spc;
       miss_pack[BSW_MISS_SEQ_LSB+:BSW_SEQ_W] = seq;
+      miss_pack[BSW_MISS_HOME_LSB+:BSW_HOME_W] = req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W];
     end
   endfunction
 

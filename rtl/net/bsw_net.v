@@ -25,8 +25,6 @@ module bsw_net #(
   `include "bsw_defs.vh"
 
   localparam SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
-  localparam FOLD_LSB = 9;
-  localparam FOLD_BITS = BSW_VPN_W - FOLD_LSB;
 
   // A miss is aged once this many fences were broadcast after its stamp. Stamps are compared
   // in half the sequence space (128 fences), and the margin covers the two cycles the flag
@@ -49,29 +47,27 @@ module bsw_net #(
     end
   endgenerate
 
-  // Fold VPN[37:9] into the home slice of each miss
-  reg [NUM_L1*SLICE_W-1:0] net_home_s0;
+  // Route by the home slice that each L1 carries with its miss
+  // The L1 folds it from the VA at acceptance, so no fold sits between l1_miss_msg and the
+  // slice buffers.
+  wire [NUM_L1*SLICE_W-1:0] net_home_s0;
 
-  always @* begin : p_home
-    integer i;
-    integer b;
-    net_home_s0 = {NUM_L1 * SLICE_W{1'b0}};
-    if (NUM_SLICES > 1) begin
-      for (i = 0; i < NUM_L1; i = i + 1) begin
-        for (b = 0; b < FOLD_BITS; b = b + 1) begin
-          net_home_s0[i*SLICE_W+(b%SLICE_W)] = net_home_s0[i*SLICE_W+(b%SLICE_W)] ^
-              l1_miss_msg[i*BSW_MISS_W+BSW_MISS_VPN_LSB+FOLD_LSB+b];
-        end
+  generate
+    for (g = 0; g < NUM_L1; g = g + 1) begin : g_home
+      if (NUM_SLICES > 1) begin : g_carried
+        assign net_home_s0[g*SLICE_W+:SLICE_W] =
+            l1_miss_msg[g*BSW_MISS_W+BSW_MISS_HOME_LSB+:SLICE_W];
+      end else begin : g_single
+        assign net_home_s0[g*SLICE_W+:SLICE_W] = {SLICE_W{1'b0}};
       end
     end
-  end
+  endgenerate
 
   // Park a miss that loses arbitration in a skid register, so each L1's ready comes
   // straight from a flop and no path runs from the miss input to the miss ready
   reg [NUM_L1-1:0] net_miss_ready_q;
   reg [NUM_L1-1:0] net_skid_valid_q;
   reg [NUM_L1*BSW_MISS_W-1:0] net_skid_msg_q;
-  reg [NUM_L1*SLICE_W-1:0] net_skid_home_q;
   reg [NUM_L1-1:0] net_cand_valid_s0;
   reg [NUM_L1*BSW_MISS_W-1:0] net_cand_msg_s0;
   reg [NUM_L1*SLICE_W-1:0] net_cand_home_s0;
@@ -86,7 +82,8 @@ module bsw_net #(
       if (net_skid_valid_q[i]) begin
         net_cand_valid_s0[i] = 1'b1;
         net_cand_msg_s0[i*BSW_MISS_W+:BSW_MISS_W] = net_skid_msg_q[i*BSW_MISS_W+:BSW_MISS_W];
-        net_cand_home_s0[i*SLICE_W+:SLICE_W] = net_skid_home_q[i*SLICE_W+:SLICE_W];
+        net_cand_home_s0[i*SLICE_W+:SLICE_W] = (NUM_SLICES > 1) ?
+            net_skid_msg_q[i*BSW_MISS_W+BSW_MISS_HOME_LSB+:SLICE_W] : {SLICE_W{1'b0}};
       end else begin
         net_cand_valid_s0[i] = l1_miss_valid[i] && net_miss_ready_q[i];
         net_cand_msg_s0[i*BSW_MISS_W+:BSW_MISS_W] = l1_miss_msg[i*BSW_MISS_W+:BSW_MISS_W];
@@ -114,7 +111,6 @@ module bsw_net #(
     for (i = 0; i < NUM_L1; i = i + 1) begin
       if (!net_skid_valid_q[i] && net_cand_valid_s0[i] && !net_miss_taken_s0[i]) begin
         net_skid_msg_q[i*BSW_MISS_W+:BSW_MISS_W] <= l1_miss_msg[i*BSW_MISS_W+:BSW_MISS_W];
-        net_skid_home_q[i*SLICE_W+:SLICE_W] <= net_home_s0[i*SLICE_W+:SLICE_W];
       end
     end
   end

@@ -4,7 +4,8 @@
 bind bsw_l1 bsw_contract_l1 #(
     .L1_ASSERT (1),
     .NET_ASSERT(1),
-    .L1_INDEX  (L1_INDEX)
+    .L1_INDEX  (L1_INDEX),
+    .NUM_SLICES(NUM_SLICES)
 ) u_contract_l1 (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -4,7 +4,8 @@
 module bsw_contract_l1 #(
     parameter L1_ASSERT  = 1,
     parameter NET_ASSERT = 1,
-    parameter L1_INDEX   = 0
+    parameter L1_INDEX   = 0,
+    parameter NUM_SLICES = 4
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -24,6 +25,7 @@ module bsw_contract_l1 #(
   `include "bsw_l1.vh"
 
   localparam NSLOT = BSW_L1_SLOTS;
+  localparam GROUP_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   // A stamp may trail the last fence by less than this many fences.
   localparam [BSW_SEQ_W-1:0] STAMP_BEHIND = 8'd96;
@@ -45,6 +47,19 @@ module bsw_contract_l1 #(
 
   integer i;
 
+  // Fold VA bits 49:21 (VPN bits 37:9) in groups of log2(NUM_SLICES) bits
+  function automatic [BSW_HOME_W-1:0] home_of(input [BSW_VPN_W-1:0] vpn);
+    integer b;
+    begin
+      home_of = {BSW_HOME_W{1'b0}};
+      if (NUM_SLICES > 1) begin
+        for (b = 9; b <= 37; b = b + 1) begin
+          home_of[(b-9)%GROUP_W] = home_of[(b-9)%GROUP_W] ^ vpn[b];
+        end
+      end
+    end
+  endfunction
+
   // Decode the ports
   wire [BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
   wire [BSW_L1_IDX_W-1:0] miss_l1 = miss_msg[BSW_MISS_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
@@ -53,6 +68,9 @@ module bsw_contract_l1 #(
   wire [BSW_L1_IDX_W-1:0] fill_l1 = fill_msg[BSW_FILL_ID_LSB+BSW_SLOT_W+:BSW_L1_IDX_W];
   wire [BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
   wire miss_fire = miss_valid && miss_ready;
+  wire [BSW_HOME_W-1:0] miss_home = miss_msg[BSW_MISS_HOME_LSB+:BSW_HOME_W];
+  wire [BSW_VPN_W-1:0] miss_vpn = miss_msg[BSW_MISS_VPN_LSB+:BSW_VPN_W];
+  wire miss_homed = (miss_home == home_of(miss_vpn));
 
   // Track the presented miss
   reg miss_hold_q;
@@ -135,6 +153,8 @@ module bsw_contract_l1 #(
                      (miss_l1 == L1_INDEX[BSW_L1_IDX_W-1:0]));
     p_miss_fresh :
     assert property (@(posedge clk) !rst_n || !miss_valid || !open_q[miss_slot]);
+    p_miss_home :
+    assert property (@(posedge clk) !rst_n || !miss_valid || miss_homed);
     p_miss_stamp :
     assert property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < STAMP_BEHIND));
     p_open_age :
@@ -148,6 +168,8 @@ module bsw_contract_l1 #(
                      (miss_l1 == L1_INDEX[BSW_L1_IDX_W-1:0]));
     p_miss_fresh :
     assume property (@(posedge clk) !rst_n || !miss_valid || !open_q[miss_slot]);
+    p_miss_home :
+    assume property (@(posedge clk) !rst_n || !miss_valid || miss_homed);
     p_miss_stamp :
     assume property (@(posedge clk) !rst_n || !miss_valid || (miss_behind < STAMP_BEHIND));
     p_open_age :
