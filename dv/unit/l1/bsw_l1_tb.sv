@@ -5,7 +5,8 @@
 module bsw_l1_tb_port #(
     parameter ENTRIES = 8,
     parameter L1_INDEX = 5,
-    parameter HART_INDEX = 2
+    parameter HART_INDEX = 2,
+    parameter NUM_SLICES = 4
 ) (
     input wire clk
 );
@@ -64,7 +65,8 @@ module bsw_l1_tb_port #(
   bsw_l1 #(
       .ENTRIES   (ENTRIES),
       .L1_INDEX  (L1_INDEX),
-      .HART_INDEX(HART_INDEX)
+      .HART_INDEX(HART_INDEX),
+      .NUM_SLICES(NUM_SLICES)
   ) u_l1 (
       .clk               (dut_clk),
       .rst_n             (rst_n),
@@ -190,14 +192,17 @@ module bsw_l1_tb #(
     input wire clk
 );
 
+  // Fold the reduced L1's home slice for two slices and the DTLB's for four
   bsw_l1_tb_port #(
-      .ENTRIES(SMALL_ENTRIES)
+      .ENTRIES   (SMALL_ENTRIES),
+      .NUM_SLICES(2)
   ) u_small (
       .clk(clk)
   );
 
   bsw_l1_tb_port #(
-      .ENTRIES(LARGE_ENTRIES)
+      .ENTRIES   (LARGE_ENTRIES),
+      .NUM_SLICES(4)
   ) u_large (
       .clk(clk)
   );

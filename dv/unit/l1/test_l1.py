@@ -25,7 +25,20 @@ from l1_model import (  # noqa: E402
 L1_INDEX = 5
 HART_INDEX = 2
 OTHER_HART = 3
+
+# Slices that each L1 of the testbench folds its home slice for
+NUM_SLICES = {8: 2, 48: 4}
 MASK56 = (1 << 56) - 1
+
+
+def home_slice(vpn, num_slices):
+    """Fold VA bits 49 to 21 (VPN bits 37 to 9) in groups of log2(num_slices) bits, lowest first."""
+    width = num_slices.bit_length() - 1
+    home = 0
+    for bit in range(9, 38):
+        if width and vpn >> bit & 1:
+            home ^= 1 << ((bit - 9) % width)
+    return home
 
 
 def value_of(handle):
@@ -414,6 +427,11 @@ class Bench:
             self.error(f"miss context {stage} was never the hart's context for V={virt}")
         if get("BSW_MISS_SPACE_LSB", 3) != 4:
             self.error("miss carries the wrong SPACE")
+        vpn = get("BSW_MISS_VPN_LSB", 38)
+        home = home_slice(vpn, NUM_SLICES[self.entries])
+        if get("BSW_MISS_HOME_LSB", D["BSW_HOME_W"]) != home:
+            self.error(f"miss of VPN {vpn:#x} carries home slice {get('BSW_MISS_HOME_LSB', D['BSW_HOME_W'])}, "
+                       f"the fold gives {home}")
         req = Request(0, get("BSW_MISS_VPN_LSB", 38) << 12, get("BSW_MISS_PRIV_LSB", 2), get("BSW_MISS_ACC_LSB", 2),
                       virt, get("BSW_MISS_SUM_BIT"), get("BSW_MISS_MXR_BIT"), get("BSW_MISS_VSUM_BIT"),
                       get("BSW_MISS_VMXR_BIT"), get("BSW_MISS_HLVX_BIT"))

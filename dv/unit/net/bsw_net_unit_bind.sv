@@ -42,7 +42,8 @@ module bsw_net_unit_bind #(
       bsw_contract_l1 #(
           .L1_ASSERT (1),
           .NET_ASSERT(1),
-          .L1_INDEX  (g)
+          .L1_INDEX  (g),
+          .NUM_SLICES(NUM_SLICES)
       ) u_contract (
           .clk          (clk),
           .rst_n        (rst_n),

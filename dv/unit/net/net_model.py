@@ -51,6 +51,8 @@ VPN_W = D["BSW_VPN_W"]
 AGE_LIMIT = D["BSW_AGE_LIMIT"]
 MISS_VPN_LSB = D["BSW_MISS_VPN_LSB"]
 MISS_SEQ_LSB = D["BSW_MISS_SEQ_LSB"]
+MISS_HOME_LSB = D["BSW_MISS_HOME_LSB"]
+HOME_W = D["BSW_HOME_W"]
 FILL_SEQ_LSB = D["BSW_FILL_SEQ_LSB"]
 FILL_KIND_LSB = D["BSW_FILL_KIND_LSB"]
 FMSG_SEQ_LSB = D["BSW_FMSG_SEQ_LSB"]
@@ -79,6 +81,11 @@ def miss_vpn(msg):
 
 def miss_stamp(msg):
     return field(msg, MISS_SEQ_LSB, SEQ_W)
+
+
+def miss_home(msg):
+    """Return the home slice that the L1 carries in the miss."""
+    return field(msg, MISS_HOME_LSB, HOME_W)
 
 
 def fill_id(msg):
@@ -174,7 +181,7 @@ class NetModel:
         self.errors = []
         self.counts = dict(misses=0, fills=0, miss_lost=0, fill_lost=0, miss_full=0, fill_full=0,
                            fill_full_leaving_ready=0, fill_full_leaving_low=0, fill_behind=0, aged_cycles=0, fill_aged_cycles=0, fill_collisions=0,
-                           miss_collisions=0, miss_waits=0, fill_waits=0, worst_miss=0, worst_fill=0)
+                           miss_collisions=0, miss_waits=0, wrong_home=0, fill_waits=0, worst_miss=0, worst_fill=0)
         self.aged_fills = set()
         self.reset()
 
@@ -241,6 +248,10 @@ class NetModel:
             if prev["l1_miss_valid"] >> l1 & 1 and prev["l1_miss_ready"] >> l1 & 1:
                 msg = prev["l1_miss_msg"][l1]
                 miss = Miss(msg, l1, home_slice(miss_vpn(msg), self.num_slices), p)
+                if miss_home(msg) != miss.home:
+                    self.counts["wrong_home"] += 1
+                    self.error(f"L1 {l1} handed over miss ID {miss_id(msg):#x} with home slice {miss_home(msg)}, "
+                               f"the fold of VPN {miss_vpn(msg):#x} gives slice {miss.home}")
                 handed.append(miss)
                 self.miss_order.setdefault((l1, miss.home), []).append(miss)
                 self.in_flight_misses.append(miss)

@@ -130,6 +130,7 @@ class NetBench:
         msg = nm.put(msg, 0, nm.ID_W, (l1.index << nm.SLOT_W) | slot)
         msg = nm.put(msg, nm.MISS_VPN_LSB, nm.VPN_W, vpn)
         msg = nm.put(msg, nm.MISS_SEQ_LSB, nm.SEQ_W, stamp)
+        msg = nm.put(msg, nm.MISS_HOME_LSB, nm.HOME_W, nm.home_slice(vpn, self.num_slices))
         return msg
 
     def queue_miss(self, l1_index, **fields):
