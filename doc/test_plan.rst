@@ -310,7 +310,9 @@ Test files
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
        the starvation guard, a store that must not use an entry with D clear,
-       random traffic and reset with misses in flight. The L1 contract is
+       random traffic and reset with misses in flight. The home slice of
+       every miss is compared with the testbench's own fold, for two slices
+       on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
    * - ``dv/unit/l1/test_chk.py``
      - Permission check against the model rules, with every MXR source of a
@@ -1421,7 +1423,8 @@ Network testbench
 ``dv/unit/net/test_net.py`` drives ``bsw_net`` through the wrapper
 ``dv/unit/net/bsw_net_unit_tb.v`` and stands in for every L1, every slice and
 the fence broadcast. Each L1 stand-in has four miss slots and reuses a slot
-only after its fill has arrived. Each slice stand-in raises ``miss_ready`` at
+only after its fill has arrived, and puts the fold of each miss's VPN in its
+``HOME`` field, as an L1 does. Each slice stand-in raises ``miss_ready`` at
 random or as a case forces it, and answers each miss it takes with one fill
 after a random delay, with random payload and a count inside the window of
 ``p_fill_count``. A directed case can also hold a slice's fills and release
@@ -1447,9 +1450,11 @@ robin. Instead it matches each fill presented to an L1 with a head of the
 cycle before that is addressed to that L1, and accepts any winner that the
 rules below allow. It then checks these rules in every cycle:
 
-* Every miss is taken by the slice of the XOR fold of VPN bits 37 to 9,
-  exactly once and unchanged, and every fill reaches the L1 named by bits 5
-  to 2 of its ID exactly once and unchanged.
+* Every miss handed over carries the model's own XOR fold of VPN bits 37
+  to 9 in its ``HOME`` field.
+* Every miss is taken by the slice of that fold, exactly once and
+  unchanged, and every fill reaches the L1 named by bits 5 to 2 of its ID
+  exactly once and unchanged.
 * The misses of one L1 to one slice arrive in handover order, a slice is
   presented the oldest entry of its buffer, and the fills of one slice leave
   in handover order, each from the head of its fill buffer.
@@ -1524,7 +1529,9 @@ The directed cases add their own checks, listed below.
      - Stimulus and check
    * - ``test_home_fold``
      - Compares the slice of each VPN bit alone, and of random VPNs, with a
-       fold computed bit by bit apart from the model.
+       fold computed bit by bit apart from the model. The stand-in L1 sends
+       each of them with the model's fold in its ``HOME`` field, so the case
+       checks both folds and the routing by the field.
    * - ``test_miss_collision``
      - Requires every L1's miss to one ready slice to be taken in
        ``NUM_L1`` consecutive cycles.
@@ -1690,6 +1697,47 @@ above.
        ``test_aged_waiting`` fail, each with ``miss_aged`` 0 where an aged
        fill in a fill buffer is expected. ``test_aged_fill_buffer`` also
        fails its own check that a fill 64 behind raises the flag.
+
+Carried home slice against deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home slice is folded in the L1 and checked at its boundary, so two
+deliberate test bugs were applied to copies of the tree, one at a time and
+never to the design. The first flips bit 0 of the ``HOME`` field as the L1's
+miss register is loaded (``req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W] ^ 3'd1`` in
+``miss_pack`` of ``bsw_l1_slots.v``), so every miss names a wrong slice. The
+copy ran ``dv/unit/l1/test_l1.py`` (seed 8, coverage off) and the ``l1
+stale`` proof. The second leaves the RTL alone and has the network
+testbench's stand-in L1s send the model's fold with bit 0 flipped. That copy
+ran ``test_net_unit_small`` (seed 12345, coverage off) as shipped, and again
+with every checker left out of its build, so that the model alone judges it.
+
+.. list-table:: Carried home slice against deliberate test bugs
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Change on the copy
+     - With the checkers
+     - Without them
+   * - The L1 flips bit 0 of the home slice of every miss
+     - In ``first_cycle_and_hit_latency`` both L1s report a miss whose
+       home slice differs from the testbench's fold at 44 ns (VPN 0xf0cc
+       carries 1 where the two-slice fold gives 0), and ``p_miss_home`` of
+       ``bsw_contract_l1`` stops the simulation at 45 ns, so all 14 cases
+       fail. ``l1 stale`` does not pass: its induction step fails on
+       ``p_miss_home`` and its basecase, three steps deep, ends before the
+       first miss, so the task ends UNKNOWN.
+     - Not run
+   * - The network testbench sends every miss with bit 0 of its home slice
+       flipped
+     - ``p_miss_home`` of the L1 contract on L1 port 0, the side that checks
+       the stimulus, stops the simulation at 11 ns in
+       ``test_reset_first_cycle``, and every case fails.
+     - All 15 cases fail. The first error is the model's: L1 0 handed over
+       miss ID 0x0 with home slice 0 where the fold of its VPN gives 1.
+       The misses then reach the wrong slice, which the model reports as
+       lost or misrouted, and ``test_home_fold`` reports VPN 0x1 at slice 1
+       where its own fold gives 0.
 
 Cover points
 ------------
@@ -2628,9 +2676,9 @@ other than ``ci``. Each is described with its proof below.
      - k-induction, depth 3
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
-       until it is taken, carries the L1's index, never names a slot whose
-       miss is open, and trails the last fence sent to the L1 by fewer than
-       96 fences. Every miss that was taken and not yet filled trails that
+       until it is taken, carries the L1's index and the fold of its VA as
+       its home slice, never names a slot whose miss is open, and trails the
+       last fence sent to the L1 by fewer than 96 fences. Every miss that was taken and not yet filled trails that
        fence by at most 71 fences and is never ahead of it. ``fence_ack``
        pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
@@ -2898,7 +2946,7 @@ is not proved and is not counted.
      - Assumed by
      - Asserted by
    * - L1 contract, L1: ``p_miss_stable``, ``p_miss_index``,
-       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
+       ``p_miss_home``, ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - ``net`` tasks, and ``l1 fence``
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer``
@@ -2978,7 +3026,8 @@ filled, with its stamp, and of the last fence sent to the L1. It exports
 them (``miss_open``, ``miss_open_seq``, ``fence_last``) so that a
 neighbour's proof can relate them to its own state. ``L1_ASSERT`` and
 ``NET_ASSERT`` choose whether each side's properties are assertions or
-assumptions, and ``L1_INDEX`` gives the L1's index.
+assumptions, ``L1_INDEX`` gives the L1's index, and ``NUM_SLICES`` the
+slice count of the home fold.
 
 .. list-table:: L1 contract
    :header-rows: 1
@@ -2994,6 +3043,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
    * - ``p_miss_index``
      - L1
      - The miss ID carries the L1's index.
+   * - ``p_miss_home``
+     - L1
+     - The ``HOME`` field equals the fold of the miss's VPN bits 37 to 9
+       (VA bits 49 to 21) in groups of log2(``NUM_SLICES``) bits, with the
+       bits above the fold zero. The contract computes the fold on its own.
+       For a G-stage-only miss the VPN field holds the GPA, so the fold is
+       that of the GPA, as the interface specification states it of
+       ``treq_va``.
    * - ``p_miss_fresh``
      - L1
      - No miss names a slot whose previous miss was taken and has not been
@@ -3041,8 +3098,8 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - Properties
      - Role
    * - L1 contract, L1
-     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
-       ``p_miss_stamp``, ``p_open_age``
+     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_home``,
+       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
    * - L1 contract, NET
@@ -3072,7 +3129,11 @@ if the flag was low in the previous cycle, 70 if it was low two cycles
 before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
 fences through. The contract's stamp of every open slot equals the slot's
 own stamp, and the miss register carries the stamp of its slot, so
-``p_open_age`` follows from the same limit.
+``p_open_age`` follows from the same limit. The request in the second stage
+of a lookup, every busy slot and every valid replay entry carry the fold of
+their own VA in the ``HOME`` field, so ``p_miss_home`` holds for the miss
+register whichever of them it is loaded from. The L1 tasks run at
+``NUM_SLICES`` 2, the size of the network proofs.
 
 ``l1 answer`` follows the fill of the watched request from its arrival. The
 task assumes that no fence arrives and that ``rsp_ready`` is high until the
@@ -3511,6 +3572,11 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_index``
      - A miss names its own L1.
    * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_home``
+     - The home slice that a miss carries is the fold of its VPN. The
+       network routes by the carried field, so its proof that every miss
+       reaches the slice of the fold rests on this rule.
+   * - ``bsw_contract_l1``, L1 side
      - ``p_miss_fresh``
      - A miss uses no slot whose fill the L1 has not received.
    * - ``bsw_contract_l1``, L1 side
@@ -3546,7 +3612,7 @@ path, and the lemmas state where each open ID is. An ID open at its L1 is in
 exactly one of the miss path, a slice and the fill path, and within a path
 in exactly one skid register, buffer entry, fill buffer entry or fill
 register, with the stamp recorded at its L1. A skid register holds a miss of
-its own L1 for its home slice. The checker also records the count of every
+its own L1 whose carried home slice is the fold of its VPN. The checker also records the count of every
 fill as the network takes it, and the ``net aged`` and ``net exact`` tasks
 compare the fill buffer entries with those records. In a fill buffer, a head
 that lost its L1's round robin in the last cycle is first in that round
@@ -4839,6 +4905,14 @@ and network tasks were run with ``sby`` alone, two at a time under a load of
 about 10 to 12. ``l1 stale`` took 256 s with yices and 14 s with bitwuzla,
 so it now runs on bitwuzla. The other L1 tasks took 19 s (``fence``) to
 109 s (``once``), and the network tasks 30 s to 69 s.
+
+After the L1 began to carry the home slice with each miss (``p_miss_home``
+and its lemmas), the four network tasks, the seven L1 tasks of ``make
+formal`` and ``top ci`` were run with ``sby`` alone, one at a time, with the
+limits of ``formal/run_formal.sh``. All twelve passed. The network tasks took
+36 s to 67 s, the L1 tasks 16 s (``stale``) to 126 s (``answer``), and ``top
+ci`` 119 s. The L1 cover tasks and the other tasks of ``make formal`` were
+not run again.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice

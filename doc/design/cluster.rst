@@ -113,7 +113,13 @@ Miss and fill network
 Each miss goes to its home slice, which is the XOR fold of VPN bits 37 to 9
 (VA bits 49 to 21) taken in groups of ``log2(NUM_SLICES)`` bits, lowest group
 first. The top group is padded with zeros. With one slice every miss goes to
-slice 0.
+slice 0. The L1 computes the fold when it accepts the request and sends it
+in the ``HOME`` field of the miss message (bits ``BSW_MISS_HOME_LSB`` up,
+``BSW_HOME_W`` wide), so the network routes by the low ``log2(NUM_SLICES)``
+bits of that field and holds no fold of its own. A skid register keeps the
+field with the rest of the message. The L1 and network contract requires the
+field to equal the fold of the message's VPN, with the bits above the fold
+zero (see Checkers).
 
 Every slice has a round-robin arbiter over all L1s and a two-entry buffer in
 front of its miss input. A miss that is presented while its home slice's
@@ -444,10 +450,57 @@ The fill buffer above removes every such path. With it, the layout at
 ``NUM_L1 8`` (30,683 cells) reached -11.4 ps after global route (-13.0 ps
 in all, against -1,520 ps before). Its worst path now runs from the VA bits
 of ``l1_miss_msg`` through the home fold and a slice's round robin into a
-slice buffer register, with hold buffers at the input. Sending the home
-slice with each miss from the L1's miss register would remove the fold from
-that path without a cycle of latency. It has not been done, and the unit was
-not routed in detail.
+slice buffer register, with hold buffers at the input.
+
+The L1 now sends the home slice with each miss, so that path holds no fold.
+The network was synthesized again at ``NUM_L1 8`` and timed at the slow
+corner, with the commands below, and so was the RTL before the change. The
+layout has not been run again.
+
+.. code-block:: sh
+
+   make synth SYN_TOP=bsw_net SYN_PARAMS="NUM_L1 8"
+   make sta SYN_TOP=bsw_net
+
+.. list-table:: Miss side of bsw_net at NUM_L1 8 after synthesis
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Path
+     - Fold in the network
+     - Home slice carried
+   * - Cells
+     - 30,683
+     - 30,972
+   * - Worst setup slack of the unit
+     - +404.3 ps, 16 levels
+     - +494.4 ps, 12 levels
+   * - ``l1_miss_msg`` to a flop
+     - +404.3 ps, 16 levels, into ``net_buf_head_q``
+     - +495.2 ps, 14 levels, into ``net_skid_msg_q``
+   * - ``l1_miss_valid`` to a flop
+     - +523.6 ps, 12 levels, into ``net_skid_msg_q``
+     - +494.4 ps, 12 levels, into ``net_skid_msg_q``
+   * - ``sl_miss_ready`` to a flop
+     - +794.9 ps, 7 levels
+     - +779.7 ps, 8 levels
+   * - ``fence_next_seq`` to ``miss_aged``
+     - +515.1 ps, 12 levels
+     - +571.8 ps, 12 levels
+   * - Any input to any output
+     - none
+     - none
+
+The worst miss paths now start at the home bits or the valid of a miss and
+run through the slice compare and the round robin into the skid register's
+load enable, the buffer entries and the arbiter's mask. The cell count grew
+with the three home bits in every skid register and buffer entry. Loading
+an empty skid register in every cycle takes the arbitration off its load
+enable. It was tried and left out, because the synthesized netlist came out
+at +439.4 ps in 16 levels, on a path from a home bit into a buffer entry.
+Note that the home bits of ``l1_miss_msg`` also reach the skid registers
+directly, so the hold padding of those short paths can land on the input
+of the arbitration path in layout, as it did on the fold before.
 
 Checkers
 --------
@@ -474,6 +527,10 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        open fence, and the oldest done within ``FENCE_BOUND`` cycles not
        counting the cycles with the aged hold raised. The two
        context readies of each hart equal.
+   * - ``bsw_contract_l1``
+     - One instance on every L1 port. Among its rules, ``p_miss_home``
+       requires the carried home slice of each presented miss to equal the
+       contract's own fold of the miss's VPN. The test plan lists every rule
    * - ``bsw_net_sva``
      - Miss and fill channels held until taken, each miss at the slice given
        by the fold, miss IDs naming their own L1, fills at the L1 named by

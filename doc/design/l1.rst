@@ -58,6 +58,10 @@ the layouts of the held request, context and response) are in
    * - ``HART_INDEX``
      - 0 to 7
      - Hart whose fences this L1 applies when the broadcast bit is clear
+   * - ``NUM_SLICES``
+     - 4
+     - L2 slices of the cluster (1, 2, 4 or 8), which set the home fold of
+       every miss
    * - ``NUM_HARTS``, ``NUM_WALK``
      - 8, 4
      - Cluster size, read only by the bound checker for its answer bound
@@ -194,8 +198,25 @@ The miss register sends one miss at a time on ``miss_valid``. It loads the
 lowest slot that waits to send, or, if none waits, the new miss directly from
 the second stage, so ``miss_valid`` rises two cycles after acceptance. The
 message carries the request's VPN, access type, privilege, V, SUM, MXR, their
-VS copies, HLVX, the hart's SPACE, and the L1's applied count at acceptance
-(``BSW_MISS_SEQ``). The ID is ``{L1_INDEX, slot}``.
+VS copies, HLVX, the hart's SPACE, the L1's applied count at acceptance
+(``BSW_MISS_SEQ``) and the home slice (``BSW_MISS_HOME``). The ID is
+``{L1_INDEX, slot}``.
+
+The home slice is folded from ``req_va`` in the accept cycle, in parallel
+with the VPN compare, and is registered with the request in the second-stage
+register as the ``HOME`` field of the held request. The slots and replay
+entries keep it with the rest of the request, so a resend carries the same
+value, and the miss register copies it into the message. The fold is the one
+of the interface specification (AXI5 manager): bits 49 to 21 of the VA, in
+groups of log2(``NUM_SLICES``) bits from bit 21 up, in a 3-bit field
+(``BSW_HOME_W``) whose upper bits are zero. Folding at acceptance keeps the
+XOR tree off every path from the miss register, and costs no cycle. In the
+48-entry L1 synthesized alone and timed at the slow corner (``make synth
+SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"``, then ``make sta SYN_TOP=bsw_l1``),
+the path from ``req_va`` through the fold into the home bits of the
+second-stage register has +910.2 ps of setup slack in 4 levels. The unit has
+58,818 cells and +254.2 ps of slack in 19 levels, on a path from
+``fill_msg`` into a fill judgement flop that the change does not touch.
 
 .. list-table:: Context fields of a miss
    :header-rows: 1

@@ -401,7 +401,7 @@ laid-out counts from the runs below.
 | Unit | Full size (cells, `make synth`) | Laid out at (`SYN_PARAMS`) | Cells | Why this size |
 |---|---|---|---|---|
 | `bsw_l1` | 59,179 (`ENTRIES 48`), 46,839 (`ENTRIES 32`) | `ENTRIES 16` | 34,785 | Every structure of the 32 and 48-entry TLBs is kept (both lookup stages, the miss slots, the fence logic and the context shadow), and only the entry array is smaller |
-| `bsw_net` | 55,323 | `NUM_L1 8` | 30,683 | The L1 ports of four harts, with all four slices, the full fold of VA bits 21 and up, and the out-of-order return by miss ID |
+| `bsw_net` | 55,323 | `NUM_L1 8` | 30,683 | The L1 ports of four harts, with all four slices, the routing by the home slice that each miss carries, and the out-of-order return by miss ID |
 | `bsw_pwc` | 68,314 | `PWC_ENTRIES 16` | 34,691 | All three walk caches with half their entries each |
 | `bsw_l2` | 204,089 | `L2_WAYS 2 L2_CAM 4` | 66,618 | The smallest legal `bsw_l2` with its four `fakeram7_64x256` macros. `L2_ROWS` must stay 64 for the macros, so this is the one unit laid out above 40,000 cells |
 | `bsw_mshr`, `bsw_walk`, `bsw_mem`, `bsw_shoot`, `bsw_regs` | 32,915, 28,789, 8,381, 19,838, 5,342 | full size | as synthesized | Under 40,000 cells |
@@ -508,10 +508,10 @@ with 4 threads (4.3 GB peak).
 
 | Issue | Reason |
 |---|---|
-| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` misses setup after global route on a path from input to output that needs a register at its boundary, and `bsw_net` with its fill buffer misses by 11.4 ps after global route on its miss path. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
+| Release 1.0 is not made | A release must pass `make pnr` on every unit. `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` pass. `bsw_l1` (`ENTRIES 16`, +1.4 ps) and `bsw_pwc` (`PWC_ENTRIES 16`, +1.4 ps) reached global route without a detailed route. The whole `bsw_l2` misses setup after global route on a path from input to output that needs a register at its boundary, and `bsw_net` with its fill buffer missed by 11.4 ps after global route on its miss path, which the home slice carried from the L1 now shortens, with no layout run since. The joined full-size netlist and the gate-level checks (`make gate`) were not built again on the current RTL. The unit proofs of the invariants have open steps (see the formal rows). No known issue is a data corruption or a hang. |
 | `make pnr` has not been run on the full top | The full block is two million cells after synthesis. It was synthesized and timed after synthesis only (`make synth-top`, `make sta-top`), with the L1 netlist of hart 0 for every hart. The exact build, with sixteen L1 netlists (`make synth-top` without `HIER_SHARED`), has not been run, because each L1 run takes about ten minutes. Hold is repaired only in layout. |
 | Layout has finished for `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_mshr` and `bsw_walk` only | The detailed route of a unit of about 35,000 to 41,000 cells holds about 12 to 13 GB and takes one and a half to two hours, so only one can run at a time on a 23 GB machine, and the whole `bsw_l2` (up to 18 GB) must run alone. `bsw_l1` (`ENTRIES 16`) and `bsw_pwc` (`PWC_ENTRIES 16`) reached +1.4 ps after global route in the fourth run, on their current RTL, and were not routed in detail. |
-| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` (`NUM_L1 8`) missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. With the fill buffer it misses by 11.4 ps after global route on the miss path, from `l1_miss_msg` through the home fold of VA bits 49 to 21 and the slice round robin into a slice buffer register. The fix planned is to send the home slice with each miss from the L1's miss register, which keeps the L1-to-slice latency; it has not been made, and the unit was not routed in detail. |
+| Failing paths in layout | The whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) misses setup by 58.1 ps after global route, from the input `mshr_free_count` through the park wake count to the output `miss_ready`, and by 101.0 ps after clock tree synthesis from the fill queue's read pointer to `miss_ready`, launched about 470 ps late by the unit's clock tree. `miss_ready` of the L2 is combinational from its pipeline state and from `mshr_free_count`. The fix is a register at the boundary (`miss_ready` from a flop, with the network's slice buffer taking the miss that a registered ready lets through, or `mshr_free_count` registered in the L2), which changes the slice intake and its bounds and has not been made. `bsw_net` (`NUM_L1 8`) missed by 51.2 ps after global route on the RTL before the fill buffer, on the fill path that the buffer now starts from flops. With the fill buffer it missed by 11.4 ps after global route on the miss path, from `l1_miss_msg` through the home fold of VA bits 49 to 21 and the slice round robin into a slice buffer register. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst miss path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth SYN_TOP=bsw_net SYN_PARAMS="NUM_L1 8"` and `make sta SYN_TOP=bsw_net`), but the layout has not been run again on this RTL. |
 | The joined full-size netlist predates the last L2, walk, MSHR and network changes | `make synth-top` and `make sta-top` ran on the RTL of commit f4de4eb. The arrival-order parking of L2 misses, the short-form lookup check in P2, the park wake count on `mshr_free_count`, the walk unit's output register, the MSHR's held-result mark and the network's fill buffer came after it. The slice alone (`make synth`, `make sta`) and the reduced top (`make gate`, `make sta`) were last synthesized and timed on the RTL of commit cc29fc4, before the walk unit's output register, and met setup. Neither they nor the joined top and its table of boundary paths were built again on the current RTL. |
 | Paths to watch after placement | Every path from an input to an output of a unit is listed with its slack after synthesis in the design document (Timing at the unit boundaries). In `bsw_mshr` (32,915 cells at full size), `walk_rsp_msg` to `free_ptr` has +428.3 ps in 15 levels after synthesis and the worst register-to-register path +451.2 ps in 24 levels, and input paths there took about 150 ps of hold padding in the third route, before the fourth met with +31.2 ps. `bsw_walk` met with +14.9 ps after detailed route. The slice's `miss_ready` had +143.7 ps in 17 levels in the slice alone after synthesis, and misses in the whole `bsw_l2` after global route (see failing paths). |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | A NAPOT install clears 4 KiB entries of its 16 rows that have its V, for V=1 its 4-bit VMID hash, its 6-bit hash of tag, SPACE, mode and VMID, and its 4-bit ASID hash (or either entry global), without overlapping it (about one such entry in 64). `test_range_hash_collision` in `dv/unit/slice/test_slice_range.py` makes such clears happen with a different tag, SPACE, mode or VMID, and inside the range with another ASID of the same hash. Each cleared entry is walked again and refilled with the current translation. A walk result that waits for the MSHR while more than 8 fences start in its slice is not installed if a fence older than the last 8 has its V and the same VMID or ASID hash, because those fences are kept without addresses and with hashed contexts. `test_old_result_hashed_context` shows the waiting miss answered with the walk's translation and the next miss to the range walking again, and the result installed when the matching fences are among the last 8. A by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache, and a walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
