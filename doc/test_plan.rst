@@ -5067,7 +5067,12 @@ formal`` and ``top ci`` were run with ``sby`` alone, one at a time, with the
 limits of ``formal/run_formal.sh``. All twelve passed. The network tasks took
 36 s to 67 s, the L1 tasks 16 s (``stale``) to 126 s (``answer``), and ``top
 ci`` 119 s. The L1 cover tasks and the other tasks of ``make formal`` were
-not run again.
+not run again. These runs used 8-bit fence numbers. With the 25-bit numbers,
+``l1 fence``, ``l1 bound`` and ``top ci`` still pass, while ``net exact`` and
+``net bound`` fail and the other L1 and network tasks end UNKNOWN on the
+stamp lemmas of their checkers (for example the 100-fence limit of ``net
+exact`` and ``stamp_fresh`` in ``l1 once``), which still hold 8-bit
+constants. The RTL without the carried home slice fails the same way.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice
