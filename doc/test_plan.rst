@@ -5070,9 +5070,11 @@ ci`` 119 s. The L1 cover tasks and the other tasks of ``make formal`` were
 not run again. These runs used 8-bit fence numbers. With the 25-bit numbers,
 ``l1 fence``, ``l1 bound`` and ``top ci`` still pass, while ``net exact`` and
 ``net bound`` fail and the other L1 and network tasks end UNKNOWN on the
-stamp lemmas of their checkers (for example the 100-fence limit of ``net
-exact`` and ``stamp_fresh`` in ``l1 once``), which still hold 8-bit
-constants. The RTL without the carried home slice fails the same way.
+stamp and count lemmas of their checkers (the 100-fence limit of ``net
+exact``, ``fill_fits`` of the fill buffers in the other network tasks and
+``stamp_fresh`` in the L1 tasks), which still hold 8-bit constants. The RTL
+without the carried home slice fails ``net once``, ``net exact``, ``net
+bound`` and ``l1 once`` on the same lemmas.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice
