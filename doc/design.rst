@@ -637,6 +637,8 @@ again.
 The worst path of ``bsw_net`` after global route (total negative slack
 -13.0 ps) runs from
 the VA bits of ``l1_miss_msg`` through the home fold and a slice's round
-robin into a slice buffer register, with hold buffers at the input. Sending
-the home slice with each miss from the L1's miss register would remove the
-fold from that path without a cycle of latency. It has not been made.
+robin into a slice buffer register, with hold buffers at the input. The L1
+now sends the home slice with each miss, which removes the fold from that
+path without a cycle of latency. The figures above predate that change, and
+the synthesized figures after it are in "Cluster units" (Timing). The layout
+has not been run again.
