@@ -304,6 +304,9 @@ have not been swept over other stimulus seeds.
      - 5
      - None
 
+``dv/unit/slice/test_slice_intake.py`` was added after the sweep and has not
+been swept.
+
 Test files
 ----------
 
@@ -320,7 +323,9 @@ Test files
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
        the starvation guard, a store that must not use an entry with D clear,
-       random traffic and reset with misses in flight. The L1 contract is
+       random traffic and reset with misses in flight. The home slice of
+       every miss is compared with the testbench's own fold, for two slices
+       on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
    * - ``dv/unit/l1/test_chk.py``
      - Permission check against the model rules, with every MXR source of a
@@ -394,6 +399,9 @@ Test files
        fence's probe one cycle behind, and the one in P2 in the probe's
        finish cycle must answer the old translation with the count before
        the fence.
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - Misses that wait in the L2's intake buffer, in the slice pipeline
+       testbench. See `L2 intake buffer`_.
    * - ``dv/unit/slice/test_slice_pwc.py``
      - The whole ``bsw_slice`` in the slice walk testbench, with models of
        the memory, the PMA/PMP checker, the L1s and the fence broadcast. A
@@ -836,13 +844,15 @@ level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
 ``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
 pytest item for each case, except that ``test_top_ad`` runs every case of its file but
-``RandomAdue``, which ``test_top_ad_random`` runs alone.
+``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
+``test_top_targets`` runs every case of its file but ``FenceStreamLatency``,
+which ``test_top_targets_fence_stream`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 229 pytest items.
+``make test`` collects 233 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -883,6 +893,9 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
      - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
        ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``,
        ``test_fence_start_around_fill_p2``
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - ``test_intake_behind_fills_and_probes``,
+       ``test_intake_fence_while_waiting``, ``test_intake_reset_holding_miss``
    * - ``dv/unit/slice/test_slice_pwc.py``
      - ``test_vs_lookup_meets_fence_start``,
        ``test_gnode_lookup_meets_fence_start``
@@ -965,7 +978,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
    * - ``dv/top/test_top_taint.py``
      - ``FenceStartAtPointerCheck``
    * - ``dv/top/test_top_targets.py``
-     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``,
+       ``FenceStreamLatency``
    * - ``dv/top/test_top_answer.py``
      - ``CollidingAnswers``
    * - ``dv/top/test_top_traffic.py``
@@ -1506,7 +1520,8 @@ Network testbench
 ``dv/unit/net/test_net.py`` drives ``bsw_net`` through the wrapper
 ``dv/unit/net/bsw_net_unit_tb.v`` and stands in for every L1, every slice and
 the fence broadcast. Each L1 stand-in has four miss slots and reuses a slot
-only after its fill has arrived. Each slice stand-in raises ``miss_ready`` at
+only after its fill has arrived, and puts the fold of each miss's VPN in its
+``HOME`` field, as an L1 does. Each slice stand-in raises ``miss_ready`` at
 random or as a case forces it, and answers each miss it takes with one fill
 after a random delay, with random payload and a count inside the window of
 ``p_fill_count``. A directed case can also hold a slice's fills and release
@@ -1532,9 +1547,11 @@ robin. Instead it matches each fill presented to an L1 with a head of the
 cycle before that is addressed to that L1, and accepts any winner that the
 rules below allow. It then checks these rules in every cycle:
 
-* Every miss is taken by the slice of the XOR fold of VPN bits 37 to 9,
-  exactly once and unchanged, and every fill reaches the L1 named by bits 5
-  to 2 of its ID exactly once and unchanged.
+* Every miss handed over carries the model's own XOR fold of VPN bits 37
+  to 9 in its ``HOME`` field.
+* Every miss is taken by the slice of that fold, exactly once and
+  unchanged, and every fill reaches the L1 named by bits 5 to 2 of its ID
+  exactly once and unchanged.
 * The misses of one L1 to one slice arrive in handover order, a slice is
   presented the oldest entry of its buffer, and the fills of one slice leave
   in handover order, each from the head of its fill buffer.
@@ -1609,7 +1626,9 @@ The directed cases add their own checks, listed below.
      - Stimulus and check
    * - ``test_home_fold``
      - Compares the slice of each VPN bit alone, and of random VPNs, with a
-       fold computed bit by bit apart from the model.
+       fold computed bit by bit apart from the model. The stand-in L1 sends
+       each of them with the model's fold in its ``HOME`` field, so the case
+       checks both folds and the routing by the field.
    * - ``test_miss_collision``
      - Requires every L1's miss to one ready slice to be taken in
        ``NUM_L1`` consecutive cycles.
@@ -1775,6 +1794,47 @@ above.
        ``test_aged_waiting`` fail, each with ``miss_aged`` 0 where an aged
        fill in a fill buffer is expected. ``test_aged_fill_buffer`` also
        fails its own check that a fill 64 behind raises the flag.
+
+Carried home slice against deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home slice is folded in the L1 and checked at its boundary, so two
+deliberate test bugs were applied to copies of the tree, one at a time and
+never to the design. The first flips bit 0 of the ``HOME`` field as the L1's
+miss register is loaded (``req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W] ^ 3'd1`` in
+``miss_pack`` of ``bsw_l1_slots.v``), so every miss names a wrong slice. The
+copy ran ``dv/unit/l1/test_l1.py`` (seed 8, coverage off) and the ``l1
+stale`` proof. The second leaves the RTL alone and has the network
+testbench's stand-in L1s send the model's fold with bit 0 flipped. That copy
+ran ``test_net_unit_small`` (seed 12345, coverage off) as shipped, and again
+with every checker left out of its build, so that the model alone judges it.
+
+.. list-table:: Carried home slice against deliberate test bugs
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Change on the copy
+     - With the checkers
+     - Without them
+   * - The L1 flips bit 0 of the home slice of every miss
+     - In ``first_cycle_and_hit_latency`` both L1s report a miss whose
+       home slice differs from the testbench's fold at 44 ns (VPN 0xf0cc
+       carries 1 where the two-slice fold gives 0), and ``p_miss_home`` of
+       ``bsw_contract_l1`` stops the simulation at 45 ns, so all 14 cases
+       fail. ``l1 stale`` does not pass: its induction step fails on
+       ``p_miss_home`` and its basecase, three steps deep, ends before the
+       first miss, so the task ends UNKNOWN.
+     - Not run
+   * - The network testbench sends every miss with bit 0 of its home slice
+       flipped
+     - ``p_miss_home`` of the L1 contract on L1 port 0, the side that checks
+       the stimulus, stops the simulation at 11 ns in
+       ``test_reset_first_cycle``, and every case fails.
+     - All 15 cases fail. The first error is the model's: L1 0 handed over
+       miss ID 0x0 with home slice 0 where the fold of its VPN gives 1.
+       The misses then reach the wrong slice, which the model reports as
+       lost or misrouted, and ``test_home_fold`` reports VPN 0x1 at slice 1
+       where its own fold gives 0.
 
 Cover points
 ------------
@@ -2142,6 +2202,53 @@ another pass when the result is shown and a full response queue alternates
 with every MSHR answer. The case shows that collisions happen and that the
 answers of one walk survive them. It does not show that the row is tight.
 
+L2 intake buffer
+----------------
+
+``miss_ready`` of the L2, and so of the slice, is a flop in front of a
+two-entry intake buffer. A miss that waits there has been accepted by the
+slice but not yet looked up. The cases of ``test_slice_intake.py`` hold
+misses in the buffer and check the result against the slice model. Which
+miss waits in the buffer is established from the testbench's own acceptance
+record and the P1 register of ``bsw_l2``: a miss waits while it has been
+accepted and has not entered P1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Stimulus and expected result
+   * - ``test_intake_behind_fills_and_probes``
+     - Eight rounds of four walks (three 4 KiB pages and one 2 MiB page)
+       that end together, with three hits queued at the port in every cycle
+       and three by-address fences of another ASID whose probes take P0
+       among the fills. The case fails unless P0 goes to a fill and to a
+       probe in cycles in which the intake holds two misses (21 and 5 times
+       at seed 81). Every miss must enter P1 in the order in which the
+       testbench saw it accepted, and every answer must match the model.
+   * - ``test_intake_fence_while_waiting``
+     - Answers are held until a hit stays in the intake, then a miss to a
+       page in the L2 is queued behind it, the page is remapped and a
+       covering fence is sent. The answers are released in the cycle in
+       which the fence starts at the slice, or only after it is
+       acknowledged, for SFENCE.VMA by ASID, by address, by address and
+       ASID, and of everything. The miss must be retried when the model's
+       rule 3 retries it, and otherwise answered with the new translation,
+       or with the old one only if it is stamped before the fence. After
+       the acknowledgment only the new translation is correct.
+   * - ``test_intake_reset_holding_miss``
+     - Reset is asserted for three cycles with two misses in the intake, and
+       a miss is presented in the first cycle after reset. ``miss_ready``
+       must be low in reset and in that cycle, the miss must be taken in the
+       second cycle and answered from a walk, and no miss accepted before
+       reset may be answered after it (the new testbench leaves their IDs
+       unused, so such an answer has no open miss).
+
+The L2 checker adds the intake properties listed under Checkers in the L2
+design document. Both cover points (``c_intake_bypass``, ``c_intake_full``)
+are reached by ``test_slice.py`` as well.
+
 Stamp age checks
 ----------------
 
@@ -2152,8 +2259,8 @@ L1. In every cycle it checks each valid entry's stamp against the count that
 the place compares it with, and fails when the stamp is 96 or more fences
 behind that count or more than eight ahead of it. Because a count moves by
 one fence at a time, a stamp cannot wrap without first failing the check.
-``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
-response queue from their head pointer and fill count, and
+``bsw_age_ring_sva`` marks the valid entries of the L2 intake buffer, the
+park buffer and the response queue from their head pointer and fill count, and
 ``bsw_age_net_sva`` reaches the tail entry of each network slice buffer,
 which the slice port does not show, and both entries of each network fill
 buffer. The instances are listed below.
@@ -2177,8 +2284,8 @@ buffer. The instances are listed below.
      - Network: presented misses, skid registers, both entries of each
        slice buffer and of each fill buffer
      - The last number broadcast
-   * - ``u_age_park_sva``
-     - Every parked miss
+   * - ``u_age_intake_sva``, ``u_age_park_sva``
+     - Every miss in the L2 intake buffer, every parked miss
      - The slice's finished count
    * - ``u_age_queue_sva``, ``u_age_out_sva``
      - Every answer in the L2 response queue, its output register
@@ -2664,6 +2771,13 @@ list of the README.
    * - Full flush, accept to done, same traffic
      - 128 cycles
      - ``dv/top/test_top_targets.py`` FullFlushLatency
+   * - Broadcast by-address fence, accept to done, in a stream of 320 from
+       one hart under mostly nested traffic on all 16 ports
+     - 96 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
+   * - Full flush, accept to done, during that stream
+     - 128 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
    * - Warm walk caches, Sv48 over Sv48x4 misses to random 4 KiB pages
        across a 64 MiB guest footprint mapped with 4 KiB host pages
      - 2.5 memory reads per miss
@@ -2673,6 +2787,57 @@ The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
 its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
 ``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
 build for information only.
+
+Fence stream
+~~~~~~~~~~~~
+
+``FenceStreamLatency`` measures the fence targets in the way a hypervisor
+uses the block every day, with one hart that moves pages and fences each of
+them by address. Every port issues random reads and writes with gaps of up
+to 2 cycles and core response stalls of up to 16 cycles, and every slice
+answers its reads in 60 to 120 cycles. The harts run the following contexts,
+with one SPACE value for all of them and every BCAST_EN bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harts
+     - Context and traffic
+   * - 0 and 1
+     - Sv48, ASID 5, 48 host pages (V=0)
+   * - 2 to 4
+     - Sv48 over Sv48x4, guest ASID 0x11, VMID 0x21, 192 guest pages (V=1)
+   * - 5 to 7
+     - As harts 2 to 4 with VMID 0x22 and its own pair of tables
+
+Each guest page and each guest-physical page lies in its own 2 MiB region,
+so each has its own level 0 table in both stages, and twelve of the 16
+ports make nested walks. A by-address HFENCE.GVMA also removes every V=1
+TLB entry and VS-stage walk-cache entry of its VMID, so the guests keep
+walking throughout the stream.
+
+After 1,000 cycles of traffic, hart 0 presents 320 broadcast by-address
+fences as fast as its fence port takes them. Before each fence it moves one
+page that the traffic uses to a new host page. Three quarters of the fences
+are HFENCE.GVMA of a guest page's GPA, with the guest's VMID or with rs2
+``x0``, and the others are SFENCE.VMA of a host page's VA, with ASID 5 or
+with rs2 ``x0``. Meanwhile hart 1 presents a full flush (rs1 and rs2 ``x0``)
+every 100 to 300 cycles, alternating SFENCE.VMA and HFENCE.GVMA, and waits
+for its done each time. The traffic runs 500 cycles past the last done and
+then drains. The scoreboard judges every response against the moved pages.
+
+Every by-address fence must be done within 96 cycles of its acceptance and
+every full flush within 128. The case counts raw cycles and does not leave
+out cycles with the aged hold raised. It fails if the stream has not been
+presented in full 60,000 cycles after it began. It writes one ``TARGET``
+line for each kind of fence (largest, mean, count, late fences, fences that
+met the aged hold and the largest of those that did not) and a
+``MEASURED fence_stream`` line with the cycles of the stream, the rises and
+cycles of the aged hold (``obs_aged_hold`` of the testbench wrapper), the
+cycles in which hart 0 presented a fence that was not taken, and the share
+of nested requests. ``make test`` prints these lines with the other measured
+targets at its end.
 
 Formal proofs
 -------------
@@ -2810,9 +2975,9 @@ other than ``ci``. Each is described with its proof below.
      - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
-       until it is taken, carries the L1's index, never names a slot whose
-       miss is open, and trails the last fence sent to the L1 by fewer than
-       96 fences. Every miss that was taken and not yet filled trails that
+       until it is taken, carries the L1's index and the fold of its VA as
+       its home slice, never names a slot whose miss is open, and trails the
+       last fence sent to the L1 by fewer than 96 fences. Every miss that was taken and not yet filled trails that
        fence by at most 71 fences and is never ahead of it. ``fence_ack``
        pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
@@ -3080,7 +3245,7 @@ is not proved and is not counted.
      - Assumed by
      - Asserted by
    * - L1 contract, L1: ``p_miss_stable``, ``p_miss_index``,
-       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
+       ``p_miss_home``, ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - ``net`` tasks, and ``l1 fence``
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer``
@@ -3160,7 +3325,8 @@ filled, with its stamp, and of the last fence sent to the L1. It exports
 them (``miss_open``, ``miss_open_seq``, ``fence_last``) so that a
 neighbour's proof can relate them to its own state. ``L1_ASSERT`` and
 ``NET_ASSERT`` choose whether each side's properties are assertions or
-assumptions, and ``L1_INDEX`` gives the L1's index.
+assumptions, ``L1_INDEX`` gives the L1's index, and ``NUM_SLICES`` the
+slice count of the home fold.
 
 .. list-table:: L1 contract
    :header-rows: 1
@@ -3176,6 +3342,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
    * - ``p_miss_index``
      - L1
      - The miss ID carries the L1's index.
+   * - ``p_miss_home``
+     - L1
+     - The ``HOME`` field equals the fold of the miss's VPN bits 37 to 9
+       (VA bits 49 to 21) in groups of log2(``NUM_SLICES``) bits, with the
+       bits above the fold zero. The contract computes the fold on its own.
+       For a G-stage-only miss the VPN field holds the GPA, so the fold is
+       that of the GPA, as the interface specification states it of
+       ``treq_va``.
    * - ``p_miss_fresh``
      - L1
      - No miss names a slot whose previous miss was taken and has not been
@@ -3223,8 +3397,8 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - Properties
      - Role
    * - L1 contract, L1
-     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
-       ``p_miss_stamp``, ``p_open_age``
+     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_home``,
+       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
    * - L1 contract, NET
@@ -3254,7 +3428,11 @@ if the flag was low in the previous cycle, 70 if it was low two cycles
 before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
 fences through. The contract's stamp of every open slot equals the slot's
 own stamp, and the miss register carries the stamp of its slot, so
-``p_open_age`` follows from the same limit.
+``p_open_age`` follows from the same limit. The request in the second stage
+of a lookup, every busy slot and every valid replay entry carry the fold of
+their own VA in the ``HOME`` field, so ``p_miss_home`` holds for the miss
+register whichever of them it is loaded from. The L1 tasks run at
+``NUM_SLICES`` 2, the size of the network proofs.
 
 ``l1 answer`` follows the fill of the watched request from its arrival. The
 task assumes that no fence arrives and that ``rsp_ready`` is high until the
@@ -3710,6 +3888,11 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_index``
      - A miss names its own L1.
    * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_home``
+     - The home slice that a miss carries is the fold of its VPN. The
+       network routes by the carried field, so its proof that every miss
+       reaches the slice of the fold rests on this rule.
+   * - ``bsw_contract_l1``, L1 side
      - ``p_miss_fresh``
      - A miss uses no slot whose fill the L1 has not received.
    * - ``bsw_contract_l1``, L1 side
@@ -3745,7 +3928,7 @@ path, and the lemmas state where each open ID is. An ID open at its L1 is in
 exactly one of the miss path, a slice and the fill path, and within a path
 in exactly one skid register, buffer entry, fill buffer entry or fill
 register, with the stamp recorded at its L1. A skid register holds a miss of
-its own L1 for its home slice. The checker also records the count of every
+its own L1 whose carried home slice is the fold of its VPN. The checker also records the count of every
 fill as the network takes it, and the ``net aged`` and ``net exact`` tasks
 compare the fill buffer entries with those records. In a fill buffer, a head
 that lost its L1's round robin in the last cycle is first in that round
@@ -3904,7 +4087,8 @@ twice or without a request.
    * - Unit
      - Places
    * - ``bsw_l2``
-     - P1, P2 and P3 lookups, the four park entries between head and tail,
+     - The two intake entries between head and tail, P1, P2 and P3
+       lookups, the four park entries between head and tail,
        the six response queue entries, the fill output register, and a flag
        for a miss handed to the MSHR
    * - ``bsw_mshr``
@@ -3950,8 +4134,9 @@ MSHR holds as walking.
 
 The L2 checker also asserts that a P3 lookup leaves by at most one way
 (answer, park buffer or MSHR). The lemmas that make the proofs inductive state where the
-state of a unit stands. In the L2, the park pointers and count agree, the response queue
-pointers and count agree, and the park and response room that P0 checks
+state of a unit stands. In the L2, the intake pointers and count agree, the
+intake is not full while ``miss_ready`` is high, the park pointers and count
+agree, the response queue pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
 second cycle after reset, the one-hot grant of a presented walk request
@@ -4063,7 +4248,7 @@ answer bound is checked in simulation by ``a_answer_bound``.
 Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
 (NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
 the fill of every ID, the slice checker adds lemmas over every ID at this
-task: an ID is open exactly when one of the 17 places of the table above
+task: an ID is open exactly when one of the 19 places of the table above
 holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
 entries and its output register), and no two places hold one ID. The base
 case passes at depth 3, but the induction step fails at ``p_fill_count``, so
@@ -5042,6 +5227,21 @@ and network tasks were run with ``sby`` alone, two at a time under a load of
 about 10 to 12. ``l1 stale`` took 256 s with yices and 14 s with bitwuzla,
 so it now runs on bitwuzla. The other L1 tasks took 19 s (``fence``) to
 109 s (``once``), and the network tasks 30 s to 69 s.
+
+After the L1 began to carry the home slice with each miss (``p_miss_home``
+and its lemmas), the four network tasks, the seven L1 tasks of ``make
+formal`` and ``top ci`` were run with ``sby`` alone, one at a time, with the
+limits of ``formal/run_formal.sh``. All twelve passed. The network tasks took
+36 s to 67 s, the L1 tasks 16 s (``stale``) to 126 s (``answer``), and ``top
+ci`` 119 s. The L1 cover tasks and the other tasks of ``make formal`` were
+not run again. These runs used 8-bit fence numbers. With the 25-bit numbers,
+``l1 fence``, ``l1 bound`` and ``top ci`` still pass, while ``net exact`` and
+``net bound`` fail and the other L1 and network tasks end UNKNOWN on the
+stamp and count lemmas of their checkers (the 100-fence limit of ``net
+exact``, ``fill_fits`` of the fill buffers in the other network tasks and
+``stamp_fresh`` in the L1 tasks), which still hold 8-bit constants. The RTL
+without the carried home slice fails ``net once``, ``net exact``, ``net
+bound`` and ``l1 once`` on the same lemmas.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice
