@@ -787,7 +787,7 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
      - Worked by hand from the RTL of ``bsw_mshr``, ``bsw_l2_rsp``,
        ``bsw_net`` and ``bsw_l1_slots``. ``l1 answer`` proves the bound on
        *c*. ``CollidingAnswers`` in ``dv/top/test_top_answer.py``
-       makes fills of four slices collide at the L1s and measures 41
+       makes fills of four slices collide at the L1s and measures 44
        cycles against the 307 that the row allows after the walk (test
        plan, Answers that collide at the L1s)
    * - 7

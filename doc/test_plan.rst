@@ -2175,24 +2175,24 @@ line to the measured targets. The figures below come from runs of
      - Seed 2
      - Seed 3
    * - Last response after the walk's end (bound 307)
+     - 44
      - 41
      - 41
-     - 42
    * - Longest handover of a waiter's fill (bound 8)
      - 5
-     - 6
+     - 5
      - 6
    * - Waiters' fills that took more than 2 cycles
-     - 24 of 128
-     - 21 of 128
-     - 19 of 128
+     - 32 of 128
+     - 27 of 128
+     - 25 of 128
    * - Waiters' fills that lost at the head
-     - 14 of 128
-     - 14 of 128
-     - 11 of 128
+     - 17 of 128
+     - 17 of 128
+     - 13 of 128
 
-The case takes about 45 seconds once the full-size model is built. The
-build is shared with ``dv/top/test_top_targets.py`` and takes about ten
+The case takes about 35 seconds once the full-size model is built. The
+build is shared with ``dv/top/test_top_targets.py`` and takes five to ten
 minutes on its own.
 
 Note that the answers stay far inside the row. The stream keeps the other
