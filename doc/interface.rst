@@ -254,9 +254,10 @@ without a page-table read. The exceptions are these:
   not among the last 8 has the translation's V, for V=1 its VMID or all
   VMIDs, and no ASID or, unless the translation is global, an ASID, where
   the VMID and the ASID are compared by their 4-bit hashes. Any fence form
-  counts here, by-address forms included. R can also join a miss whose walk
-  ended before R was accepted, and the fences are then counted from the end
-  of that walk.
+  counts here, by-address forms included. More than 128 such fences are an
+  exception whatever their forms. R can also join a miss whose walk ended
+  before R was accepted, and the fences are then counted from the end of that
+  walk.
 * A fence accepted after R's acceptance removed the entry without covering
   it. Every rs1 = x0 form and every HFENCE.GVMA clears the 4 KiB and NAPOT
   entries of its V whose VMID for V=1 (unless the fence is for all VMIDs)
@@ -449,14 +450,28 @@ Sequence-number limit
 Every miss carries the number of fences its L1 had applied when the request
 was accepted, or when the L1 last sent it again, and every fill and walk
 result carries the count at which its data is known to be current. These
-numbers are ``BSW_SEQ_W`` (8) bits wide and are compared modulo 256, which
-is exact only while fewer than 128 fences separate the two. The block keeps
-every compared distance at most 77.
+numbers are ``BSW_SEQ_W`` (25) bits wide and are compared modulo 2\ :sup:`25`,
+which is exact only while fewer than 2\ :sup:`24` (16,777,216) fences separate
+the two. The block keeps every compared distance at most
+``BSW_AGE_LIMIT + 13`` (8,388,621).
+
+The width is chosen so that normal traffic never ages an entry. A slice
+starts at most one fence in three cycles, so a number falls ``BSW_AGE_LIMIT``
+(2\ :sup:`23`) fences behind no sooner than 25,165,824 cycles after it was
+taken. The answer bound of the full configuration (see `Answer bound`_) is
+11,517,648 cycles with ``Lr`` = ``La`` = 120, ``Lp`` = 6 (the slowest PMA/PMP
+answer of the top-level testbench), ``D`` = 128, ``S`` = 16 and ``C`` = 0.
+Aging therefore takes more than twice the answer bound, which leaves room for
+a larger attempt constant. With 24 bits the limit would be reached after
+12,582,912 cycles, less than 10% above the bound. Every figure of this section
+is derived from ``BSW_AGE_LIMIT``, and the bound checkers derive theirs in the
+same way.
 
 Every place where a miss, a fill or a walk result can wait for a time that
 depends on other traffic compares the number it holds with its own unit's
-fence count. An entry whose number is 64 (``BSW_AGE_LIMIT``) or more fences
-behind that count is aged. While any entry anywhere is aged, the block
+fence count. An entry whose number is ``BSW_AGE_LIMIT`` (8,388,608) or more
+fences behind that count is aged. The aged report and the aged hold remain as
+the backstop for memory that stalls far longer than the targets allow. While any entry anywhere is aged, the block
 raises its aged hold, one register in the shootdown unit, and neither
 broadcasts nor accepts fences.
 
@@ -499,7 +514,8 @@ broadcasts nor accepts fences.
 A number ahead of the count (a miss stamped with a fence its slice has not
 finished, or a RETRY naming a fence its L1 has not applied) is never aged.
 Because a slot reports until its request is answered, no request stays
-outstanding across more than 70 fences, wherever its miss waits.
+outstanding across more than ``BSW_AGE_LIMIT + 6`` (8,388,614) fences, wherever
+its miss waits.
 A walk engine takes the number of every fence that finishes without covering
 its walk, up to and including the cycle in which its result is loaded into
 the walk unit's output register. The register shows the result to the MSHR
@@ -517,21 +533,23 @@ four fences behind the last number broadcast, because at most four fences
 are broadcast and not done. The aged flag of a place reaches the hold two
 cycles after the entry becomes aged, so at most two more fences are
 broadcast. An entry that waits in a reporting place is therefore at most
-64 + 4 + 2 = 70 fences behind the last number broadcast. At most one fence is
-broadcast per cycle, so an entry that leaves a reporting place not yet aged
-and crosses up to four cycles of pipeline registers is at most
-63 + 4 + 4 = 71 behind when it is compared. A walk result waits in its walk
-engine and then in the output register, both reporting places, until the
-MSHR takes it, so it is then at most 70 behind the slice's finished count.
+``BSW_AGE_LIMIT + 4 + 2`` (8,388,614) fences behind the last number broadcast.
+At most one fence is broadcast per cycle, so an entry that leaves a reporting
+place not yet aged and crosses up to four cycles of pipeline registers is at
+most ``BSW_AGE_LIMIT - 1 + 4 + 4`` (8,388,615) behind when it is compared. A
+walk result waits in its walk engine and then in the output register, both
+reporting places, until the MSHR takes it, so it is then at most
+``BSW_AGE_LIMIT + 6`` behind the slice's finished count.
 One more fence can have started when it is taken, and a slice starts at most
 one fence in three cycles, so at most six more start in the 18 cycles to the
-L2 pipeline. A fill is therefore at
-most 70 + 1 + 6 = 77 behind the slice's started count when it is compared.
+L2 pipeline. A fill is therefore at most ``BSW_AGE_LIMIT + 6 + 1 + 6``
+(8,388,621) behind the slice's started count when it is compared.
 
 The bound checkers assert at the arrival of every fill at an L1, on every
 valid entry of every reporting place, and on the answers behind the head of
-the L2 response queue, that a number is less than 96 fences behind the count
-it meets and at most eight fences ahead of it. Since a count moves by one
+the L2 response queue, that a number is less than
+``BSW_AGE_LIMIT + BSW_AGE_LIMIT / 2`` (12,582,912) fences behind the count it
+meets and at most eight fences ahead of it. Since a count moves by one
 fence at a time, a number that wrapped would have to pass through that window
 first.
 
@@ -551,8 +569,8 @@ latency targets of `Answer bound and targets`_ do not hold while it is
 raised. The done of a fence accepted before or during the hold comes later
 by up to the time the hold stays raised. That time is bounded by the answer
 bound of the aged request, because the hold drops when the request leaves
-its place. The hold is raised only when an entry waits for the time of 64
-fences, for example a request whose walk waits for memory, or that waits in
+its place. The hold is raised only when an entry waits for the time of
+``BSW_AGE_LIMIT`` fences, for example a request whose walk waits for memory, or that waits in
 the replay register behind four long walks, while another hart issues a
 stream of fences. The fence-latency check of the top-level checker does not
 count the cycles in which the hold is raised. The wait of a fence and of a
@@ -1580,15 +1598,19 @@ A miss is retried for a fence that abandons its walk, or for an rs1 = x0
 fence that may cover its V, VMID and ASID and that started at its slice after
 the miss's count. It is also retried when its answer was computed before a
 covering fence that its L1 applies first, because the L1 drops such a fill.
-Only a miss whose number is older than that fence can get such an answer. Fences of other contexts can retry a request in two cases
-only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
-and VMID, so a miss that waited across more than eight fences is retried for
-an older rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash,
-equal its own. By-address fences never retry a miss this way. An L1 keeps the filters of its last
-eight fences, so a fill that reaches it more than eight fences after the
-fill's count is dropped and its miss sent again. A miss that waits for walks,
-MSHR entries or the network is otherwise never retried, however many fences
-pass.
+Only a miss whose number is older than that fence can get such an answer.
+Fences of other contexts can retry a request in three cases only. Beyond its
+last eight fences a slice compares 4-bit hashes of the ASID and VMID, so a
+miss that waited across more than eight fences is retried for an older rs1 =
+x0 fence of its V whose ASID hash, and for V=1 VMID hash, equal its own.
+By-address fences never retry a miss this way. The slice keeps these short
+forms for its last 128 fences only, so a miss that its slice looks up more
+than 128 fences after its number is retried whatever those fences were, and
+a walk result more than 128 fences behind the started count is answered but
+not installed in the L2. An L1 keeps the filters of its last eight fences, so
+a fill that reaches it more than eight fences after the fill's count is
+dropped and its miss sent again. A miss that waits for walks or MSHR entries
+after its lookup is otherwise never retried, however many fences pass.
 
 Fence wait and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~

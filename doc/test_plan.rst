@@ -1965,12 +1965,94 @@ MSHR in the slice testbench).
 Stamp age checks
 ----------------
 
+Narrow build of the age tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the product width (``BSW_SEQ_W`` 25, ``BSW_AGE_LIMIT`` 2\ :sup:`23`) an
+entry ages only after millions of fences, which no test can stream in CI
+time. The cases that must reach the aged hold therefore run on a narrow
+build, compiled with the define ``BSW_SEQ_NARROW``, which gives 8-bit numbers
+and a limit of 64. Each narrow build has a build folder of its own, and its
+simulation gets ``BSW_SEQ_NARROW=1`` in the environment so that the Python
+models read the same widths from the definitions include. Every other test
+runs the product width.
+
+.. list-table:: Narrow builds
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Test
+     - Build folder
+     - Cases
+   * - ``dv/top/test_top_age.py``
+     - ``top_small_narrow``
+     - All three cases
+   * - ``test_net_unit_narrow`` in ``dv/unit/net/test_net.py``
+     - ``net_unit_small_narrow``
+     - ``test_aged_fill_buffer``, ``test_aged_presented``,
+       ``test_aged_waiting`` and ``test_random_traffic``
+   * - ``test_slice_unit_narrow`` in ``dv/unit/slice/test_slice.py``
+     - ``slice_unit_narrow``
+     - ``test_aged_response_head``
+
+The product-width runs of the network and slice testbenches skip the aged
+cases, and their random traffic does not require the aged flag to rise. The
+fence distances that the checkers and contracts hold numbers to are derived
+from the limit in the definitions include. The figures that this plan gives
+for the age tests, contracts and proofs are those of the limit of 64, and
+the table gives both widths.
+
+The twins of the L1 fill judgement (``bsw_formal_twin_l1_fill``) and of rule 2
+(``bsw_formal_twin_l2_fenced``) keep the last 128 started fences instead of
+one entry for every number. At the product width they therefore judge a fill
+only by the 128 (L1) or 120 (rule 2) fences after its number, and the L1 twin
+takes a fill from before those as stale, as the L1 drops it. No test makes a
+miss or a walk result wait across more than 128 fences of its slice at the
+product width, so the slice's retry and drop beyond its record of 128 fences
+(interface specification, Answer bound) are not exercised.
+
+.. list-table:: Fence distances of the checkers
+   :header-rows: 1
+   :widths: 34 36 15 15
+
+   * - Name
+     - Meaning
+     - Narrow
+     - Product
+   * - ``BSW_AGE_LIMIT``
+     - Aged at this many fences behind
+     - 64
+     - 8,388,608
+   * - ``BSW_AGE_WAIT``
+     - Most a waiting entry trails the last broadcast
+     - 70
+     - 8,388,614
+   * - ``BSW_AGE_PASS``
+     - Most an entry trails when it is compared after pipeline registers
+     - 71
+     - 8,388,615
+   * - ``BSW_AGE_FILL``
+     - Most a fill trails the started count in P1
+     - 77
+     - 8,388,621
+   * - ``BSW_AGE_WINDOW``
+     - Stamps must stay less than this far behind
+     - 96
+     - 12,582,912
+   * - ``BSW_AGE_MISS_LIMIT``
+     - Lead of the last fence over the miss of a fill
+     - 124
+     - 16,777,212
+
+Bound checkers
+~~~~~~~~~~~~~~
+
 ``bsw_age_sva`` is bound once for each place that reports to the aged hold
 (see Sequence-number limit in the interface document), for the answers
 behind the head of the L2 response queue and for the fills that arrive at an
 L1. In every cycle it checks each valid entry's stamp against the count that
-the place compares it with, and fails when the stamp is 96 or more fences
-behind that count or more than eight ahead of it. Because a count moves by
+the place compares it with, and fails when the stamp is ``BSW_AGE_WINDOW`` or
+more fences behind that count or more than eight ahead of it. Because a count moves by
 one fence at a time, a stamp cannot wrap without first failing the check.
 ``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
 response queue from their head pointer and fill count, and

@@ -166,12 +166,13 @@ Stamp age
 
 The rule, the places that report and the worst case are given in the
 interface document (Sequence-number limit). Each unit compares the numbers it
-holds with its own count, marks an entry aged when it is 64
-(``BSW_AGE_LIMIT``) or more fences behind, and drives the OR of its aged
-entries from a flop. In the L1s and the slice units the compare is an 8-bit
-subtraction whose two top bits are ``01``, so numbers ahead of the count are
-never aged. The network subtracts each miss stamp from ``fence_next_seq`` and
-flags a difference above 64. No miss stamp there can be ahead of that
+holds with its own count, marks an entry aged when it is
+``BSW_AGE_LIMIT`` (2\ :sup:`23`) or more fences behind, and drives the OR of
+its aged entries from a flop. In the L1s and the slice units the compare is a
+``BSW_SEQ_W``-bit (25-bit) subtraction whose two top bits are ``01``, so
+numbers ahead of the count are never aged. The network subtracts each miss
+stamp from ``fence_next_seq`` and flags a difference above
+``BSW_AGE_LIMIT``. No miss stamp there can be ahead of that
 number, so the top-bit check is not needed. A fill's number can lead the last
 number broadcast by up to four fences, so the fill buffers use the same
 compare as the slices, against ``fence_next_seq - 1``.
@@ -478,8 +479,8 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
      - Miss and fill channels held until taken, each miss at the slice given
        by the fold, miss IDs naming their own L1, fills at the L1 named by
        their ID, no miss or fill lost or invented, nothing taken in reset,
-       every miss taken by a slice less than 128 fences behind the last
-       broadcast. ``fill_ready`` low in the first cycle after reset and
+       every miss taken by a slice less than half the number range
+       (2\ :sup:`24` fences) behind the last broadcast. ``fill_ready`` low in the first cycle after reset and
        afterwards high exactly while a fill buffer entry is free, and every
        fill buffer head taken by its L1 within ``NUM_SLICES`` cycles
    * - ``bsw_shoot_sva``

@@ -225,8 +225,10 @@ the compare port. It is judged against the fences on arrival and again
 whenever a fence is applied while it waits, using the filter history of the
 last eight applied fences and a per-slot age (fences applied since the
 request was accepted or resent, saturating at nine). Counts are compared
-modulo 256, and a fill count more than 127 behind the L1 count is taken to be
-ahead of it.
+modulo 2\ :sup:`25`, and a fill count 2\ :sup:`24` or more behind the L1
+count is taken to be ahead of it. The response counts that time the fence
+acknowledgments are a separate 8-bit pair (``BSW_L1_RSP_COUNT_W``), because
+at most three responses are buffered.
 
 .. list-table:: Fill judgement
    :header-rows: 1
@@ -320,8 +322,8 @@ Stamp age
 ~~~~~~~~~
 
 ``aged`` is a flop that is set in the cycle after a busy slot, a replay
-entry, the miss register or a fill buffer holds a sequence number 64
-(``BSW_AGE_LIMIT``) or more fences behind the applied count. A busy slot
+entry, the miss register or a fill buffer holds a sequence number
+``BSW_AGE_LIMIT`` or more fences behind the applied count. A busy slot
 reports until its answer, so no request stays outstanding long enough for
 its number to wrap. The shootdown unit holds new fences while the flag is
 high (see the cluster units).

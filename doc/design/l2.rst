@@ -288,7 +288,7 @@ it is looked up again.
 
 ``l2_aged`` is a flop that is set in the cycle after a parked miss, the head
 of the response queue or the answer in the output register carries a
-sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
+sequence number ``BSW_AGE_LIMIT`` or more fences behind ``sf_seq``. A
 number ahead of ``sf_seq``, such as the started count of a retry, is never
 aged. The fill queue is not checked, because a walk result leaves it within
 17 cycles (see `Fills <l2-fills_>`_).
@@ -429,8 +429,8 @@ which fences start at most one in three cycles, so a gap of more than 8
 fences arises only while the result waits to be taken. That wait is not
 bounded by the slice, because the MSHR answers one waiter per cycle and its
 answers wait for ``fill_ready``. For such a fill P1 also checks a short form
-of the last 128 fences, kept in flops by the low seven bits of their
-sequence numbers: live, rs1=x0, V, ASID-filtered, all VMIDs and 4-bit hashes
+of the last 128 fences (``BSW_L2_OLD``), kept in flops by the low seven bits
+of their sequence numbers: live, rs1=x0, V, ASID-filtered, all VMIDs and 4-bit hashes
 of the ASID and VMID, without the address. Every live form counts for a
 fill, that is every form but NOP, by-address forms included. Their address
 is not kept, so a by-address form is taken to cover every page of its
@@ -440,10 +440,12 @@ last 8 has the fill's V, for V=1 the fill's VMID hash or all VMIDs, and no
 ASID filter or, unless the fill is global, the fill's ASID hash. This is a
 superset of coverage. The last 8 are compared in full from the history as
 before, so a fence among them drops the fill only if it covers it. The gap
-at P1 is at most 77 fences (see "Sequence-number limit" in the interface
-document), so the seven-bit index never wraps within it. The rule 3 check of
-a lookup in P2 reads the same short forms, but only those of rs1=x0 forms
-(see `Fence sequencing`_). The short forms cost 1,664 flops per slice, and
+at P1 can reach ``BSW_AGE_LIMIT + 13`` fences (see "Sequence-number limit" in
+the interface document), far more than the record holds, so a fill whose gap
+is more than 128 is dropped whatever the fences were. Only a result that
+waited that long to be taken is dropped this way. The rule 3 check of a
+lookup in P2 reads the same short forms, but only those of rs1=x0 forms, and
+retries a lookup whose gap is more than 128 (see `Fence sequencing`_). The short forms cost 1,664 flops per slice, and
 the two checks each compare all 128 of them.
 
 MSHR
@@ -635,7 +637,7 @@ Checkers
      - No walk result is pushed into a full fill queue, and the head issues
        within ``BSW_L2_FILL_WAIT`` cycles
    * - Fill age in P1
-     - A fill in P1 is at most 77 fences behind the started count, the bound
+     - A fill in P1 is at most ``BSW_AGE_LIMIT + 13`` fences behind the started count, the bound
        that Sequence-number limit in the interface specification derives
        (``a_fill_age_p1``, limit in ``FILL_BEHIND_LIMIT``)
    * - Fence coverage

@@ -41,10 +41,11 @@ An L2 hit takes the finished count of its P1 cycle. A walk takes the finished
 count when it is dispatched, and at every finish of a fence that does not
 cover it the walk is restamped with that fence's number, until its result is
 loaded into the walk unit's output register. Counts are compared
-modulo 2\ :sup:`8` over half the range, and a target keeps the filters of its
+modulo 2\ :sup:`25` over half the range, and a target keeps the filters of its
 last eight fences to decide whether a fence between two counts covers a
 result. A slice also keeps a short form of the last 128 fences, without
-addresses and with hashed ASID and VMID, for results older than eight fences.
+addresses and with hashed ASID and VMID, for results older than eight fences,
+and treats a result or miss older than 128 fences as covered.
 
 Rules
 -----
@@ -143,15 +144,15 @@ its read outstanding. It is kept because the walk caches rely on it.
 Stamp age
 ---------
 
-Counts are compared modulo 2\ :sup:`8` over half the range, so a stamp must
-never be 128 or more fences away from the count it meets. Two kinds of holder
+Counts are compared modulo 2\ :sup:`25` over half the range, so a stamp
+must never be 2\ :sup:`24` or more fences away from the count it meets. Two kinds of holder
 keep stamps fresh by design. A walk engine is restamped at every fence
 finish that does not abandon it, and an MSHR RETRY takes the finished count
 when it is sent. Every other holder that can wait on traffic (L1 slots until
 the answer, replay entries, miss register and fill buffers, the network, the
 park buffer, the L2 response queue, the MSHR's result and answer register,
-and a walk result shown to the MSHR) marks an entry aged at 64 fences behind
-its unit's count, and ``bsw_shoot`` broadcasts and accepts no fence while any
+and a walk result shown to the MSHR) marks an entry aged at
+``BSW_AGE_LIMIT`` (2\ :sup:`23`) fences behind its unit's count, and ``bsw_shoot`` broadcasts and accepts no fence while any
 entry is aged. The limits, the worst case and the hold are specified in the
 interface document (Sequence-number limit).
 
@@ -233,9 +234,10 @@ ASID reuse and rule 3's context check are only exercised as counts), page
 sizes and the scope of non-broadcast fences (an L1 outside a fence's scope
 treats it as a no-op fence, which the model contains), several slots per L1,
 A/D updates, and more than two fences or one store per run. Counts and
-stamps are unbounded in the model. In the RTL they are 8 bits wide, and no
+stamps are unbounded in the model. In the RTL they are 25 bits wide, and no
 stamp is compared after it has wrapped, because every place where a stamp can
-wait reports it to the aged hold of ``bsw_shoot`` once it is 64 fences old,
+wait reports it to the aged hold of ``bsw_shoot`` once it is
+``BSW_AGE_LIMIT`` fences old,
 and no further fence is broadcast until it has left (see `Stamp age <protocol-stamp-age_>`_).
 
 Slice pipeline model
