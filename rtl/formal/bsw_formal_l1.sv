@@ -101,6 +101,9 @@ module bsw_formal_l1 #(
   `include "bsw_defs.vh"
   `include "bsw_l1.vh"
 
+  localparam [BSW_SEQ_W-1:0] HALF = BSW_SEQ_W'(1 << (BSW_SEQ_W - 1));
+  localparam [BSW_SEQ_W-1:0] LIMIT_OPEN = BSW_SEQ_W'(BSW_AGE_LIMIT + 4);
+
   integer i;
   integer j;
 
@@ -284,7 +287,7 @@ module bsw_formal_l1 #(
 
         // With no fence since reset no walk result is older than its miss, so keep the count
         // from trailing the last fence, which the L1 would drop as past its filter history.
-        assume (fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fence_seq_q <= 8'd4);
+        assume (fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fence_seq_q <= 3'd4);
       end
     end
 `endif
@@ -498,8 +501,8 @@ module bsw_formal_l1 #(
   endfunction
 
   // Decide whether a count is older than the watched fence
-  // Counts compare modulo 256 from the L1 count, and one more than 127 behind is taken as ahead,
-  // as in the fill judgement.
+  // Counts compare modulo 2**BSW_SEQ_W from the L1 count, and half that or more behind is taken as
+  // ahead, as in the fill judgement.
   function automatic older_than_watch(input [BSW_SEQ_W-1:0] count);
     reg [BSW_SEQ_W-1:0] behind;
     begin
@@ -538,7 +541,7 @@ module bsw_formal_l1 #(
       if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq)) begin
         fence_taken_q <= fence_in_scope;
         fence_msg_q   <= fq_msg;
-      end else if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq + 8'd128)) begin
+      end else if (fq_take && (fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq + HALF)) begin
         fence_taken_q <= 1'b0;
       end
       stale_fill_q <= fo_take && from_slice_q[fo_slot] && fence_taken_q && older_than_watch(
@@ -583,7 +586,7 @@ module bsw_formal_l1 #(
 
   // No fill of a request accepted before an applied fence that covers it is installed
   // The request count is the L1 count when the request was accepted or last resent. A request
-  // more than 127 fences old is left out, as its count can no longer be compared.
+  // half the number range or more old is left out, as its count can no longer be compared.
   function automatic request_before_watch(input [BSW_SEQ_W-1:0] count);
     reg [BSW_SEQ_W-1:0] behind;
     begin
@@ -817,7 +820,7 @@ module bsw_formal_l1 #(
 
   // Phase and stamp lemmas that make the miss port rules inductive
   // Every busy, sent slot is in exactly one phase. A stamp that the L1 holds trails the last fence
-  // received by at most 68 fences while the aged flag is low, and by one more for each cycle of
+  // received by at most BSW_AGE_LIMIT + 4 fences while the aged flag is low, and by one more for each cycle of
   // the two that the hold takes to close the broadcast.
   reg aged_prev_q;
   reg aged_past_q;
@@ -832,8 +835,8 @@ module bsw_formal_l1 #(
     end
   end
 
-  wire [BSW_SEQ_W-1:0] stamp_limit = !aged ? 8'd68 : !aged_prev_q ? 8'd69 :
-      !aged_past_q ? 8'd70 : 8'd71;
+  wire [BSW_SEQ_W-1:0] stamp_limit = !aged ? LIMIT_OPEN : !aged_prev_q ? LIMIT_OPEN + 1'b1 :
+      !aged_past_q ? LIMIT_OPEN + 2'd2 : LIMIT_OPEN + 2'd3;
 
   function automatic stamp_fresh(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] applied_behind;

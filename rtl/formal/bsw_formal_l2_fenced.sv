@@ -202,7 +202,8 @@ module bsw_formal_l2_fenced #(
   wire p3_fill_op = p3_valid &&
       ((p3_op == BSW_L2_OP_FILL) || (p3_op == BSW_L2_OP_INSTALL) || (p3_op == BSW_L2_OP_CAMFILL));
   wire [BSW_SEQ_W-1:0] p3_before = watch_seq - p3_fill_seq;
-  wire p3_old = p3_after && (p3_before != 8'd0) && ({1'b0, p3_before} + {2'b00, p3_distance} <= 9'd120);
+  wire p3_old = p3_after && (p3_before != '0) &&
+      ({1'b0, p3_before} + (BSW_SEQ_W + 1)'(p3_distance) <= (BSW_SEQ_W + 1)'(120));
 
   // Check the removal at the finish and rule 2 after the start
   always @(*) begin

@@ -44,7 +44,11 @@ module bsw_formal_net #(
   localparam NUM_IDS = NUM_L1 << BSW_SLOT_W;
   localparam ID_W = BSW_MISS_ID_W;
   localparam FOLD_LSB = 9;
-  localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = 8'd124;
+  localparam [BSW_SEQ_W-1:0] FENCE_LEAD_LIMIT = BSW_SEQ_W'(BSW_AGE_MISS_LIMIT);
+
+  // A fill trails the last fence by less than the L1's window, which is this much below the lead
+  // limit of its miss
+  localparam [BSW_SEQ_W-1:0] TRAIL_GAP = BSW_SEQ_W'(BSW_AGE_MISS_LIMIT - BSW_AGE_WINDOW + 1);
 
   integer i;
   integer j;
@@ -93,20 +97,20 @@ module bsw_formal_net #(
     id_known = ({1'b0, id[ID_W-1:BSW_SLOT_W]} < NUM_L1[BSW_L1_IDX_W:0]);
   endfunction
 
-  // Decide whether a stamp is 64 to 127 fences behind the last number broadcast
+  // Decide whether a stamp is BSW_AGE_LIMIT to twice that many fences behind the last broadcast
   function automatic stamp_aged(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] behind;
     begin
-      behind = fence_next_seq - 8'd1 - stamp;
+      behind = fence_next_seq - 1'b1 - stamp;
       stamp_aged = (behind[BSW_SEQ_W-1:BSW_SEQ_W-2] == 2'b01);
     end
   endfunction
 
-  // Decide whether a stamp is at least 64 fences behind, modulo 256
+  // Decide whether a stamp is at least BSW_AGE_LIMIT fences behind
   function automatic stamp_behind(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] behind;
     begin
-      behind = fence_next_seq - 8'd1 - stamp;
+      behind = fence_next_seq - 1'b1 - stamp;
       stamp_behind = (behind >= BSW_AGE_LIMIT);
     end
   endfunction
@@ -341,9 +345,10 @@ module bsw_formal_net #(
       stamp = l1_stamp[fill_id_of(fill)*BSW_SEQ_W+:BSW_SEQ_W];
       fill_lead = fill_seq_of(fill) - stamp;
       fence_lead = l1_fence_seq - stamp;
-      fill_floor = fill_lead + 8'd77;
-      fill_fits = ({1'b0, fill_floor} <= {1'b0, fence_lead} + 9'd81) && (fence_lead < limit) &&
-          ((fill_seq_of(fill) - l1_fence_seq + (limit - 8'd29)) <= (limit - 8'd25));
+      fill_floor = fill_lead + BSW_SEQ_W'(BSW_AGE_FILL);
+      fill_fits = ({1'b0, fill_floor} <= {1'b0, fence_lead} + (BSW_SEQ_W + 1)'(BSW_AGE_FILL + 4)) &&
+          (fence_lead < limit) &&
+          ((fill_seq_of(fill) - l1_fence_seq + (limit - TRAIL_GAP)) <= (limit - TRAIL_GAP + 3'd4));
     end
   endfunction
 
@@ -428,7 +433,8 @@ module bsw_formal_net #(
     if (rst_n) begin
       assert (miss_aged == aged_seen_q);
       for (j = 0; j < NUM_IDS; j = j + 1) begin
-        if (miss_path_q[j]) assert ((fence_seq - l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]) < 8'd100);
+        if (miss_path_q[j])
+          assert ((fence_seq - l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]) < BSW_SEQ_W'(BSW_AGE_WINDOW + 4));
       end
     end
 `endif
@@ -554,13 +560,13 @@ module bsw_formal_net #(
               fill_buf_msg1[s*BSW_FILL_W+:BSW_FILL_W];
           fill_head = (j == fill_buf_rd[s]);
           if (!fill_head) begin
-            fill_limit = FENCE_LEAD_LIMIT - 8'd3;
+            fill_limit = FENCE_LEAD_LIMIT - 2'd3;
             fill_age_limit = 4'd1;
           end else if (!head_waited_q[s]) begin
-            fill_limit = FENCE_LEAD_LIMIT - 8'd2;
+            fill_limit = FENCE_LEAD_LIMIT - 2'd2;
             fill_age_limit = 4'd2;
           end else begin
-            fill_limit = FENCE_LEAD_LIMIT - 8'd1;
+            fill_limit = FENCE_LEAD_LIMIT - 2'd1;
             fill_age_limit = 4'd3;
           end
           if (fill_buf_valid[2*s+j]) begin

@@ -295,11 +295,13 @@ module bsw_formal_shoot #(
   // are decoded from the port by the form table of the interface specification, and only the
   // fields that its form uses are compared.
   wire [31:0] watch_cmd_free;
+  wire [31:0] watch_index_free;
 
   bsw_formal_anyconst u_watch_cmd (.value(watch_cmd_free));
+  bsw_formal_anyconst u_watch_index (.value(watch_index_free));
 
   wire [HART_SEL_W-1:0] cmd_hart = watch_cmd_free[HART_SEL_W-1:0];
-  wire [ BSW_SEQ_W-1:0] cmd_index = watch_cmd_free[16+:BSW_SEQ_W];
+  wire [ BSW_SEQ_W-1:0] cmd_index = watch_index_free[BSW_SEQ_W-1:0];
 
   always @(*) begin
     assume (cmd_hart < NUM_HARTS);

@@ -86,21 +86,21 @@ module bsw_formal_slice_fence (
 
   // Limit the age of a miss
   // No contract bounds the count a miss carries yet. In the cluster the L1 slot reports it as aged
-  // at 64 fences behind, so it is at most 70 behind the last fence broadcast.
+  // at BSW_AGE_LIMIT fences behind, so it is at most BSW_AGE_WAIT behind the last fence broadcast.
   wire [BSW_SEQ_W-1:0] miss_seq = miss_msg[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
   wire [BSW_SEQ_W-1:0] fill_seq = fill_msg[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
   wire [BSW_SEQ_W-1:0] miss_lag = sent_seq - miss_seq;
   wire [BSW_SEQ_W-1:0] fill_lag = fence_started - fill_seq;
 
   always @(*) begin
-    if (rst_n && miss_valid) assume (miss_lag <= 8'd70);
+    if (rst_n && miss_valid) assume (miss_lag <= BSW_SEQ_W'(BSW_AGE_WAIT));
   end
 
   // Check the window of every fill
-  // A fill is never ahead of the started count and is less than 96 fences behind it.
+  // A fill is never ahead of the started count and is less than BSW_AGE_WINDOW fences behind it.
   always @(*) begin
     if (rst_n && fill_valid) begin
-      p_fill_window : assert (fill_lag < 8'd96);
+      p_fill_window : assert (fill_lag < BSW_SEQ_W'(BSW_AGE_WINDOW));
     end
   end
 
