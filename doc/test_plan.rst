@@ -5009,6 +5009,48 @@ the file fails on the assertion errors.
 Results
 ~~~~~~~
 
+The tasks were run again, one at a time, after the fence numbers were
+widened to 25 bits, on a machine with a load average of 9 to 15 on 8 cores.
+Eight induction steps did not finish within the task's limit, so these tasks
+fail at the product width. Their base cases passed at the depths below.
+
+.. list-table:: Undecided tasks at 25 bits
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Task
+     - Depth
+     - Limit (s)
+     - Note
+   * - ``l1 answer``
+     - 3
+     - 600
+     - Run before the depth was raised to 12, and not run since
+   * - ``l1 once``
+     - 4
+     - 240
+     -
+   * - ``net once``, ``net aged``
+     - 3
+     - 240
+     - ``net aged`` passes in 36 s with ``BSW_SEQ_NARROW``, and times out
+       with the yices engine as well
+   * - ``net exact``
+     - 4
+     - 240
+     -
+   * - ``net bound``
+     - 6
+     - 240
+     -
+   * - ``shoot harts``, ``shoot msg``
+     - 4
+     - 240
+     -
+
+The other 29 tasks passed at 25 bits. No lemma has yet been added for the
+wider counts. The earlier results below are those of the 8-bit numbers.
+
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
 runs of the script as the tasks were added, and ``make formal`` with all 37
