@@ -16,7 +16,9 @@ holds the review of the boundary registers on the fence events of the walk
 unit and on the MSHR lookup, made from the documents and the RTL after the
 RTL had been written. The seventh table holds the review of the network's
 fill buffer, made from the documents, the RTL and the contracts after the
-RTL had been written.
+RTL had been written. The eighth table holds the review of the 25-bit fence
+numbers, the L2 intake buffer, the home slice carried from the L1 and the
+recounted answer bound, made from the requirements and the documents only.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
 
@@ -868,3 +870,88 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        ahead of the last broadcast behind collisions at one L1, and checks
        ``miss_aged`` against the model.
      - ``dv/unit/net/test_net.py``
+
+Fence numbers, intake buffer and carried home slice
+---------------------------------------------------
+
+The cases below were worked by hand from the interface specification, the
+design documents and the test plan. No RTL was read and nothing was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Full configuration, Lr 60 to 120. All 16 MSHR entries of slice 0
+       lead Sv48 over Sv48x4 walks, each well over 1,000 cycles. Miss M of
+       port 3 (ASID 5, home slice 0, number *n*) finds no free entry in P3
+       and parks. Hart 7 issues local SFENCE.VMA by address with ASID 9
+       back to back, and slice 0 starts more than 128 of them within about
+       600 cycles. When the first walk ends, M wakes and is looked up again
+       with a gap of more than 128, so it is answered FILL_RETRY, although
+       none of the fences covers it and by-address forms never retry a
+       lookup within the record. The resend parks at the tail behind the
+       other ports' misses and meets the same case at its next wake, and
+       the fourth retry closes the starvation guard on every hart. The L2
+       design said that a parked miss waits for any number of fences of
+       other contexts without being retried, and the interface
+       specification (Answer bound) that a miss waiting for MSHR entries
+       after its lookup is never retried.
+     - medium
+     - Open in the design. No translation is stale and the retries stay
+       within ``N``, but one hart's local fences can close the fence ports
+       of all harts. Per-bucket records of the last covering fence would
+       remove the 128-fence window if the wake lookup of a parked miss
+       reads them as well. The L2 design (Fence sequencing), the interface
+       specification (Answer bound) and the README known issues now state
+       the retry.
+     - none yet
+   * - 2
+     - The narrow build cannot reach the slice's retry and drop beyond its
+       record of 128 fences, because every compared gap there is at most
+       ``BSW_AGE_FILL`` (77). At the product width no test makes a miss or
+       a walk result wait across 128 fences, although at one fence in
+       three cycles that takes only about 400 cycles of a slice unit test.
+       Both paths, and case 1, therefore run in no build.
+     - low
+     - No change to the design. A product-width slice case that parks a
+       miss and streams 129 fences of another ASID, and one that holds a
+       walk result in the walk unit's output register across them, would
+       cover both.
+     - none yet
+   * - 3
+     - Plain errors in the documents. The aged flags of the MSHR and of the
+       walk unit, the L2 rule-3 text and the README feature list gave 64
+       fences, the narrow limit, instead of ``BSW_AGE_LIMIT``. The README
+       listed two ways in which fences of other contexts retry a request,
+       where the interface specification gives three, and it still gave the
+       answer part of the attempt bound as unrecounted after the bound had
+       been recounted with the constant 386.
+     - low
+     - Fixed in the L2 and walk design documents and the README.
+     - None needed
+   * - 4
+     - The changes as a whole, with these cases worked. A resend under a
+       new context keeps the VA and so the carried home slice, since the
+       fold reads only VA bits 49 to 21, and a resend that the new context
+       makes Bare answers itself in the L1. A fence that starts or finishes
+       while a miss waits in the intake buffer meets it at P1 as it would
+       meet a later miss, and a miss ahead of the slice parks until
+       ``sf_seq`` reaches it. An intake full behind a full park buffer
+       while fills wait for P0 drains, because probes and fills come first
+       in P0 and a head parked ahead of its slice wakes once the at most
+       four broadcast fences finish. The idle L1-miss L2-hit path is 2 + 1
+       + 4 + 2 + 3 = 12 cycles with the intake bypass. The Sequence-number
+       limit figures (8,388,614, 8,388,615, 8,388,621, 12,582,912 and
+       25,165,824 cycles) and the answer bound of 11,538,148 cycles (Twalk
+       8,770, Ttry 140,706, ``N`` 41) recompute as given, and so do the
+       table totals 380 and 154, the constant 386 and the factor 16 of
+       ``Twalk`` at both sizes.
+     - none
+     - No change.
+     - Worked by hand

@@ -1650,8 +1650,10 @@ than 128 fences after its number is retried whatever those fences were, and
 a walk result more than 128 fences behind the started count is answered but
 not installed in the L2. An L1 keeps the filters of its last eight fences, so
 a fill that reaches it more than eight fences after the fill's count is
-dropped and its miss sent again. A miss that waits for walks or MSHR entries
-after its lookup is otherwise never retried, however many fences pass.
+dropped and its miss sent again. A miss that its slice parks for an MSHR
+entry keeps its number and is looked up again when it wakes, so these rules
+apply to it again then. A miss that waits for walks or MSHR entries after
+its last lookup is otherwise never retried, however many fences pass.
 
 Fence wait and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -510,8 +510,8 @@ installable result goes to the L2 from the fill register in the next cycle
 (see `Fills <l2-fills_>`_), so no path runs from ``walk_rsp_*`` to an output
 through logic. The leader receives the result as it is. A joined miss is checked against its own access
 with ``bsw_chk``. ``mshr_aged`` is a flop that is set in the cycle after the
-result being answered or the answer register carries a number 64 or more
-fences behind ``sf_seq``.
+result being answered or the answer register carries a number
+``BSW_AGE_LIMIT`` or more fences behind ``sf_seq``.
 
 .. list-table::
    :header-rows: 1
@@ -634,10 +634,13 @@ from the started count, the older ones are judged by their short forms (see
 `Fills <l2-fills_>`_). The miss is retried if any rs1=x0 fence among them has
 its V, for V=1 its VMID hash or all VMIDs, and no ASID filter or its ASID
 hash. By-address forms never retry a lookup, neither from the history nor by
-their short forms, and for a V=0 miss the VMID fields are ignored. A miss
-therefore waits in the park buffer, the network or its L1 for any number of
-fences of other contexts without being retried. Its count cannot wrap, because
-the aged hold stops new fences when it is 64 behind.
+their short forms, and for a V=0 miss the VMID fields are ignored. When more
+than 128 fences separate them, the miss is retried whatever those fences
+were. A parked miss keeps its BSW_MISS_SEQ and is judged again each time it
+is looked up, so a miss that waits in the park buffer for an MSHR entry
+across more than 128 fences of other contexts is retried when it wakes. Its
+count cannot wrap, because the aged hold stops new fences when it is
+``BSW_AGE_LIMIT`` behind.
 
 Checkers
 --------

@@ -812,8 +812,8 @@ Ports
      - out
      - 1
      - ``bsw_slice``. A flop, set in the cycle after the stamp of a busy
-       engine or of the result in the output register is 64 or more fences
-       behind ``sf_seq``
+       engine or of the result in the output register is ``BSW_AGE_LIMIT``
+       or more fences behind ``sf_seq``
 
 ``bsw_walk`` also has the G-stage cache ports ``pwc_glookup_valid`` and
 ``pwc_glookup_key`` (out), ``pwc_gleaf_hit``, ``pwc_gleaf_size``,

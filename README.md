@@ -69,8 +69,9 @@ named.
   with every address, ASID and VMID operand, local or broadcast by the
   issuing hart's BCAST_EN bit, with traffic in flight, ASID and VMID reuse
   and mode changes. No fence sequence number is compared after it wraps,
-  because a stamp 64 fences old holds new fences until it has left
-  (`dv/top/test_top_age.py`).
+  because a stamp `BSW_AGE_LIMIT` (2^23) fences old holds new fences until
+  it has left (`dv/top/test_top_age.py`, on the narrow build with a limit
+  of 64).
 - Fence and fill races: a covering fence that starts around a fill's P2
   cycle, a walk-cache lookup at a fence start, and walk results held at the
   walk unit's output or in the MSHR's fill register
@@ -195,13 +196,13 @@ four RAM macros).
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, which costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | This takes up to twice the memory latency. The fence targets count from acceptance, as the interface specification states. |
 | Fence done can exceed the latency targets while the aged hold is raised | Fences that met the hold reached done up to 4,056 cycles after acceptance in `dv/top/test_top_age.py` (`make test`), because accepted fences wait in their queues. Without the cycles of the hold every fence was done within 33 cycles of presentation, against 258 from the interface specification (Fence wait and recovery). |
-| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes, and an L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py`, and the second is not produced on the reduced build, so `WaitingResultBehindFences` is a strict expected failure. |
+| Fences of other contexts can still retry a request in three cases | A slice judges fences older than its last eight by 4-bit hashes, a slice retries a lookup more than 128 fences after the miss's number whatever those fences were, and an L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py`. The second also retries a miss that waited in the park buffer for an MSHR entry, each time it wakes, and no test produces it. The third is not produced on the reduced build, so `WaitingResultBehindFences` is a strict expected failure. |
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
-| The answer part of one attempt's bound may be short when fills collide at the L1s | The interface specification (Answer bound) lets the other waiters of a walk leave one per cycle, but each handover can take `NUM_SLICES` cycles. This was found by reading the RTL, and the bound and the checkers' attempt constant must be recounted. |
+| The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one, and the slice side of that window is not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs restate the network rules, and the walk proof the sequencer rules, rather than using the contract text. |
