@@ -42,6 +42,7 @@ proofs=(
   "slice_once.sby walk"
   "slice_once.sby mem"
   "slice_fence.sby seq"
+  "slice_fence.sby far"
   "slice_fence.sby walk"
   "slice_fence.sby pwc"
   "slice_fence.sby l2"

@@ -1,5 +1,6 @@
 [tasks]
 seq
+far
 walk
 pwc
 l2
@@ -9,12 +10,14 @@ slice
 
 [options]
 seq: mode prove
+far: mode prove
 walk: mode prove
 pwc: mode prove
 l2: mode prove
 l2fence: mode prove
 mshr: mode prove
 seq: depth 3
+far: depth 2
 walk: depth 2
 pwc: depth 2
 l2: depth 3
@@ -25,6 +28,7 @@ slice: depth 17
 
 [engines]
 seq: smtbmc yices
+far: smtbmc bitwuzla
 walk: smtbmc yices
 pwc: smtbmc yices
 l2: smtbmc yices
@@ -37,6 +41,9 @@ read_verilog -formal rtl/formal/bsw_formal_anyconst.v
 seq: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include --top bsw_l2_fence \
 seq:   rtl/common/bsw_fifo.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_fence.v \
 seq:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv
+far: read_slang --allow-use-before-declare -I rtl/include --top bsw_l2_fence \
+far:   rtl/common/bsw_fifo.v rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_fence.v \
+far:   rtl/formal/bsw_formal_l2_far.sv rtl/formal/bsw_formal_bind_l2_far.sv
 walk: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_WALK=1 --top bsw_walk \
 walk:   rtl/common/bsw_rr_arb.v rtl/chk/bsw_chk.v rtl/walk/bsw_walk_pte.v rtl/walk/bsw_walk_cover.v rtl/walk/bsw_walk_ad.v \
 walk:   rtl/walk/bsw_walk_req.v rtl/walk/bsw_walk_step.v rtl/walk/bsw_walk_engine.v rtl/walk/bsw_walk.v \
@@ -74,6 +81,7 @@ slice:   rtl/sva/bsw_contract_fence.sv rtl/formal/bsw_formal_l2_fence.sv rtl/for
 slice:   rtl/sva/bsw_contract_slice.sv rtl/sva/bsw_contract_mem.sv \
 slice:   rtl/formal/bsw_formal_slice_fence.sv rtl/formal/bsw_formal_bind_slice_fence.sv
 seq: prep -top bsw_l2_fence
+far: prep -top bsw_l2_fence
 walk: prep -top bsw_walk
 pwc: prep -top bsw_pwc
 l2: prep -top bsw_l2

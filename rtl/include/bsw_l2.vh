@@ -49,6 +49,20 @@ localparam BSW_L2_HIST = 8;
 localparam BSW_L2_OLD_W = 7;
 localparam BSW_L2_OLD = 1 << BSW_L2_OLD_W;
 
+// Last rs1=x0 fence of each hashed context, for lookups older than the short forms. A bucket
+// counts laps of BSW_L2_FAR_LAP fences since its last write.
+localparam BSW_L2_FAR_V0_ASID = 0;
+localparam BSW_L2_FAR_V0_ALL = BSW_L2_FAR_V0_ASID + (1 << BSW_L2_HASH_W);
+localparam BSW_L2_FAR_V1_VMID = BSW_L2_FAR_V0_ALL + 1;
+localparam BSW_L2_FAR_V1_ALL_VMID = BSW_L2_FAR_V1_VMID + (1 << BSW_L2_HASH_W);
+localparam BSW_L2_FAR_V1_ASID = BSW_L2_FAR_V1_ALL_VMID + 1;
+localparam BSW_L2_FAR_V1_ALL_ASID = BSW_L2_FAR_V1_ASID + (1 << BSW_L2_HASH_W);
+localparam BSW_L2_FAR = BSW_L2_FAR_V1_ALL_ASID + 1;
+localparam BSW_L2_FAR_IDX_W = 6;
+localparam BSW_L2_FAR_LAP_W = 2;
+localparam BSW_L2_FAR_TICK_W = BSW_SEQ_W - 3;
+localparam BSW_L2_FAR_LAP = 1 << BSW_L2_FAR_TICK_W;
+
 // Fills issued in a row before a waiting lookup gets the slot
 localparam BSW_L2_FILL_RUN = 2;
 

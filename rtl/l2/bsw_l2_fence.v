@@ -25,6 +25,9 @@ module bsw_l2_fence (
     input  wire [BSW_ASID_W-1:0] fill_asid_p1,
     input  wire                  fill_g_p1,
     output wire                  fill_covered_p1,
+    input  wire                  look_virt_p1,
+    input  wire [BSW_VMID_W-1:0] look_vmid_p1,
+    input  wire [BSW_ASID_W-1:0] look_asid_p1,
     input  wire [ BSW_SEQ_W-1:0] look_seq_p2,
     input  wire                  look_virt_p2,
     input  wire [BSW_VMID_W-1:0] look_vmid_p2,
@@ -289,11 +292,123 @@ module bsw_l2_fence (
     end
   end
 
-  // Retry a lookup from before the oldest recorded fence, for the same reason
-  wire look_beyond = (look_gap > OLD);
+  // Keep the number of the last rs1=x0 fence of each hashed context, for lookups older than the
+  // short forms. A V=1 fence is kept once by its VMID hash and once by its ASID hash.
+  localparam FAR = BSW_L2_FAR;
+  localparam FAR_IDX_W = BSW_L2_FAR_IDX_W;
+  localparam LAP_W = BSW_L2_FAR_LAP_W;
+  localparam TICK_W = BSW_L2_FAR_TICK_W;
+  localparam [FAR_IDX_W-1:0] FAR_V0_ASID = BSW_L2_FAR_V0_ASID;
+  localparam [FAR_IDX_W-1:0] FAR_V0_ALL = BSW_L2_FAR_V0_ALL;
+  localparam [FAR_IDX_W-1:0] FAR_V1_VMID = BSW_L2_FAR_V1_VMID;
+  localparam [FAR_IDX_W-1:0] FAR_V1_ALL_VMID = BSW_L2_FAR_V1_ALL_VMID;
+  localparam [FAR_IDX_W-1:0] FAR_V1_ASID = BSW_L2_FAR_V1_ASID;
+  localparam [FAR_IDX_W-1:0] FAR_V1_ALL_ASID = BSW_L2_FAR_V1_ALL_ASID;
+  localparam [LAP_W-1:0] LAP_LAST = {LAP_W{1'b1}};
+  localparam [LAP_W-1:0] LAP_ONE = 1;
+  localparam [BSW_SEQ_W-TICK_W-1:0] CLAMP_LAPS = 3;
+
+  reg [BSW_SEQ_W-1:0] far_seq[0:FAR-1];
+  reg [LAP_W-1:0] far_lap[0:FAR-1];
+
+  wire head_whole = !queue_head[BSW_FMSG_NOP_BIT] && !queue_head[BSW_FMSG_USE_ADDR_BIT];
+  wire head_virt = queue_head[BSW_FMSG_VIRT_BIT];
+  wire head_by_asid = queue_head[BSW_FMSG_USE_ASID_BIT] && !queue_head[BSW_FMSG_GSTAGE_BIT];
+  wire head_all_vmid = queue_head[BSW_FMSG_ALL_VMID_BIT];
+  wire [H-1:0] head_ahash = fold_asid(queue_head[BSW_FMSG_ASID_LSB+:BSW_ASID_W]);
+  wire [H-1:0] head_vhash = fold_vmid(queue_head[BSW_FMSG_VMID_LSB+:BSW_VMID_W]);
+  wire [ FAR_IDX_W-1:0] head_asid_slot = (head_virt ? FAR_V1_ASID : FAR_V0_ASID) + {2'b00, head_ahash};
+  wire [FAR_IDX_W-1:0] head_vmid_slot = FAR_V1_VMID + {2'b00, head_vhash};
+
+  // Tick every BSW_L2_FAR_LAP numbers, counted on the number of the fence that starts
+  wire far_tick = fence_start && (head_seq[TICK_W-1:0] == {TICK_W{1'b0}});
+  wire [BSW_SEQ_W-1:0] far_clamp = {head_seq[BSW_SEQ_W-1:TICK_W] - CLAMP_LAPS, {TICK_W{1'b0}}};
+
+  // Name the buckets a starting fence writes
+  reg [FAR-1:0] far_write;
+
+  always @(*) begin : pick_far
+    integer b;
+    reg [FAR_IDX_W-1:0] slot;
+    for (b = 0; b < FAR; b = b + 1) begin
+      slot = b[FAR_IDX_W-1:0];
+      if (slot == FAR_V0_ALL) far_write[b] = !head_virt && !head_by_asid;
+      else if (slot == FAR_V1_ALL_VMID) far_write[b] = head_virt && head_all_vmid;
+      else if (slot == FAR_V1_ALL_ASID) far_write[b] = head_virt && !head_by_asid;
+      else if (slot >= FAR_V1_ASID)
+        far_write[b] = head_virt && head_by_asid && (head_asid_slot == slot);
+      else if (slot >= FAR_V1_VMID)
+        far_write[b] = head_virt && !head_all_vmid && (head_vmid_slot == slot);
+      else far_write[b] = !head_virt && head_by_asid && (head_asid_slot == slot);
+      far_write[b] = far_write[b] && head_whole && fence_start;
+    end
+  end
+
+  // Write the buckets, and move a bucket three laps old forward at every tick
+  // A bucket only ever moves to a later number, so a stale value can add a retry but never hide a
+  // covering fence. The clamp keeps every bucket within four laps, half the number range, of the
+  // started count, so the modulo compare never wraps, and no miss is three laps behind while the
+  // aged hold stands.
+  always @(posedge clk or negedge rst_n) begin : record_far
+    integer b;
+    if (!rst_n) begin
+      for (b = 0; b < FAR; b = b + 1) begin
+        far_seq[b] <= {BSW_SEQ_W{1'b0}};
+        far_lap[b] <= {LAP_W{1'b0}};
+      end
+    end else begin
+      for (b = 0; b < FAR; b = b + 1) begin
+        if (far_write[b]) begin
+          far_seq[b] <= head_seq;
+          far_lap[b] <= {LAP_W{1'b0}};
+        end else if (far_tick) begin
+          if (far_lap[b] == LAP_LAST) far_seq[b] <= far_clamp;
+          else far_lap[b] <= far_lap[b] + LAP_ONE;
+        end
+      end
+    end
+  end
+
+  // Select the buckets of the lookup in P1
+  // A fence that starts in the P1 cycle is missed here, and the history judges it in full in P2.
+  wire [H-1:0] look_asid_hash_p1 = fold_asid(look_asid_p1);
+  wire [H-1:0] look_vmid_hash_p1 = fold_vmid(look_vmid_p1);
+  wire [ FAR_IDX_W-1:0] look_asid_slot_p1 = (look_virt_p1 ? FAR_V1_ASID : FAR_V0_ASID) +
+                                            {2'b00, look_asid_hash_p1};
+  wire [FAR_IDX_W-1:0] look_vmid_slot_p1 = FAR_V1_VMID + {2'b00, look_vmid_hash_p1};
+  reg [BSW_SEQ_W-1:0] far_asid_p2;
+  reg [BSW_SEQ_W-1:0] far_any_asid_p2;
+  reg [BSW_SEQ_W-1:0] far_vmid_p2;
+  reg [BSW_SEQ_W-1:0] far_any_vmid_p2;
+
+  always @(posedge clk) begin
+    far_asid_p2     <= far_seq[look_asid_slot_p1];
+    far_any_asid_p2 <= look_virt_p1 ? far_seq[FAR_V1_ALL_ASID] : far_seq[FAR_V0_ALL];
+    far_vmid_p2     <= far_seq[look_vmid_slot_p1];
+    far_any_vmid_p2 <= far_seq[FAR_V1_ALL_VMID];
+  end
+
+  function automatic after_stamp;
+    input [BSW_SEQ_W-1:0] number;
+    input [BSW_SEQ_W-1:0] stamp;
+    reg [BSW_SEQ_W-1:0] lead;
+    begin
+      lead = number - stamp;
+      after_stamp = (number != stamp) && !lead[BSW_SEQ_W-1];
+    end
+  endfunction
+
+  // Judge a lookup older than the short forms by its buckets
+  wire asid_after = after_stamp(far_asid_p2, look_seq_p2);
+  wire any_asid_after = after_stamp(far_any_asid_p2, look_seq_p2);
+  wire vmid_after = after_stamp(far_vmid_p2, look_seq_p2);
+  wire any_vmid_after = after_stamp(far_any_vmid_p2, look_seq_p2);
+  wire far_hit = (asid_after || any_asid_after) && (!look_virt_p2 || vmid_after || any_vmid_after);
+  wire look_far = (look_gap > OLD);
 
   // Rule 3 check of a lookup
-  assign look_retry_p2 = (look_range[BSW_L2_HIST] && (look_beyond || |look_old_hit)) ||
+  assign look_retry_p2 = (look_range[BSW_L2_HIST] &&
+                          (|look_old_hit || (look_far && far_hit))) ||
                          |(look_range[BSW_L2_HIST-1:0] & look_hit);
 
   /* verilator lint_off UNUSEDSIGNAL */  // overflow is flagged by the bound checker

@@ -12,7 +12,14 @@ bind bsw_l2_fence bsw_formal_twin_l2_fence u_twin_l2_fence (
     .sf_seq         (sf_seq),
     .fence_busy     (fence_busy),
     .fence_started  (fence_started),
-    .queue_full     (queue_full)
+    .queue_full     (queue_full),
+    .look_virt_p1   (look_virt_p1),
+    .look_vmid_p1   (look_vmid_p1),
+    .look_asid_p1   (look_asid_p1),
+    .look_seq_p2    (look_seq_p2),
+    .look_retry_p2  (look_retry_p2),
+    .far_seq        (far_seq),
+    .far_lap        (far_lap)
 );
 
 bind bsw_walk bsw_formal_twin_walk_fence #(

@@ -29,4 +29,26 @@ bind bsw_slice_unit_tb bsw_contract_slice #(
     /* verilator lint_on PINCONNECTEMPTY */
 );
 
+// Bind the sequencer twin, which judges old lookups by exact contexts
+bind bsw_l2_fence bsw_formal_twin_l2_fence u_twin_l2_fence (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fence_valid    (fence_valid),
+    .fence_ack      (fence_ack),
+    .sf_start_valid (sf_start_valid),
+    .sf_finish_valid(sf_finish_valid),
+    .sf_msg         (sf_msg),
+    .sf_seq         (sf_seq),
+    .fence_busy     (fence_busy),
+    .fence_started  (fence_started),
+    .queue_full     (queue_full),
+    .look_virt_p1   (look_virt_p1),
+    .look_vmid_p1   (look_vmid_p1),
+    .look_asid_p1   (look_asid_p1),
+    .look_seq_p2    (look_seq_p2),
+    .look_retry_p2  (look_retry_p2),
+    .far_seq        (far_seq),
+    .far_lap        (far_lap)
+);
+
 `default_nettype wire

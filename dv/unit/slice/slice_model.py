@@ -259,6 +259,58 @@ def fence_retries_lookup(fence, req):
     return not fence["use_addr"] and fence_may_retry(fence, req)
 
 
+# Fences a slice judges a lookup against in full, and fences whose short forms it keeps beyond them
+SLICE_FENCE_HISTORY = 8
+SLICE_SHORT_FORMS = 128
+
+# The interface specification names 4-bit ASID and VMID hashes without their function, so the model
+# computes each under the usual folds, and a case expects a hashed outcome only where they all agree
+HASH_READINGS = ("xor of nibbles", "low nibble", "sum of nibbles", "modulo 15")
+
+
+def hashed(value, reading):
+    nibbles = [(value >> shift) & 0xF for shift in range(0, 16, 4)]
+    fold = 0
+    for nibble in nibbles:
+        fold ^= nibble
+    return {"xor of nibbles": fold, "low nibble": nibbles[0], "sum of nibbles": sum(nibbles) & 0xF,
+            "modulo 15": value % 15}[reading]
+
+
+def hashed_retry(fence, req, reading):
+    """A fence older than the last eight retries a miss of its V when it is an rs1=x0 form without an ASID filter or
+    with the miss's ASID hash, and for V=1 of all VMIDs or of the miss's VMID hash."""
+    if fence["nop"] or fence["use_addr"] or fence["virt"] != req["virt"]:
+        return False
+    if req["virt"] and not fence["all_vmid"] and hashed(fence["vmid"], reading) != hashed(req["vmid"], reading):
+        return False
+    if fence["use_asid"] and not fence["gstage"] and hashed(fence["asid"], reading) != hashed(req["asid"], reading):
+        return False
+    return True
+
+
+def lookup_retried(req, fences, reading):
+    """Rule 3 as a slice judges it, given the fences started since the miss's number, oldest first.
+
+    The last eight are judged in full, the older ones within 128 each by its hashed context, and a miss more than
+    128 behind by the hashed contexts of all of them together. For V=1 that takes one fence of the VMID hash or all
+    VMIDs and one, possibly another, of the ASID hash or without an ASID filter."""
+    recent = fences[-SLICE_FENCE_HISTORY:]
+    older = fences[:-SLICE_FENCE_HISTORY]
+    if any(fence_retries_lookup(fence, req) for fence in recent):
+        return True
+    if any(hashed_retry(fence, req, reading) for fence in older):
+        return True
+    if len(fences) <= SLICE_SHORT_FORMS:
+        return False
+    whole = [fence for fence in fences if not fence["nop"] and not fence["use_addr"] and fence["virt"] == req["virt"]]
+    asid_hit = any(not fence["use_asid"] or fence["gstage"] or
+                   hashed(fence["asid"], reading) == hashed(req["asid"], reading) for fence in whole)
+    vmid_hit = not req["virt"] or any(fence["all_vmid"] or hashed(fence["vmid"], reading) == hashed(req["vmid"], reading)
+                                      for fence in whole)
+    return asid_hit and vmid_hit
+
+
 def stamp_aged(count, stamp):
     """A number AGE_LIMIT or more fences behind the count is aged, and a number ahead of it never is."""
     behind = (count - stamp) % SEQ_MOD
@@ -341,6 +393,16 @@ class Scoreboard:
     def _seq_le(self, a, b):
         return ((b - a) % SEQ_MOD) < SEQ_MOD // 2
 
+    def fences_between(self, after, upto):
+        """Return the fences numbered after one count up to another, oldest first, or None if one is missing."""
+        count = (upto - after) % SEQ_MOD
+        if count >= SEQ_MOD // 2:
+            return None
+        numbers = [(after + 1 + k) % SEQ_MOD for k in range(count)]
+        if any(number not in self.fences for number in numbers):
+            return None
+        return [self.fences[number][0] for number in numbers]
+
     def _error(self, text):
         self.errors.append(text)
         self.log.error(text)
@@ -371,6 +433,9 @@ class Scoreboard:
             ok = any(fence_may_retry(fence, req) and at <= now and
                      (self._seq_le((req["seq"] + 1) % SEQ_MOD, seq) or at >= sent_at - WALK_WINDOW)
                      for seq, (fence, at) in self.fences.items())
+            # or, under some reading of the hashes, the fences started at the slice since its number
+            since = self.fences_between(req["seq"], fill["seq"])
+            ok = ok or (since is not None and any(lookup_retried(req, since, reading) for reading in HASH_READINGS))
             if not ok:
                 self._error(f"cycle {now}: retry of ID {req['id']} vpn {req['vpn']:#x} seq {req['seq']} sent at "
                             f"{sent_at} without a covering fence (fences sent: "

@@ -1693,6 +1693,89 @@ async def test_v0_other_vmid(dut):
     bench.finish("V=0 across VMID fields")
 
 
+# Contexts whose ASIDs and VMIDs collide under every usual 4-bit fold, and neutral ones that differ under all of them
+ID_REQUEST = 0x0120
+ID_COLLIDE = 0x0210
+ID_NEUTRAL = 0x0125
+CTX_OLD = Context(space=2, virt=0, vmid=0, asid=ID_REQUEST)
+CTX_OLD_V = Context(space=2, virt=1, vmid=ID_REQUEST, asid=ID_REQUEST)
+CTX_BLOCK = Context(space=2, virt=0, vmid=0, asid=0x0007)
+
+# Fences past the short forms that an old miss waits across
+OLD_WAIT_FENCES = sm.SLICE_SHORT_FORMS + 2
+
+
+@cocotb.test()
+async def test_old_parked_miss(dut):
+    """A miss parks behind an MSHR full of held walks while more than 128 fences start, then takes a freed entry.
+    With fences of other contexts only it must walk, and with a covering rs1=x0 fence of its own context or a
+    colliding one more than 128 fences old it must be retried, as the model of rule 3 expects."""
+    bench = SliceBench(dut, 40)
+    await bench.start()
+    bench.fill_ready_rate = 1.0
+    bench.walker.nocache_rate = 0.0
+    bench.resend = False
+    other_v0 = [dict(use_asid=1, asid=ID_NEUTRAL), dict(virt=1, vmid=ID_NEUTRAL, type=1),
+                dict(use_addr=1, vpn=0x1770000, use_asid=1, asid=ID_REQUEST), dict(use_addr=1, vpn=0x1790000)]
+    other_v1 = [dict(virt=1, vmid=ID_NEUTRAL, type=1), dict(virt=1, vmid=ID_NEUTRAL, use_asid=1, asid=ID_REQUEST, type=1),
+                dict(use_asid=1, asid=ID_REQUEST), dict(virt=1, gstage=1, vmid=ID_NEUTRAL, type=2)]
+    cases = [("V=0, other contexts only", CTX_OLD, None, other_v0),
+             ("V=0, colliding ASID rs1 x0 fence", CTX_OLD, dict(use_asid=1, asid=ID_COLLIDE), other_v0),
+             ("V=0, own ASID rs1 x0 fence", CTX_OLD, dict(use_asid=1, asid=ID_REQUEST), other_v0),
+             ("V=1, other contexts only", CTX_OLD_V, None, other_v1),
+             ("V=1, own VMID rs1 x0 fence", CTX_OLD_V, dict(virt=1, vmid=ID_REQUEST, type=1), other_v1),
+             ("V=1, colliding VMID HFENCE.GVMA", CTX_OLD_V, dict(virt=1, gstage=1, vmid=ID_COLLIDE, type=2), other_v1)]
+    entries = PARAMS["MSHR_ENTRIES"]
+    wrong = []
+    for index, (name, ctx, first, others) in enumerate(cases):
+        bench.log.info(f"case {name}")
+        target = bench.map_page(ctx, 0x770000 + 0x40 * index, SIZE_4K, 0x4600000 + index)
+        blocks = [bench.map_page(CTX_BLOCK, 0x780000 + 0x1000 * index + ROW_STRIDE * k, SIZE_4K, 0x4700000 + k)
+                  for k in range(entries)]
+
+        # Fill the MSHR with walks that end only when released
+        bench.walker.fixed = {page.vpn: 100000 for page in blocks}
+        for page in blocks:
+            bench.send_miss(CTX_BLOCK, page.vpn)
+        await hold_walks(bench, [page.vpn for page in blocks[:NUM_WALK]], [bench.cycle + 100000] * NUM_WALK)
+        await bench.cycles(20)
+
+        # Park the miss, then start the fences
+        stamp = bench.finished
+        sent_at = bench.cycle
+        bench.send_miss(ctx, target.vpn)
+        req = bench.misses[-1]
+        await bench.cycles(20)
+        assert req["id"] in bench.board.outstanding and target.vpn not in bench.walker.walked, \
+            f"{name}: the miss was not accepted and held"
+        if first is not None:
+            bench.send_fence(**first)
+        for count in range(OLD_WAIT_FENCES):
+            bench.send_fence(**others[count % len(others)])
+        await fences_done(bench, limit=4000)
+        assert req["id"] in bench.board.outstanding, f"{name}: the miss was answered while the MSHR was full"
+
+        # Release the walks and judge the answer
+        bench.walker.fixed = {}
+        for walk in bench.walker.engines:
+            walk["end"] = bench.cycle
+        await bench.drain()
+        taken = answer_of(bench, req["id"], sent_at)
+        fences = bench.board.fences_between(stamp, bench.finished)
+        outcomes = {sm.lookup_retried(req, fences, reading) for reading in sm.HASH_READINGS}
+        assert len(outcomes) == 1, f"{name}: the hash readings disagree on the outcome"
+        expect = outcomes.pop()
+        kind = {KIND_ENTRY: "an entry", KIND_FAULT: "a fault", KIND_RETRY: "a retry"}.get(taken[1]["kind"]) \
+            if taken else "nothing"
+        bench.log.info(f"{name}: miss stamped {stamp}, {len(fences)} fences behind, answered with {kind}, the model "
+                       f"expects {'a retry' if expect else 'a walk'}")
+        if taken is None or (taken[1]["kind"] == KIND_RETRY) != expect or \
+                (target.vpn in bench.walker.walked) == expect:
+            wrong.append((name, kind, "a retry" if expect else "a walk"))
+    assert not wrong, f"old parked misses against the model (case, seen, expected): {wrong}"
+    bench.finish("old parked miss")
+
+
 def run_slice_unit(test_module, run_name, testcase=None, narrow=False):
     """Build the slice pipeline testbench with its bound checkers and run the cases of one module.
 
@@ -1709,7 +1792,8 @@ def run_slice_unit(test_module, run_name, testcase=None, narrow=False):
     # fence removal checks
     sva = [REPO / "rtl" / "sva" / name for name in ("bsw_l2_sva.sv", "bsw_mshr_sva.sv", "bsw_bind_l2.sv",
                                                     "bsw_contract_slice.sv", "bsw_formal_twin_l2_fenced.sv",
-                                                    "bsw_formal_twin_bind_l2_fenced.sv")]
+                                                    "bsw_formal_twin_bind_l2_fenced.sv",
+                                                    "bsw_formal_twin_l2_fence.sv")]
     sva.append(HERE / "bsw_slice_unit_bind.sv")
     missing = [path.name for path in sva if not path.exists()]
     assert not missing, f"slice checkers missing: {missing}"
