@@ -1580,15 +1580,23 @@ A miss is retried for a fence that abandons its walk, or for an rs1 = x0
 fence that may cover its V, VMID and ASID and that started at its slice after
 the miss's count. It is also retried when its answer was computed before a
 covering fence that its L1 applies first, because the L1 drops such a fill.
-Only a miss whose number is older than that fence can get such an answer. Fences of other contexts can retry a request in two cases
-only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
-and VMID, so a miss that waited across more than eight fences is retried for
-an older rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash,
-equal its own. By-address fences never retry a miss this way. An L1 keeps the filters of its last
-eight fences, so a fill that reaches it more than eight fences after the
-fill's count is dropped and its miss sent again. A miss that waits for walks,
-MSHR entries or the network is otherwise never retried, however many fences
-pass.
+Only a miss whose number is older than that fence can get such an answer.
+
+Fences of other contexts can retry a request in two cases only. The first is
+a miss judged at its slice. A slice judges its last eight fences in
+full and older ones by 4-bit hashes of the ASID and VMID. A miss that waited
+across more than eight and at most 128 fences is retried for an older
+rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash, equal its
+own. A miss more than 128 fences behind is judged by the hashed contexts of
+all the rs1 = x0 fences of its V since its number. At V=0 it is retried when
+one of them has its ASID hash or no ASID filter. At V=1 it is retried when
+one of them has its VMID hash or covers every VMID and one has its ASID hash
+or no ASID filter, and these can be two different fences. By-address fences
+never retry a miss this way. The second case is a fill at its L1. An L1 keeps
+the filters of its last eight fences, so a fill that reaches it more than
+eight fences after the fill's count is dropped and its miss sent again. A
+miss that waits for walks, MSHR entries or the network is otherwise never
+retried, however many fences pass.
 
 Fence wait and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -346,7 +346,8 @@ Test files
        frees, reset under traffic, the aged output while a hit waits at the
        head of the L2 response queue (see `Stamp age checks`_), and V=0
        misses and fences whose VMID fields differ (see `V=0 messages with
-       another VMID field`_). An answer stamped before its miss's
+       another VMID field`_), and misses parked across more than 128 fences
+       (see `Old parked misses`_). An answer stamped before its miss's
        number is accepted only from such a join. The network and slice
        contract is bound to the testbench's ports in every slice file.
    * - ``dv/unit/slice/test_slice_napot.py``
@@ -866,7 +867,7 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``test_cam_full_overlap``, ``test_asid_reuse``, ``test_fence_storm``,
        ``test_parked_full_mshr``, ``test_park_arrival_order``,
        ``test_reset_mid_traffic``, ``test_aged_response_head``,
-       ``test_v0_other_vmid``
+       ``test_v0_other_vmid``, ``test_old_parked_miss``
    * - ``dv/unit/slice/test_slice_napot.py``
      - ``test_napot_back_to_back``, ``test_napot_full_queue``,
        ``test_napot_fence_mid_scrub``, ``test_napot_over_l2_4k``,
@@ -1242,6 +1243,37 @@ to a copy of the tree and never to the design, at stimulus seed 39.
        too
      - ``a_sa_fenced`` fails in the first fence round (an entry still valid
        after fence 1), and the simulation stops.
+
+Old parked misses
+~~~~~~~~~~~~~~~~~
+
+``test_old_parked_miss`` in ``dv/unit/slice/test_slice.py`` fills the
+slice's four MSHR entries with walks that the walker model holds, parks one
+miss behind them, starts 130 or 131 fences and then releases the walks, so
+the slice judges the miss more than 128 fences after its number, by the
+context buckets ("L2 TLB, MSHR and slice fence sequencing", section Fence
+sequencing). The ASID and VMID 0x120 and 0x210 collide under the XOR and the
+sum of the nibbles, the low nibble and the value modulo 15, and 0x125
+differs from 0x120 under all four. The expected outcome comes from the slice
+model's rule 3 (``lookup_retried``) under each of the four readings, which
+must agree. The cases are:
+
+* V=0 with fences of other contexts only (an SFENCE.VMA of ASID 0x125, V=1
+  fences of VMID 0x125, by-address fences of the miss's ASID and of every
+  ASID), which must walk;
+* the same after a V=0 rs1 x0 fence of ASID 0x210 or of the miss's own
+  ASID, which must be retried;
+* V=1 with fences of other contexts only (HFENCE.VVMA and HFENCE.GVMA of
+  VMID 0x125, one with the miss's ASID, and a V=0 fence of its ASID), which
+  must walk;
+* the same after an HFENCE.VVMA with rs1 x0 of the miss's VMID, or an
+  HFENCE.GVMA of VMID 0x210, which must be retried.
+
+At seed 40 each case reached the slice 130 or 131 fences behind and was
+answered as the model expects. The sequencer twin (``a_twin_far_retry``) is
+bound in the slice testbench and checks every lookup more than 128 fences
+behind against the exact contexts of the fences since its number.
+
 
 Start judgement of the walk engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4027,6 +4059,18 @@ and the stored context, by the coverage table of the interface specification
      - ``slice_fence seq``
      - smtbmc, yices
      - k-induction, depth 3
+   * - Every context bucket's high three bits plus its lap count equal
+       those of the started count. The buckets of a started rs1=x0 fence
+       hold numbers from its own up to the started count. A lookup more than
+       128 and less than half the number range behind the started count,
+       with a covering rs1=x0 fence that started after its number and before
+       its P1 cycle, is retried by the buckets. The P2 lookup fields are
+       assumed to be those of P1, and each start to carry the number after
+       the started count, as ``slice_fence seq`` proves.
+     - ``bsw_l2_fence``, 25-bit numbers
+     - ``slice_fence far``
+     - smtbmc, bitwuzla
+     - k-induction, depth 2
    * - A busy walk engine carries the finished count as its stamp. A result
        loaded into the output register carries the finished count of the
        load cycle and does not change while it is held. A walk that is in
@@ -4178,6 +4222,9 @@ after 30 minutes in its eighteenth step.
    * - ``slice_fence seq``
      - 7 s to 20 s
      - Proved
+   * - ``slice_fence far``
+     - 57 s to 67 s
+     - Proved
    * - ``slice_fence walk``
      - 4 s to 14 s
      - Proved
@@ -4198,8 +4245,9 @@ after 30 minutes in its eighteenth step.
      - No failure in the first 17 cycles after reset (bounded, not a proof)
 
 The times were measured one task at a time on the shared machine, with a load
-average between 8 and 14. The six proved tasks are in ``make formal`` and
-took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
+average between 8 and 14. The proved tasks are in ``make formal``. The six
+besides ``far`` took between 96 s and about 4 minutes in all when run one
+after another. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
 
@@ -4217,6 +4265,9 @@ design.
    * - The finished count takes the number after the finishing fence
      - ``seq``, 8
      - Counterexample at step 5
+   * - The P1 select swaps the V=0 and V=1 buckets of every ASID
+     - ``far``, 2
+     - Induction fails (``p_far_retry``)
    * - A walk is not restamped at a finish
      - ``walk``, 4
      - Induction fails
@@ -4644,6 +4695,12 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
        ``a_twin_seq_msg_stable`` and ``a_twin_seq_msg_started`` in
        ``bsw_formal_twin_l2_fence``. The finished count is compared with the
        acknowledgments that the twin counts itself.
+   * - Context buckets (``slice_fence far``)
+     - ``a_twin_far_lap`` for every bucket and ``a_twin_far_retry`` in
+       ``bsw_formal_twin_l2_fence``. The retry check keeps the start count of
+       the last rs1=x0 fence of every exact context, which the proof does
+       not, and requires a retry of every lookup more than 128 fences behind
+       that such a fence started after. The slice testbench binds it as well.
    * - Walk stamps and covered walks (``slice_fence walk``)
      - ``a_twin_walk_engine_stamp`` for every engine,
        ``a_twin_walk_load_stamp``, ``a_twin_walk_held_stable``,

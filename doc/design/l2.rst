@@ -33,8 +33,8 @@ Modules
      - The fully associative array for 2 MiB and larger pages, in flops
    * - ``bsw_l2_fence``
      - Fence queue, started and finished counts, filter history, the short
-       forms of the last 128 fences, the ``sf_*`` events, the rule-2 and
-       rule-3 checks
+       forms of the last 128 fences, the context buckets of older lookups,
+       the ``sf_*`` events, the rule-2 and rule-3 checks
    * - ``bsw_l2_rsp``
      - Response queue and the arbitration of L2 and MSHR answers onto
        ``fill_*``, and the age check of the queue head and the output
@@ -439,12 +439,22 @@ VMID hash. The fill is dropped if a fence since its stamp and older than the
 last 8 has the fill's V, for V=1 the fill's VMID hash or all VMIDs, and no
 ASID filter or, unless the fill is global, the fill's ASID hash. This is a
 superset of coverage. The last 8 are compared in full from the history as
-before, so a fence among them drops the fill only if it covers it. The gap
-at P1 is at most 77 fences (see "Sequence-number limit" in the interface
-document), so the seven-bit index never wraps within it. The rule 3 check of
-a lookup in P2 reads the same short forms, but only those of rs1=x0 forms
-(see `Fence sequencing`_). The short forms cost 1,664 flops per slice, and
-the two checks each compare all 128 of them.
+before, so a fence among them drops the fill only if it covers it. The rule 3
+check of a lookup in P2 reads the same short forms, but only those of rs1=x0
+forms (see `Fence sequencing`_). The short forms cost 1,664 flops per slice,
+and the two checks each compare all 128 of them.
+
+The short forms reach back 128 fences, and a fill whose FILL_SEQ is further
+behind the started count is treated as covered (``fill_beyond``). It still
+answers its waiters, which the MSHR does in any case, but it is not
+installed, and the next miss to the page walks again. Such a fill is rare.
+The walk engines restamp a walk at every finish until the MSHR takes its
+result, so a fill falls this far behind only while its result waits in the
+walk unit's output register, behind MSHR answers held by ``fill_ready``. The context
+buckets of the rule 3 check are not used for fills, because they record
+rs1=x0 fences only, and a fill must also be judged against every by-address
+fence of its context. Buckets for by-address fences would cost as much again
+for a fill that only loses its install.
 
 MSHR
 ----
@@ -601,10 +611,72 @@ from the started count, the older ones are judged by their short forms (see
 `Fills <l2-fills_>`_). The miss is retried if any rs1=x0 fence among them has
 its V, for V=1 its VMID hash or all VMIDs, and no ASID filter or its ASID
 hash. By-address forms never retry a lookup, neither from the history nor by
-their short forms, and for a V=0 miss the VMID fields are ignored. A miss
-therefore waits in the park buffer, the network or its L1 for any number of
-fences of other contexts without being retried. Its count cannot wrap, because
-the aged hold stops new fences when it is 64 behind.
+their short forms, and for a V=0 miss the VMID fields are ignored.
+
+A miss more than 128 fences behind is older than the short forms, and the
+context buckets judge it instead. A bucket holds the number of the last
+rs1=x0 fence of one hashed context. Every live rs1=x0 fence writes its number
+into one bucket of its V=0 or V=1 ASID hash, or into the bucket of every ASID
+when it has no ASID filter (HFENCE.GVMA included). A V=1 fence also writes
+the bucket of its VMID hash, or the bucket of every VMID. The miss is retried
+when a bucket of its ASID hash or of every ASID, and for V=1 also a bucket of
+its VMID hash or of every VMID, holds a number after its own. At V=1 the two
+buckets can name different fences, so an HFENCE.VVMA of another VMID with the
+miss's ASID hash, together with one of the miss's VMID hash and another ASID,
+retries it. A bucket number is after the miss's when it leads it by less
+than half the number range, which is exact while the miss stays within the
+window that the aged hold keeps.
+
+.. list-table:: Context buckets
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Buckets
+     - Count
+     - Written by a live rs1=x0 fence with
+   * - V=0 ASID hash
+     - 16
+     - V=0 and an ASID filter of that hash
+   * - V=0 every ASID
+     - 1
+     - V=0 and no ASID filter
+   * - V=1 VMID hash
+     - 16
+     - V=1 and one VMID of that hash
+   * - V=1 every VMID
+     - 1
+     - V=1 and ALL_VMID
+   * - V=1 ASID hash
+     - 16
+     - V=1, no G-stage form and an ASID filter of that hash
+   * - V=1 every ASID
+     - 1
+     - V=1 and no ASID filter, or a G-stage form
+
+A bucket is only ever moved to a later number, so it never falls behind the
+last fence written into it. A stale bucket can therefore add a retry but never
+hide a covering fence. A bucket also counts laps of ``BSW_L2_FAR_LAP``
+(4,194,304) numbers since its last write, in a 2-bit lap count, and a
+fence whose number is a multiple of the lap is the tick of every bucket it
+does not write. At a tick a bucket with three laps is moved forward to three
+laps behind the tick. The high three bits of a bucket plus its lap count
+always equal those of the started count, so a bucket is never four laps, half
+the number range, behind it, and the modulo compare never wraps. A moved
+bucket is 1.5 times ``BSW_AGE_LIMIT`` behind, which no miss reaches while the
+aged hold stands, so the move retries nothing. In the narrow build of the age
+tests half the number range is 128, so no miss is judged more than 128
+behind and the buckets never decide.
+
+P1 selects the four buckets of the lookup (its ASID hash, every ASID, its
+VMID hash and every VMID) into flops, and P2 compares them with the miss's
+number. A fence that starts in the P1 cycle is not in the selected values,
+and it is among the last 8, which P2 compares in full. The buckets cost 1,377
+flops per slice and the P2 copies 100.
+
+A miss therefore waits in the park buffer, the network or its L1 for any
+number of fences of other contexts without being retried, apart from the
+hashed cases above. Its count cannot wrap, because the aged hold stops new
+fences when it is ``BSW_AGE_LIMIT`` behind.
 
 Checkers
 --------
