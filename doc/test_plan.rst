@@ -73,8 +73,8 @@ To run one case, or a comma-separated list of cases, name it in
 The top-level tests run on the reduced build (2 harts, 2 slices, 2 walk
 engines, 8-entry L1s) from a random initial state, with assertions on and a
 fixed seed. Only the target tests (``dv/top/test_top_targets.py`` and
-``dv/top/test_top_perf.py``) use the full size (8 harts, 4 slices, 4 walk
-engines). Every test logs its progress, and the scoreboard logs how many
+``dv/top/test_top_perf.py``) and ``dv/top/test_top_answer.py`` use the full
+size (8 harts, 4 slices, 4 walk engines). Every test logs its progress, and the scoreboard logs how many
 responses it checked. The run folder of a top-level file is
 ``top_small_<file>`` (or ``top_full_<file>``) under the build folder, and it
 holds the cocotb results and the cover points of each case.
@@ -304,6 +304,9 @@ have not been swept over other stimulus seeds.
      - 5
      - None
 
+``dv/unit/slice/test_slice_intake.py`` was added after the sweep and has not
+been swept.
+
 Test files
 ----------
 
@@ -320,7 +323,9 @@ Test files
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
        the starvation guard, a store that must not use an entry with D clear,
-       random traffic and reset with misses in flight. The L1 contract is
+       random traffic and reset with misses in flight. The home slice of
+       every miss is compared with the testbench's own fold, for two slices
+       on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
    * - ``dv/unit/l1/test_chk.py``
      - Permission check against the model rules, with every MXR source of a
@@ -395,6 +400,9 @@ Test files
        fence's probe one cycle behind, and the one in P2 in the probe's
        finish cycle must answer the old translation with the count before
        the fence.
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - Misses that wait in the L2's intake buffer, in the slice pipeline
+       testbench. See `L2 intake buffer`_.
    * - ``dv/unit/slice/test_slice_pwc.py``
      - The whole ``bsw_slice`` in the slice walk testbench, with models of
        the memory, the PMA/PMP checker, the L1s and the fence broadcast. A
@@ -763,6 +771,10 @@ Test files
        after its RETRY reached the L1.
    * - ``dv/top/test_top_targets.py``
      - The latency and fence targets on the full-size build (see below).
+   * - ``dv/top/test_top_answer.py``
+     - On the full-size build, the answer of one walk joined by every L1
+       while fills of all slices collide at the same L1s, against the answer
+       row of the attempt bound (see `Answers that collide at the L1s`_).
    * - ``dv/top/test_top_perf.py``
      - On the full-size build, memory reads per miss with warm walk caches
        (Sv48 over Sv48x4, random 4 KiB pages over a 64 MiB guest footprint
@@ -833,13 +845,15 @@ level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
 ``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
 pytest item for each case, except that ``test_top_ad`` runs every case of its file but
-``RandomAdue``, which ``test_top_ad_random`` runs alone.
+``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
+``test_top_targets`` runs every case of its file but ``FenceStreamLatency``,
+which ``test_top_targets_fence_stream`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 229 pytest items.
+``make test`` collects 233 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -880,6 +894,9 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
      - ``test_flash_against_fill_commit``, ``test_fence_start_in_fill_p1``,
        ``test_lookup_bubble_after_fill``, ``test_lookup_stamp_at_p1``,
        ``test_fence_start_around_fill_p2``
+   * - ``dv/unit/slice/test_slice_intake.py``
+     - ``test_intake_behind_fills_and_probes``,
+       ``test_intake_fence_while_waiting``, ``test_intake_reset_holding_miss``
    * - ``dv/unit/slice/test_slice_pwc.py``
      - ``test_vs_lookup_meets_fence_start``,
        ``test_gnode_lookup_meets_fence_start``
@@ -962,7 +979,10 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
    * - ``dv/top/test_top_taint.py``
      - ``FenceStartAtPointerCheck``
    * - ``dv/top/test_top_targets.py``
-     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``
+     - ``HitLatencies``, ``BroadcastFenceLatency``, ``FullFlushLatency``,
+       ``FenceStreamLatency``
+   * - ``dv/top/test_top_answer.py``
+     - ``CollidingAnswers``
    * - ``dv/top/test_top_traffic.py``
      - ``CoalescedMisses``, ``HitsUnderMisses``, ``RandomTraffic``
    * - ``dv/top/test_top_twin.py``
@@ -1532,7 +1552,8 @@ Network testbench
 ``dv/unit/net/test_net.py`` drives ``bsw_net`` through the wrapper
 ``dv/unit/net/bsw_net_unit_tb.v`` and stands in for every L1, every slice and
 the fence broadcast. Each L1 stand-in has four miss slots and reuses a slot
-only after its fill has arrived. Each slice stand-in raises ``miss_ready`` at
+only after its fill has arrived, and puts the fold of each miss's VPN in its
+``HOME`` field, as an L1 does. Each slice stand-in raises ``miss_ready`` at
 random or as a case forces it, and answers each miss it takes with one fill
 after a random delay, with random payload and a count inside the window of
 ``p_fill_count``. A directed case can also hold a slice's fills and release
@@ -1558,9 +1579,11 @@ robin. Instead it matches each fill presented to an L1 with a head of the
 cycle before that is addressed to that L1, and accepts any winner that the
 rules below allow. It then checks these rules in every cycle:
 
-* Every miss is taken by the slice of the XOR fold of VPN bits 37 to 9,
-  exactly once and unchanged, and every fill reaches the L1 named by bits 5
-  to 2 of its ID exactly once and unchanged.
+* Every miss handed over carries the model's own XOR fold of VPN bits 37
+  to 9 in its ``HOME`` field.
+* Every miss is taken by the slice of that fold, exactly once and
+  unchanged, and every fill reaches the L1 named by bits 5 to 2 of its ID
+  exactly once and unchanged.
 * The misses of one L1 to one slice arrive in handover order, a slice is
   presented the oldest entry of its buffer, and the fills of one slice leave
   in handover order, each from the head of its fill buffer.
@@ -1635,7 +1658,9 @@ The directed cases add their own checks, listed below.
      - Stimulus and check
    * - ``test_home_fold``
      - Compares the slice of each VPN bit alone, and of random VPNs, with a
-       fold computed bit by bit apart from the model.
+       fold computed bit by bit apart from the model. The stand-in L1 sends
+       each of them with the model's fold in its ``HOME`` field, so the case
+       checks both folds and the routing by the field.
    * - ``test_miss_collision``
      - Requires every L1's miss to one ready slice to be taken in
        ``NUM_L1`` consecutive cycles.
@@ -1801,6 +1826,47 @@ above.
        ``test_aged_waiting`` fail, each with ``miss_aged`` 0 where an aged
        fill in a fill buffer is expected. ``test_aged_fill_buffer`` also
        fails its own check that a fill 64 behind raises the flag.
+
+Carried home slice against deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home slice is folded in the L1 and checked at its boundary, so two
+deliberate test bugs were applied to copies of the tree, one at a time and
+never to the design. The first flips bit 0 of the ``HOME`` field as the L1's
+miss register is loaded (``req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W] ^ 3'd1`` in
+``miss_pack`` of ``bsw_l1_slots.v``), so every miss names a wrong slice. The
+copy ran ``dv/unit/l1/test_l1.py`` (seed 8, coverage off) and the ``l1
+stale`` proof. The second leaves the RTL alone and has the network
+testbench's stand-in L1s send the model's fold with bit 0 flipped. That copy
+ran ``test_net_unit_small`` (seed 12345, coverage off) as shipped, and again
+with every checker left out of its build, so that the model alone judges it.
+
+.. list-table:: Carried home slice against deliberate test bugs
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Change on the copy
+     - With the checkers
+     - Without them
+   * - The L1 flips bit 0 of the home slice of every miss
+     - In ``first_cycle_and_hit_latency`` both L1s report a miss whose
+       home slice differs from the testbench's fold at 44 ns (VPN 0xf0cc
+       carries 1 where the two-slice fold gives 0), and ``p_miss_home`` of
+       ``bsw_contract_l1`` stops the simulation at 45 ns, so all 14 cases
+       fail. ``l1 stale`` does not pass: its induction step fails on
+       ``p_miss_home`` and its basecase, three steps deep, ends before the
+       first miss, so the task ends UNKNOWN.
+     - Not run
+   * - The network testbench sends every miss with bit 0 of its home slice
+       flipped
+     - ``p_miss_home`` of the L1 contract on L1 port 0, the side that checks
+       the stimulus, stops the simulation at 11 ns in
+       ``test_reset_first_cycle``, and every case fails.
+     - All 15 cases fail. The first error is the model's: L1 0 handed over
+       miss ID 0x0 with home slice 0 where the fold of its VPN gives 1.
+       The misses then reach the wrong slice, which the model reports as
+       lost or misrouted, and ``test_home_fold`` reports VPN 0x1 at slice 1
+       where its own fold gives 0.
 
 Cover points
 ------------
@@ -2054,29 +2120,118 @@ request bound is used for it.
      - 8
      - 4
      - 16
-     - 11,598,336
-     - 11,598,336
-     - 11,598,352
+     - 11,619,492
+     - 11,619,492
+     - 11,619,508
    * - Reduced build of the top-level tests
      - 2
      - 2
      - 8
-     - 4,508,928
-     - 6,911,232
-     - 6,911,248
+     - 4,517,700
+     - 6,920,004
+     - 6,920,020
    * - ``bsw_top_formal``
      - 1
      - 1
      - 2
-     - 3,218,432
-     - 9,648,128
-     - 9,648,144
+     - 3,225,140
+     - 9,654,836
+     - 9,654,852
 
 The L1 and slice unit testbenches leave ``NUM_HARTS`` and ``NUM_WALK`` at
 their defaults, which are those of the full configuration, so their checkers
 use the bound of the full configuration. Their arrays are smaller (8 and 48
 L1 entries, and an L2 of 16 rows of 4 ways with 8 CAM entries and a 4-entry
 MSHR in the slice testbench).
+
+Answers that collide at the L1s
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CollidingAnswers`` in ``dv/top/test_top_answer.py`` runs on the full-size
+build and measures the answer row of the interface specification (Answer
+bound) at the ports and the observation wires of ``bsw_tb_top``. It maps 96
+stream pages in 2 MiB regions that cover all four slices, walks each once,
+and then keeps every port issuing reads to random stream pages, so that
+each L1 misses on pages of every slice. In four rounds, one per slice, all
+16 ports then read one fresh page of that slice. The leaf read of its walk
+is held until the miss of every L1 has reached the slice, or for 2,000
+cycles, so that the misses wait for the same walk.
+
+For each round the case takes the walk's end as the first cycle in which the
+result is shown at the walk unit's output (``obs_walk_rsp_valid`` with the
+walk's MSHR entry). It logs how many fills of the page the slice hands over,
+the longest time from a handover to the fill at its L1 against
+``2 * NUM_SLICES`` (8 cycles), the longest gap between two handovers, how
+many fills waited at the head of the fill buffer (more than 2 cycles from
+the handover), and the last response of a waiting request after the walk's
+end. That figure is compared with 307 cycles: 9 for the path after the walk
+(walk end to answer 4, answer to L1 fill 2, fill to ``trsp_valid`` 3), the
+answer row of 292 cycles and 6 for the L1's earlier fills. A figure over
+either bound fails the case, and so does a run in which no fill waited at
+the head. The case writes an ``ANSWER`` line to the measured targets.
+
+The case does not yet do what it is for, and it is an expected failure
+(``xfail``) in pytest. In the last run (seed 1) the stream misses walked
+instead of hitting in the L2: in the first 400 cycles of the stream the four
+slices counted 0, 3, 1 and 0 L2 hits against 15, 21, 24 and 19 misses. The
+cause was not found. The slices were therefore full of stream walks, only
+9 to 13 of the 16 misses of each round reached the slice within the 2,000
+cycles, and a miss that reached the slice could park rather than join the
+walk, because the MSHR was full. No fill of a watched walk waited at the
+head of the fill buffer (0 of 64), and the longest handover was 2 cycles. The
+last response of a request whose miss reached the slice came 606 cycles
+after the walk's end, against 307, but that request did not wait for the
+walk alone, so the figure says nothing about the answer row. The case must
+count as waiters only the misses that the MSHR allocated to the walk
+(``obs_mshr_alloc``), and its stream must hit in the L2, before it measures
+the row.
+
+L2 intake buffer
+----------------
+
+``miss_ready`` of the L2, and so of the slice, is a flop in front of a
+two-entry intake buffer. A miss that waits there has been accepted by the
+slice but not yet looked up. The cases of ``test_slice_intake.py`` hold
+misses in the buffer and check the result against the slice model. Which
+miss waits in the buffer is established from the testbench's own acceptance
+record and the P1 register of ``bsw_l2``: a miss waits while it has been
+accepted and has not entered P1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Stimulus and expected result
+   * - ``test_intake_behind_fills_and_probes``
+     - Eight rounds of four walks (three 4 KiB pages and one 2 MiB page)
+       that end together, with three hits queued at the port in every cycle
+       and three by-address fences of another ASID whose probes take P0
+       among the fills. The case fails unless P0 goes to a fill and to a
+       probe in cycles in which the intake holds two misses (21 and 5 times
+       at seed 81). Every miss must enter P1 in the order in which the
+       testbench saw it accepted, and every answer must match the model.
+   * - ``test_intake_fence_while_waiting``
+     - Answers are held until a hit stays in the intake, then a miss to a
+       page in the L2 is queued behind it, the page is remapped and a
+       covering fence is sent. The answers are released in the cycle in
+       which the fence starts at the slice, or only after it is
+       acknowledged, for SFENCE.VMA by ASID, by address, by address and
+       ASID, and of everything. The miss must be retried when the model's
+       rule 3 retries it, and otherwise answered with the new translation,
+       or with the old one only if it is stamped before the fence. After
+       the acknowledgment only the new translation is correct.
+   * - ``test_intake_reset_holding_miss``
+     - Reset is asserted for three cycles with two misses in the intake, and
+       a miss is presented in the first cycle after reset. ``miss_ready``
+       must be low in reset and in that cycle, the miss must be taken in the
+       second cycle and answered from a walk, and no miss accepted before
+       reset may be answered after it (the new testbench leaves their IDs
+       unused, so such an answer has no open miss).
+
+The L2 checker adds the intake properties listed under Checkers in the L2
+design document. Both cover points (``c_intake_bypass``, ``c_intake_full``)
+are reached by ``test_slice.py`` as well.
 
 Stamp age checks
 ----------------
@@ -2088,8 +2243,8 @@ L1. In every cycle it checks each valid entry's stamp against the count that
 the place compares it with, and fails when the stamp is 96 or more fences
 behind that count or more than eight ahead of it. Because a count moves by
 one fence at a time, a stamp cannot wrap without first failing the check.
-``bsw_age_ring_sva`` marks the valid entries of the park buffer and of the
-response queue from their head pointer and fill count, and
+``bsw_age_ring_sva`` marks the valid entries of the L2 intake buffer, the
+park buffer and the response queue from their head pointer and fill count, and
 ``bsw_age_net_sva`` reaches the tail entry of each network slice buffer,
 which the slice port does not show, and both entries of each network fill
 buffer. The instances are listed below.
@@ -2113,8 +2268,8 @@ buffer. The instances are listed below.
      - Network: presented misses, skid registers, both entries of each
        slice buffer and of each fill buffer
      - The last number broadcast
-   * - ``u_age_park_sva``
-     - Every parked miss
+   * - ``u_age_intake_sva``, ``u_age_park_sva``
+     - Every miss in the L2 intake buffer, every parked miss
      - The slice's finished count
    * - ``u_age_queue_sva``, ``u_age_out_sva``
      - Every answer in the L2 response queue, its output register
@@ -2600,6 +2755,13 @@ list of the README.
    * - Full flush, accept to done, same traffic
      - 128 cycles
      - ``dv/top/test_top_targets.py`` FullFlushLatency
+   * - Broadcast by-address fence, accept to done, in a stream of 320 from
+       one hart under mostly nested traffic on all 16 ports
+     - 96 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
+   * - Full flush, accept to done, during that stream
+     - 128 cycles
+     - ``dv/top/test_top_targets.py`` FenceStreamLatency
    * - Warm walk caches, Sv48 over Sv48x4 misses to random 4 KiB pages
        across a 64 MiB guest footprint mapped with 4 KiB host pages
      - 2.5 memory reads per miss
@@ -2609,6 +2771,57 @@ The L1 unit test also checks the 2-cycle hit, and the slice unit test checks
 its own L2 hit latency of 4 cycles from the miss. ``LatencySmall`` in
 ``dv/top/test_top_modes.py`` logs both top-level hit latencies on the reduced
 build for information only.
+
+Fence stream
+~~~~~~~~~~~~
+
+``FenceStreamLatency`` measures the fence targets in the way a hypervisor
+uses the block every day, with one hart that moves pages and fences each of
+them by address. Every port issues random reads and writes with gaps of up
+to 2 cycles and core response stalls of up to 16 cycles, and every slice
+answers its reads in 60 to 120 cycles. The harts run the following contexts,
+with one SPACE value for all of them and every BCAST_EN bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harts
+     - Context and traffic
+   * - 0 and 1
+     - Sv48, ASID 5, 48 host pages (V=0)
+   * - 2 to 4
+     - Sv48 over Sv48x4, guest ASID 0x11, VMID 0x21, 192 guest pages (V=1)
+   * - 5 to 7
+     - As harts 2 to 4 with VMID 0x22 and its own pair of tables
+
+Each guest page and each guest-physical page lies in its own 2 MiB region,
+so each has its own level 0 table in both stages, and twelve of the 16
+ports make nested walks. A by-address HFENCE.GVMA also removes every V=1
+TLB entry and VS-stage walk-cache entry of its VMID, so the guests keep
+walking throughout the stream.
+
+After 1,000 cycles of traffic, hart 0 presents 320 broadcast by-address
+fences as fast as its fence port takes them. Before each fence it moves one
+page that the traffic uses to a new host page. Three quarters of the fences
+are HFENCE.GVMA of a guest page's GPA, with the guest's VMID or with rs2
+``x0``, and the others are SFENCE.VMA of a host page's VA, with ASID 5 or
+with rs2 ``x0``. Meanwhile hart 1 presents a full flush (rs1 and rs2 ``x0``)
+every 100 to 300 cycles, alternating SFENCE.VMA and HFENCE.GVMA, and waits
+for its done each time. The traffic runs 500 cycles past the last done and
+then drains. The scoreboard judges every response against the moved pages.
+
+Every by-address fence must be done within 96 cycles of its acceptance and
+every full flush within 128. The case counts raw cycles and does not leave
+out cycles with the aged hold raised. It fails if the stream has not been
+presented in full 60,000 cycles after it began. It writes one ``TARGET``
+line for each kind of fence (largest, mean, count, late fences, fences that
+met the aged hold and the largest of those that did not) and a
+``MEASURED fence_stream`` line with the cycles of the stream, the rises and
+cycles of the aged hold (``obs_aged_hold`` of the testbench wrapper), the
+cycles in which hart 0 presented a fence that was not taken, and the share
+of nested requests. ``make test`` prints these lines with the other measured
+targets at its end.
 
 Formal proofs
 -------------
@@ -2736,17 +2949,19 @@ other than ``ci``. Each is described with its proof below.
    * - A fill that arrives while the fence queue is empty is answered by
        the third cycle after it, plus one cycle for each fill of another
        slot that takes the compare port first, while no fence arrives and
-       the core takes every response. A RETRY, a dropped fill and a fill
-       that needs an A/D update resend the miss instead.
+       the core takes every response. At most two fills of each
+       lower-numbered slot take the port first while no fill comes within
+       6 cycles of its miss. A RETRY, a dropped fill and a fill that needs
+       an A/D update resend the miss instead.
      - ``bsw_l1``, 4 entries
      - ``l1 answer``
      - smtbmc, yices
-     - k-induction, depth 3
+     - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
-       until it is taken, carries the L1's index, never names a slot whose
-       miss is open, and trails the last fence sent to the L1 by fewer than
-       96 fences. Every miss that was taken and not yet filled trails that
+       until it is taken, carries the L1's index and the fold of its VA as
+       its home slice, never names a slot whose miss is open, and trails the
+       last fence sent to the L1 by fewer than 96 fences. Every miss that was taken and not yet filled trails that
        fence by at most 71 fences and is never ahead of it. ``fence_ack``
        pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
@@ -3014,7 +3229,7 @@ is not proved and is not counted.
      - Assumed by
      - Asserted by
    * - L1 contract, L1: ``p_miss_stable``, ``p_miss_index``,
-       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
+       ``p_miss_home``, ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - ``net`` tasks, and ``l1 fence``
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer``
@@ -3094,7 +3309,8 @@ filled, with its stamp, and of the last fence sent to the L1. It exports
 them (``miss_open``, ``miss_open_seq``, ``fence_last``) so that a
 neighbour's proof can relate them to its own state. ``L1_ASSERT`` and
 ``NET_ASSERT`` choose whether each side's properties are assertions or
-assumptions, and ``L1_INDEX`` gives the L1's index.
+assumptions, ``L1_INDEX`` gives the L1's index, and ``NUM_SLICES`` the
+slice count of the home fold.
 
 .. list-table:: L1 contract
    :header-rows: 1
@@ -3110,6 +3326,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
    * - ``p_miss_index``
      - L1
      - The miss ID carries the L1's index.
+   * - ``p_miss_home``
+     - L1
+     - The ``HOME`` field equals the fold of the miss's VPN bits 37 to 9
+       (VA bits 49 to 21) in groups of log2(``NUM_SLICES``) bits, with the
+       bits above the fold zero. The contract computes the fold on its own.
+       For a G-stage-only miss the VPN field holds the GPA, so the fold is
+       that of the GPA, as the interface specification states it of
+       ``treq_va``.
    * - ``p_miss_fresh``
      - L1
      - No miss names a slot whose previous miss was taken and has not been
@@ -3157,8 +3381,8 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - Properties
      - Role
    * - L1 contract, L1
-     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
-       ``p_miss_stamp``, ``p_open_age``
+     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_home``,
+       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
    * - L1 contract, NET
@@ -3188,7 +3412,11 @@ if the flag was low in the previous cycle, 70 if it was low two cycles
 before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
 fences through. The contract's stamp of every open slot equals the slot's
 own stamp, and the miss register carries the stamp of its slot, so
-``p_open_age`` follows from the same limit.
+``p_open_age`` follows from the same limit. The request in the second stage
+of a lookup, every busy slot and every valid replay entry carry the fold of
+their own VA in the ``HOME`` field, so ``p_miss_home`` holds for the miss
+register whichever of them it is loaded from. The L1 tasks run at
+``NUM_SLICES`` 2, the size of the network proofs.
 
 ``l1 answer`` follows the fill of the watched request from its arrival. The
 task assumes that no fence arrives and that ``rsp_ready`` is high until the
@@ -3198,13 +3426,28 @@ a fill of another slot takes the compare port before it, and must not exceed
 3 before the response is presented or the slot is resent. Its lemmas state
 that the watched fill waits in its buffer with the fence queue empty and room
 in the response buffer until it takes the port, spends one cycle in the
-second stage and is then at the head of the response buffer. The number of
-fills that take the port first is not bounded by this proof. Only fills of
-lower-numbered slots can, and a slot that is resent can take the port again
-after four cycles. A first version of the task with a fixed bound of 10
-cycles from the fill, without the allowance for other fills, was run once
-with smtbmc at depth 12 and once with abc pdr. Neither finished, after about
-five and ten minutes, and that version was not kept.
+second stage and is then at the head of the response buffer. A first version
+of the task with a fixed bound of 10 cycles from the fill, without the
+allowance for other fills, was run once with smtbmc at depth 12 and once with
+abc pdr. Neither finished, after about five and ten minutes, and that version
+was not kept.
+
+The same task bounds the fills taken first. Only fills of lower-numbered
+slots can take the port before the watched fill, and the task asserts that
+at most two of each do: the slot's fill, and the slot's own answer when that
+fill is dropped or needs an A/D update and the resent address is out of
+range under the current context. A third needs a new miss and its fill. The
+task assumes that no fill comes within 6 cycles of its miss (counted from
+the cycle after the handover), where the network and the slice take at
+least 7 (network 1, slice P0 to its response output register 4, fill buffer
+and L1 fill register 2). No proof asserts that minimum. It is the count of
+the fastest path in the interface specification (Answer bound). Without the
+assumption a slot
+can be resent and filled again within four cycles, and the count has no
+bound. The task runs at depth 12, longer than the longest watch of nine
+cycles, and passed in 174 s with smtbmc and yices. The twin
+``a_fill_taken_first`` drops its count when a fill comes within 6 cycles of
+its miss, as the L1 unit testbench allows.
 
 The fence checks decide the scope of each fence from its message and the
 L1's hart (``BCAST``, ``HART`` and ``NOP``), as the Scope table of the
@@ -3310,6 +3553,8 @@ requests that it covers.
      - The other L1 tasks, under the same environment
    * - The restrictions of ``l1 bound`` and ``l1 answer``
      - Nothing. They narrow each check to the runs that its row states.
+       The fill gap of ``l1 answer`` (no fill within 6 cycles of its miss)
+       rests on the count of the network and slice path, not on a proof.
 
 ``p_fill_window`` lets the count of a fill lie up to 77 fences below the
 stamp of its miss. A slice sends a lower count when a miss joins a walk
@@ -3627,6 +3872,11 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_index``
      - A miss names its own L1.
    * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_home``
+     - The home slice that a miss carries is the fold of its VPN. The
+       network routes by the carried field, so its proof that every miss
+       reaches the slice of the fold rests on this rule.
+   * - ``bsw_contract_l1``, L1 side
      - ``p_miss_fresh``
      - A miss uses no slot whose fill the L1 has not received.
    * - ``bsw_contract_l1``, L1 side
@@ -3662,7 +3912,7 @@ path, and the lemmas state where each open ID is. An ID open at its L1 is in
 exactly one of the miss path, a slice and the fill path, and within a path
 in exactly one skid register, buffer entry, fill buffer entry or fill
 register, with the stamp recorded at its L1. A skid register holds a miss of
-its own L1 for its home slice. The checker also records the count of every
+its own L1 whose carried home slice is the fold of its VPN. The checker also records the count of every
 fill as the network takes it, and the ``net aged`` and ``net exact`` tasks
 compare the fill buffer entries with those records. In a fill buffer, a head
 that lost its L1's round robin in the last cycle is first in that round
@@ -3821,7 +4071,8 @@ twice or without a request.
    * - Unit
      - Places
    * - ``bsw_l2``
-     - P1, P2 and P3 lookups, the four park entries between head and tail,
+     - The two intake entries between head and tail, P1, P2 and P3
+       lookups, the four park entries between head and tail,
        the six response queue entries, the fill output register, and a flag
        for a miss handed to the MSHR
    * - ``bsw_mshr``
@@ -3867,8 +4118,9 @@ MSHR holds as walking.
 
 The L2 checker also asserts that a P3 lookup leaves by at most one way
 (answer, park buffer or MSHR). The lemmas that make the proofs inductive state where the
-state of a unit stands. In the L2, the park pointers and count agree, the response queue
-pointers and count agree, and the park and response room that P0 checks
+state of a unit stands. In the L2, the intake pointers and count agree, the
+intake is not full while ``miss_ready`` is high, the park pointers and count
+agree, the response queue pointers and count agree, and the park and response room that P0 checks
 holds for the lookups in P1 to P3 (count plus lookups in flight at most 4
 and 6). In the MSHR, the free pointer is the lowest free entry from the
 second cycle after reset, the one-hot grant of a presented walk request
@@ -3980,7 +4232,7 @@ answer bound is checked in simulation by ``a_answer_bound``.
 Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
 (NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
 the fill of every ID, the slice checker adds lemmas over every ID at this
-task: an ID is open exactly when one of the 17 places of the table above
+task: an ID is open exactly when one of the 19 places of the table above
 holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
 entries and its output register), and no two places hold one ID. The base
 case passes at depth 3, but the induction step fails at ``p_fill_count``, so
@@ -4661,10 +4913,13 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
    * - Count contract
      - The same properties in ``bsw_contract_count``, bound to ``bsw_top``
        with both sides asserted
-   * - L1 fill answered by the third cycle plus one per fill taken first
-     - ``a_fill_answer`` in ``bsw_formal_twin_l1_answer``, which follows
-       every fill of every slot. Its watch of a fill ends without a verdict
-       when a fence arrives or ``rsp_ready`` is low before the answer.
+   * - L1 fill answered by the third cycle plus one per fill taken first,
+       with at most two fills of each lower-numbered slot taken first
+     - ``a_fill_answer`` and ``a_fill_taken_first`` in
+       ``bsw_formal_twin_l1_answer``, which follow every fill of every slot.
+       A watch ends without a verdict when a fence arrives or ``rsp_ready``
+       is low before the answer, and ``a_fill_taken_first`` also stops
+       counting when any fill comes within 6 cycles of its miss.
    * - Network delivery and the network sides of the L1 and slice
        contracts
      - ``a_twin_net_miss`` and ``a_twin_net_fill`` in
@@ -4951,7 +5206,8 @@ same target took 4 minutes 32 seconds before the install task was added.
    * - ``l1 bound``
      - 33 s
    * - ``l1 answer``
-     - 114 s
+     - 114 s at depth 3, and 174 s at depth 12 with the bound on the fills
+       taken first, run alone with ``sby``
 
 The L1 tasks were timed again after they took their environment from the
 contracts, with a copy of ``formal/run_formal.sh`` that lists only those
@@ -4980,6 +5236,21 @@ and network tasks were run with ``sby`` alone, two at a time under a load of
 about 10 to 12. ``l1 stale`` took 256 s with yices and 14 s with bitwuzla,
 so it now runs on bitwuzla. The other L1 tasks took 19 s (``fence``) to
 109 s (``once``), and the network tasks 30 s to 69 s.
+
+After the L1 began to carry the home slice with each miss (``p_miss_home``
+and its lemmas), the four network tasks, the seven L1 tasks of ``make
+formal`` and ``top ci`` were run with ``sby`` alone, one at a time, with the
+limits of ``formal/run_formal.sh``. All twelve passed. The network tasks took
+36 s to 67 s, the L1 tasks 16 s (``stale``) to 126 s (``answer``), and ``top
+ci`` 119 s. The L1 cover tasks and the other tasks of ``make formal`` were
+not run again. These runs used 8-bit fence numbers. With the 25-bit numbers,
+``l1 fence``, ``l1 bound`` and ``top ci`` still pass, while ``net exact`` and
+``net bound`` fail and the other L1 and network tasks end UNKNOWN on the
+stamp and count lemmas of their checkers (the 100-fence limit of ``net
+exact``, ``fill_fits`` of the fill buffers in the other network tasks and
+``stamp_fresh`` in the L1 tasks), which still hold 8-bit constants. The RTL
+without the carried home slice fails ``net once``, ``net exact``, ``net
+bound`` and ``l1 once`` on the same lemmas.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice

@@ -13,6 +13,7 @@ module bsw_formal_l1 #(
     parameter NSLOT = 4,
     parameter L1_INDEX = 0,
     parameter HART_INDEX = 0,
+    parameter NUM_SLICES = 4,
     parameter FILL_LATENCY = 4,
     parameter STALL_LIMIT = `BSW_FORMAL_STALL_LIMIT,
     parameter ANSWER_BOUND = `BSW_FORMAL_ANSWER_BOUND
@@ -199,7 +200,8 @@ module bsw_formal_l1 #(
   bsw_contract_l1 #(
       .L1_ASSERT (L1_SIDE_ASSERT),
       .NET_ASSERT(0),
-      .L1_INDEX  (L1_INDEX)
+      .L1_INDEX  (L1_INDEX),
+      .NUM_SLICES(NUM_SLICES)
   ) u_contract (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -734,6 +736,7 @@ module bsw_formal_l1 #(
   reg fill_taken_q;
   reg [BSW_SLOT_W-1:0] fill_watch_slot_q;
   reg [2:0] fill_delay_q;
+  reg [2:0] fill_behind_q;
 
   wire fill_watch_start = fill_valid && sl_busy[fill_slot] &&
       (sl_req[fill_slot][BSW_L1_RQ_ID_LSB+:BSW_REQ_ID_W] == watch_id) &&
@@ -748,18 +751,40 @@ module bsw_formal_l1 #(
       fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= {BSW_SLOT_W{1'b0}};
       fill_delay_q      <= 3'd0;
+      fill_behind_q     <= 3'd0;
     end else if (fill_watch_q) begin
       if (fill_watch_end) begin
         fill_watch_q <= 1'b0;
       end else begin
         if (fill_watch_take) fill_taken_q <= 1'b1;
         if (!fill_watch_behind && (fill_delay_q != 3'd7)) fill_delay_q <= fill_delay_q + 3'd1;
+        if (fill_watch_behind && (fill_behind_q != 3'd7)) fill_behind_q <= fill_behind_q + 3'd1;
       end
     end else if (fill_watch_start) begin
       fill_watch_q      <= 1'b1;
       fill_taken_q      <= 1'b0;
       fill_watch_slot_q <= fill_slot;
       fill_delay_q      <= 3'd1;
+      fill_behind_q     <= 3'd0;
+    end
+  end
+
+  // Count the cycles since each slot last handed over a miss, up to FILL_GAP_MIN
+  // The network and the slice take at least 7 cycles from the handover of a miss to its fill at
+  // the L1 (network 1, slice P0 to its response register 4, fill buffer and L1 fill register 2).
+  // The check lets a fill come 6 cycles after its miss at the earliest, which is enough to keep
+  // a slot whose fill took the compare port from filling again before the watched fill.
+  localparam [2:0] FILL_GAP_MIN = 3'd5;
+  reg [2:0] fill_gap_q[0:NSLOT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NSLOT; i = i + 1) fill_gap_q[i] <= FILL_GAP_MIN;
+    end else begin
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (miss_fire && (miss_slot == i)) fill_gap_q[i] <= 3'd0;
+        else if (fill_gap_q[i] != FILL_GAP_MIN) fill_gap_q[i] <= fill_gap_q[i] + 3'd1;
+      end
     end
   end
 
@@ -767,7 +792,11 @@ module bsw_formal_l1 #(
 `ifdef BSW_CHECK_ANSWER
     if (rst_n) begin
       if (fill_watch_start || fill_watch_q) assume (rsp_ready && !fence_valid);
+      if (fill_valid) assume (fill_gap_q[fill_slot] == FILL_GAP_MIN);
       assert (!fill_watch_q || (fill_delay_q <= 3'd3));
+
+      // Each lower-numbered slot takes the port at most twice: its fill and its own answer
+      assert (!fill_watch_q || (fill_behind_q <= {fill_watch_slot_q, 1'b0}));
     end
 `endif
   end
@@ -845,9 +874,37 @@ module bsw_formal_l1 #(
     end
   endfunction
 
+  // Fold VA bits 49:21 into the home slice
+  localparam GROUP_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+
+  function automatic [BSW_HOME_W-1:0] home_of(input [BSW_L1_RQ_W-1:0] req);
+    integer b;
+    begin
+      home_of = {BSW_HOME_W{1'b0}};
+      if (NUM_SLICES > 1) begin
+        for (b = 21; b <= 49; b = b + 1) begin
+          home_of[(b-21)%GROUP_W] = home_of[(b-21)%GROUP_W] ^ req[BSW_L1_RQ_VA_LSB+b];
+        end
+      end
+    end
+  endfunction
+
+  function automatic req_homed(input [BSW_L1_RQ_W-1:0] req);
+    req_homed = (req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W] == home_of(req));
+  endfunction
+
   always @(*) begin
 `ifdef BSW_CHECK_MISS_LEMMA
     if (rst_n) begin
+      // Carried home slice of every held request
+      if (kind_s1 == BSW_L1_OP_LOOKUP) assert (req_homed(req_s1));
+      for (i = 0; i < NSLOT; i = i + 1) begin
+        if (sl_busy[i]) assert (req_homed(sl_req[i]));
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        if (rp_valid[i]) assert (req_homed(rp_req[i]));
+      end
+
       assert (fq_wr_ptr == fq_rd_ptr + fq_count[1:0]);
       assert (aq_wr_ptr == aq_rd_ptr + aq_count[1:0]);
       assert (fq_count <= 3'd4 && aq_count <= 3'd4);
@@ -916,6 +973,7 @@ module bsw_formal_l1 #(
       cover (fill_watch_q && (fill_delay_q == 3'd3));
       cover (fill_watch_q && fill_taken_q && (fill_delay_q == 3'd2) && !fill_watch_end);
       cover (fill_watch_q && sl_resend[fill_watch_slot_q]);
+      cover (fill_watch_q && (fill_behind_q == 3'd6));
     end
 `endif
   end
