@@ -4475,7 +4475,7 @@ after 30 minutes in its eighteenth step.
      - 7 s to 20 s
      - Proved
    * - ``slice_fence far``
-     - 57 s to 67 s
+     - 52 s to 67 s
      - Proved
    * - ``slice_fence walk``
      - 4 s to 14 s
@@ -4502,6 +4502,11 @@ besides ``far`` took between 96 s and about 4 minutes in all when run one
 after another. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
+
+With the context buckets in the sequencer and 25-bit fence numbers, the tasks
+``seq``, ``far``, ``walk``, ``l2``, ``l2fence``, ``mshr`` and ``slice``
+were run alone and passed, as were ``slice_once l2`` and ``l2_sa match``.
+``pwc`` was not run again, because it does not read the sequencer.
 
 Each task was also run once against a deliberate test bug applied to a copy
 of its unit, at the depth given in the table. These bugs are not in the
