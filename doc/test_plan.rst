@@ -4506,7 +4506,9 @@ another proof ran beside it.
 With the context buckets in the sequencer and 25-bit fence numbers, the tasks
 ``seq``, ``far``, ``walk``, ``l2``, ``l2fence``, ``mshr`` and ``slice``
 were run alone and passed, as were ``slice_once l2`` and ``l2_sa match``.
-``pwc`` was not run again, because it does not read the sequencer.
+All but ``seq``, ``far`` and ``l2fence`` ran before the L2's registered miss
+intake was added, and were not run again after it. ``pwc`` was not run
+again, because it does not read the sequencer.
 
 Each task was also run once against a deliberate test bug applied to a copy
 of its unit, at the depth given in the table. These bugs are not in the
