@@ -875,7 +875,8 @@ Fence numbers, intake buffer and carried home slice
 ---------------------------------------------------
 
 The cases below were worked by hand from the interface specification, the
-design documents and the test plan. No RTL was read and nothing was run.
+design documents and the test plan, before and after the merge of the context
+buckets. No RTL or test source was read and nothing was run.
 
 .. list-table::
    :header-rows: 1
@@ -893,47 +894,42 @@ design documents and the test plan. No RTL was read and nothing was run.
        and parks. Hart 7 issues local SFENCE.VMA by address with ASID 9
        back to back, and slice 0 starts more than 128 of them within about
        600 cycles. When the first walk ends, M wakes and is looked up again
-       with a gap of more than 128, so it is answered FILL_RETRY, although
-       none of the fences covers it and by-address forms never retry a
-       lookup within the record. The resend parks at the tail behind the
-       other ports' misses and meets the same case at its next wake, and
-       the fourth retry closes the starvation guard on every hart. The L2
-       design said that a parked miss waits for any number of fences of
-       other contexts without being retried, and the interface
-       specification (Answer bound) that a miss waiting for MSHR entries
-       after its lookup is never retried.
+       with a gap of more than 128. With the record of 128 short forms it
+       was answered FILL_RETRY whatever the fences were, the resend parked
+       again at the tail, and a fourth such retry closed the starvation
+       guard on every hart. The L2 design said at the same time that a
+       parked miss waits for any number of fences of other contexts without
+       being retried.
      - medium
-     - Open in the design. No translation is stale and the retries stay
-       within ``N``, but one hart's local fences can close the fence ports
-       of all harts. Per-bucket records of the last covering fence would
-       remove the 128-fence window if the wake lookup of a parked miss
-       reads them as well. The L2 design (Fence sequencing), the interface
-       specification (Answer bound) and the README known issues now state
-       the retry.
-     - none yet
+     - Fixed by the context buckets (L2 design, Fence sequencing), which
+       judge every lookup more than 128 fences behind. By-address fences
+       write no bucket, so M now walks. A V=1 miss can still be retried by
+       two fences that together match its hashes, as the README lists.
+     - none read. The test plan (Old parked misses) describes
+       ``test_old_parked_miss`` for this case, and its source was not read
+       in this review
    * - 2
-     - The narrow build cannot reach the slice's retry and drop beyond its
-       record of 128 fences, because every compared gap there is at most
-       ``BSW_AGE_FILL`` (77). At the product width no test makes a miss or
-       a walk result wait across 128 fences, although at one fence in
-       three cycles that takes only about 400 cycles of a slice unit test.
-       Both paths, and case 1, therefore run in no build.
+     - The narrow build cannot reach the slice's drop of a walk result
+       beyond its record of 128 fences, because every compared gap there is
+       at most ``BSW_AGE_FILL`` (77). At the product width no test holds a
+       walk result across 128 fences, although at one fence in three cycles
+       that takes only about 400 cycles of a slice unit test. The test plan
+       still said that no test makes a miss wait that long either.
      - low
-     - No change to the design. A product-width slice case that parks a
-       miss and streams 129 fences of another ASID, and one that holds a
-       walk result in the walk unit's output register across them, would
-       cover both.
+     - No change to the design. A product-width slice case that holds a
+       walk result in the walk unit's output register across 129 fences
+       would cover the drop. The test plan (Stamp age checks) now states
+       what is and is not exercised.
      - none yet
    * - 3
      - Plain errors in the documents. The aged flags of the MSHR and of the
-       walk unit, the L2 rule-3 text and the README feature list gave 64
-       fences, the narrow limit, instead of ``BSW_AGE_LIMIT``. The README
-       listed two ways in which fences of other contexts retry a request,
-       where the interface specification gives three, and it still gave the
+       walk unit and the README feature list gave 64 fences, the narrow
+       limit, instead of ``BSW_AGE_LIMIT``. The README still gave the
        answer part of the attempt bound as unrecounted after the bound had
        been recounted with the constant 386.
      - low
-     - Fixed in the L2 and walk design documents and the README.
+     - Fixed in the L2 and walk design documents, the test plan and the
+       README.
      - None needed
    * - 4
      - The changes as a whole, with these cases worked. A resend under a
