@@ -2325,10 +2325,13 @@ The twins of the L1 fill judgement (``bsw_formal_twin_l1_fill``) and of rule 2
 (``bsw_formal_twin_l2_fenced``) keep the last 128 started fences instead of
 one entry for every number. At the product width they therefore judge a fill
 only by the 128 (L1) or 120 (rule 2) fences after its number, and the L1 twin
-takes a fill from before those as stale, as the L1 drops it. No test makes a
-miss or a walk result wait across more than 128 fences of its slice at the
-product width, so the slice's retry and drop beyond its record of 128 fences
-(interface specification, Answer bound) are not exercised.
+takes a fill from before those as stale, as the L1 drops it. At the product
+width only ``test_old_parked_miss`` (see `Old parked misses`_) makes a miss
+wait across more than 128 fences of its slice. No test makes a walk result
+wait that long, so the slice's drop of a result beyond its record of 128
+fences (interface specification, Answer bound) is not exercised. The narrow
+build cannot reach either case, because no gap there exceeds
+``BSW_AGE_FILL``.
 
 .. list-table:: Fence distances of the checkers
    :header-rows: 1

@@ -520,8 +520,8 @@ installable result goes to the L2 from the fill register in the next cycle
 (see `Fills <l2-fills_>`_), so no path runs from ``walk_rsp_*`` to an output
 through logic. The leader receives the result as it is. A joined miss is checked against its own access
 with ``bsw_chk``. ``mshr_aged`` is a flop that is set in the cycle after the
-result being answered or the answer register carries a number 64 or more
-fences behind ``sf_seq``.
+result being answered or the answer register carries a number
+``BSW_AGE_LIMIT`` or more fences behind ``sf_seq``.
 
 .. list-table::
    :header-rows: 1

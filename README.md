@@ -69,8 +69,9 @@ named.
   with every address, ASID and VMID operand, local or broadcast by the
   issuing hart's BCAST_EN bit, with traffic in flight, ASID and VMID reuse
   and mode changes. No fence sequence number is compared after it wraps,
-  because a stamp 64 fences old holds new fences until it has left
-  (`dv/top/test_top_age.py`).
+  because a stamp `BSW_AGE_LIMIT` (2^23) fences old holds new fences until
+  it has left (`dv/top/test_top_age.py`, on the narrow build with a limit
+  of 64).
 - Fence and fill races: a covering fence that starts around a fill's P2
   cycle, a walk-cache lookup at a fence start, and walk results held at the
   walk unit's output or in the MSHR's fill register
@@ -201,7 +202,7 @@ four RAM macros).
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
-| The answer part of one attempt's bound may be short when fills collide at the L1s | The interface specification (Answer bound) lets the other waiters of a walk leave one per cycle, but each handover can take `NUM_SLICES` cycles. This was found by reading the RTL, and the bound and the checkers' attempt constant must be recounted. |
+| The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one, and the slice side of that window is not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs restate the network rules, and the walk proof the sequencer rules, rather than using the contract text. |
