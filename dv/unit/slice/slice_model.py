@@ -311,6 +311,34 @@ def lookup_retried(req, fences, reading):
     return asid_hit and vmid_hit
 
 
+def hashed_fill_cover(fence, fill, req, reading):
+    """A fence older than the last eight counts against a fill of its V, for V=1 of all VMIDs or the fill's VMID
+    hash, without an ASID filter or, for a fill that is not global, with its ASID hash. Every form counts,
+    by address included."""
+    if fence["nop"] or fence["virt"] != req["virt"]:
+        return False
+    if req["virt"] and not fence["all_vmid"] and hashed(fence["vmid"], reading) != hashed(req["vmid"], reading):
+        return False
+    if fence["use_asid"] and not fence["gstage"]:
+        return not fill["s1_g"] and hashed(fence["asid"], reading) == hashed(req["asid"], reading)
+    return True
+
+
+def fill_installed(fill, req, fences, reading):
+    """Rule 2 as a slice applies it, given the fences started since the fill's stamp, oldest first, when the fill
+    reaches the L2. More than 128 of them drop the fill whatever their forms. Otherwise the last eight drop it when
+    one covers it, and the older ones when one matches its hashed context."""
+    if fill["kind"] != KIND_ENTRY or fill["nocache"]:
+        return False
+    if len(fences) > SLICE_SHORT_FORMS:
+        return False
+    recent = fences[-SLICE_FENCE_HISTORY:]
+    older = fences[:-SLICE_FENCE_HISTORY]
+    if any(fence_covers_fill(fence, fill, req) for fence in recent):
+        return False
+    return not any(hashed_fill_cover(fence, fill, req, reading) for fence in older)
+
+
 def stamp_aged(count, stamp):
     """A number AGE_LIMIT or more fences behind the count is aged, and a number ahead of it never is."""
     behind = (count - stamp) % SEQ_MOD

@@ -1776,6 +1776,132 @@ async def test_old_parked_miss(dut):
     bench.finish("old parked miss")
 
 
+# Fences of other contexts, none of which covers a V=0 fill of ASID 0x120 or matches its hashes
+OTHER_CONTEXT_FENCES = [dict(use_asid=1, asid=ID_NEUTRAL), dict(virt=1, vmid=ID_NEUTRAL, type=1),
+                        dict(use_addr=1, vpn=0x17A0000, use_asid=1, asid=ID_NEUTRAL),
+                        dict(virt=1, gstage=1, vmid=ID_NEUTRAL, type=2)]
+
+# Fences started while the walk result is held, around the 128 short forms
+OLD_RESULT_FENCES = (120, sm.SLICE_SHORT_FORMS, sm.SLICE_SHORT_FORMS + 1, 160)
+
+
+async def watch_l2_fills(bench, offers):
+    """Record every fill that the L2 takes from the MSHR's fill register."""
+    dut = bench.dut
+    while not bench.stopped:
+        await FallingEdge(dut.clk)
+        if value(dut.rst_n) and value(dut.mshr_fill_valid) and value(dut.mshr_fill_ready):
+            fill = FILL.unpack(value(dut.mshr_fill_msg))
+            offers.append(dict(cycle=bench.cycle, ppn=fill["ppn"], seq=fill["seq"]))
+
+
+@cocotb.test()
+async def test_old_walk_result(dut):
+    """A walk result waits in the walker's output register, untaken by the MSHR while the answers are held, and a
+    second miss joins it. Then fences of other contexts start. Both misses must be answered with the walk's
+    translation. When more than 128 fences have started since the result's stamp the slice must not install it,
+    so the next miss to the page walks again, and after 120 or 128 it must install it, so the next miss hits the
+    L2, as the slice model's rule 2 expects."""
+    bench = SliceBench(dut, 41)
+    await bench.start()
+    bench.walker.nocache_rate = 0.0
+    bench.walker.count = 4
+    bench.walker.judge_presented = False
+    bench.resend = False
+    watch = JoinWatch(bench)
+    offers = []
+    cocotb.start_soon(watch_l2_fills(bench, offers))
+    wrong = []
+    for round_index, count in enumerate(OLD_RESULT_FENCES):
+        bench.log.info(f"round {round_index}: {count} fences of other contexts")
+        small = [bench.map_page(CTX_OLD, 0x7A0000 + 0x40 * round_index + 0x20 * k, SIZE_4K,
+                                0x4800000 + 0x10 * round_index + k) for k in range(3)]
+        vpn = 0x7B0000 + 0x100 * round_index + 2
+        page = bench.map_page(CTX_OLD, vpn, SIZE_4K, 0x4900000 + round_index)
+        answered = len(bench.answer_log)
+
+        # Hold the answers so that the page's walk result waits as shown, as in the join case
+        bench.fill_ready_rate = 0.0
+        bench.walker.fixed = {small[0].vpn: 3, small[1].vpn: 4, small[2].vpn: 5, vpn: 14}
+        for other_page in small:
+            bench.send_miss(CTX_OLD, other_page.vpn)
+        bench.send_miss(CTX_OLD, vpn)
+        leader = bench.misses[-1]["id"]
+        await bench.cycles(30)
+        waiting = bench.walker.results[0] if bench.walker.results else None
+        assert waiting is not None and waiting["req"]["vpn"] == vpn and waiting.get("shown"), \
+            f"round {round_index}: the walk result of {vpn:#x} is not waiting to be taken"
+        stamp = waiting["stamp"]
+
+        # Join a second miss to the waiting result
+        joins = len(watch.joins)
+        bench.send_miss(CTX_OLD, vpn)
+        joiner = bench.misses[-1]["id"]
+        for _ in range(20):
+            if len(watch.joins) > joins:
+                break
+            await bench.cycles(1)
+        assert [miss for _, miss in watch.joins[joins:]] == [joiner], \
+            f"round {round_index}: miss ID {joiner} did not join the waiting result ({watch.joins[joins:]})"
+
+        # Start the fences while the result waits
+        for index in range(count):
+            bench.send_fence(**OTHER_CONTEXT_FENCES[index % len(OTHER_CONTEXT_FENCES)])
+        await fences_done(bench, limit=4000)
+        assert bench.walker.results and bench.walker.results[0] is waiting and waiting["stamp"] == stamp, \
+            f"round {round_index}: the walk result of {vpn:#x} was taken or restamped during the fences"
+        behind = (bench.started[-1][0] - stamp) % sm.SEQ_MOD
+        bench.log.info(f"cycle {bench.cycle}: result stamped {stamp} waits {behind} fences behind the started count")
+
+        # Release the answers
+        released = bench.cycle
+        bench.fill_ready_rate = 1.0
+        await bench.drain()
+        bench.walker.fixed = {}
+
+        # Expect both misses answered with the walk's translation and stamp
+        expect = page.fill_fields(vpn)["ppn"]
+        answers = {fill["id"]: (req, fill) for _, req, fill in bench.answer_log[answered:]}
+        for miss_id in (leader, joiner):
+            req, fill = answers.get(miss_id, (None, None))
+            assert fill is not None and fill["kind"] == KIND_ENTRY and fill["ppn"] == expect and \
+                fill["seq"] == stamp, \
+                f"round {round_index}: miss ID {miss_id} answered {fill}, not ppn {expect:#x} stamped {stamp}"
+        req, fill = answers[leader]
+
+        # Look the page up again after the install bound
+        await bench.cycles(sm.INSTALL_BOUND)
+        looked = bench.cycle
+        hits, walks = bench.hits, bench.walker.walked.count(vpn)
+        bench.send_miss(CTX_OLD, vpn)
+        await bench.drain()
+        hit = bench.hits == hits + 1 and bench.walker.walked.count(vpn) == walks
+
+        # Check that the result reached the L2, so that P1 judged it
+        reached = [offer for offer in offers if released <= offer["cycle"] < looked and offer["ppn"] == expect]
+        assert len(reached) == 1 and reached[0]["seq"] == stamp, \
+            f"round {round_index}: the L2 took the result {len(reached)} times ({reached})"
+
+        # Judge the install by the model
+        fences = bench.board.fences_between(stamp, bench.started[-1][0])
+        outcomes = {sm.fill_installed(fill, req, fences, reading) for reading in sm.HASH_READINGS}
+        assert len(outcomes) == 1, f"round {round_index}: the hash readings disagree on the install"
+        installed = outcomes.pop()
+        seen = "an L2 hit" if hit else "a walk"
+        wanted = "an L2 hit" if installed else "a walk"
+        bench.log.info(f"round {round_index}: {len(fences)} fences since the stamp, next miss got {seen}, "
+                       f"the model expects {wanted}")
+        if hit != installed:
+            wrong.append((len(fences), seen, wanted))
+
+        for other_page in small + [page]:
+            bench.unmap(other_page)
+        bench.send_fence(use_asid=1, asid=ID_REQUEST)
+        await bench.drain()
+    assert not wrong, f"old walk results against the model (fences, seen, expected): {wrong}"
+    bench.finish("old walk result")
+
+
 def run_slice_unit(test_module, run_name, testcase=None, narrow=False):
     """Build the slice pipeline testbench with its bound checkers and run the cases of one module.
 
