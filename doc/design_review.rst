@@ -920,7 +920,10 @@ buckets. No RTL or test source was read and nothing was run.
        walk result in the walk unit's output register across 129 fences
        would cover the drop. The test plan (Stamp age checks) now states
        what is and is not exercised.
-     - none yet
+     - ``test_old_walk_result`` in ``dv/unit/slice/test_slice.py`` holds
+       the result across 120, 128, 129 and 160 fences of other contexts.
+       It passed at seed 41, with the result installed after 120 and 128
+       and not after 129 and 160
    * - 3
      - Plain errors in the documents. The aged flags of the MSHR and of the
        walk unit and the README feature list gave 64 fences, the narrow

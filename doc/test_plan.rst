@@ -351,8 +351,9 @@ Test files
        frees, reset under traffic, the aged output while a hit waits at the
        head of the L2 response queue (see `Stamp age checks`_), and V=0
        misses and fences whose VMID fields differ (see `V=0 messages with
-       another VMID field`_), and misses parked across more than 128 fences
-       (see `Old parked misses`_). An answer stamped before its miss's
+       another VMID field`_), misses parked across more than 128 fences
+       (see `Old parked misses`_), and a walk result held across 120 to 160
+       fences (see `Old walk results`_). An answer stamped before its miss's
        number is accepted only from such a join. The network and slice
        contract is bound to the testbench's ports in every slice file.
    * - ``dv/unit/slice/test_slice_napot.py``
@@ -881,7 +882,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``test_cam_full_overlap``, ``test_asid_reuse``, ``test_fence_storm``,
        ``test_parked_full_mshr``, ``test_park_arrival_order``,
        ``test_reset_mid_traffic``, ``test_aged_response_head``,
-       ``test_v0_other_vmid``, ``test_old_parked_miss``
+       ``test_v0_other_vmid``, ``test_old_parked_miss``,
+       ``test_old_walk_result``
    * - ``dv/unit/slice/test_slice_napot.py``
      - ``test_napot_back_to_back``, ``test_napot_full_queue``,
        ``test_napot_fence_mid_scrub``, ``test_napot_over_l2_4k``,
@@ -1293,6 +1295,60 @@ At seed 40 each case reached the slice 130 or 131 fences behind and was
 answered as the model expects. The sequencer twin (``a_twin_far_retry``) is
 bound in the slice testbench and checks every lookup more than 128 fences
 behind against the exact contexts of the fences since its number.
+
+Old walk results
+~~~~~~~~~~~~~~~~
+
+``test_old_walk_result`` in ``dv/unit/slice/test_slice.py`` holds a walk
+result in the walker model's output register, which stands for the walk
+unit's output register, while fences start. The answers are held (``fill_ready``
+low) behind three earlier walks, as in the join case, so the MSHR does not
+take the result and the walker model does not restamp it. A second miss to
+the page joins the waiting result. Fences of other contexts then start, about
+one in 3.5 cycles: an SFENCE.VMA of ASID 0x125, by address and without,
+an HFENCE.VVMA and an HFENCE.GVMA of VMID 0x125. None of them covers the V=0
+fill of ASID 0x120 or matches its hashes under any of the four readings.
+After the fences are done the answers are released, and after
+``INSTALL_BOUND`` cycles a third miss looks the page up.
+
+The expected install comes from the slice model's rule 2
+(``fill_installed``), which drops a fill with more than 128 fences started
+since its stamp whatever their forms. Both waiting misses must be answered
+with the walk's translation and stamp, and the L2 must take the result from
+the MSHR's fill register once, so that P1 judges it.
+
+.. list-table:: Old walk results at stimulus seed 41
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Fences since the stamp
+     - Model
+     - Seen
+   * - 120
+     - installed, L2 hit
+     - L2 hit
+   * - 128
+     - installed, L2 hit
+     - L2 hit
+   * - 129
+     - not installed, walk
+     - walk
+   * - 160
+     - not installed, walk
+     - walk
+
+The case was also run against two deliberate test bugs, each applied to a
+copy of the tree outside the repository and never to the design. With
+``fill_beyond`` in ``bsw_l2_fence.v`` tied low, the 129 and 160 rounds hit
+the L2 where the model expects a walk. With ``fill_gap >= OLD`` in place of
+``fill_gap > OLD``, the 128 round walks where the model expects a hit. No
+bound checker fired on either copy, because the rule 2 twin judges a fill
+only by the 120 fences after its number.
+
+The L1 model of the slice testbench judges only answers stamped before
+their miss's number. An L1 would drop these answers, which arrive more than
+eight fences after their stamp, and send the misses again. That is not part
+of this case.
 
 
 Start judgement of the walk engines
@@ -2326,12 +2382,11 @@ The twins of the L1 fill judgement (``bsw_formal_twin_l1_fill``) and of rule 2
 one entry for every number. At the product width they therefore judge a fill
 only by the 128 (L1) or 120 (rule 2) fences after its number, and the L1 twin
 takes a fill from before those as stale, as the L1 drops it. At the product
-width only ``test_old_parked_miss`` (see `Old parked misses`_) makes a miss
-wait across more than 128 fences of its slice. No test makes a walk result
-wait that long, so the slice's drop of a result beyond its record of 128
-fences (interface specification, Answer bound) is not exercised. The narrow
-build cannot reach either case, because no gap there exceeds
-``BSW_AGE_FILL``.
+width ``test_old_parked_miss`` (see `Old parked misses`_) makes a miss
+wait across more than 128 fences of its slice, and ``test_old_walk_result``
+(see `Old walk results`_) holds a walk result across 129 and 160, which the
+slice answers but does not install. The narrow build cannot reach either
+case, because no gap there exceeds ``BSW_AGE_FILL``.
 
 .. list-table:: Fence distances of the checkers
    :header-rows: 1
