@@ -604,15 +604,15 @@ stage's report (``5_global_route.rpt``).
      -
      - stopped after global route
    * - ``bsw_pwc`` (``PWC_ENTRIES 16``)
-     - 34,691
-     -
-     -
-     -
-     - +1.4 after global route
-     -
-     -
-     -
-     - stopped after global route
+     - 42,273
+     - 6,312
+     - 42,152 of 42,152
+     - 0
+     - -3.1
+     - +70.1
+     - +571.2
+     - +8.2
+     - missed
    * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
      - 66,618
      -
@@ -623,6 +623,15 @@ stage's report (``5_global_route.rpt``).
      -
      -
      - stopped after global route
+
+The worst path of ``bsw_pwc`` after detailed route runs from the input
+``pwc_install_key`` through the install compare of the VS-stage node cache
+into its ``wr_match`` register. The compare itself is seven cells, about
+440 ps at the slow corner. Hold repair put seven hold buffers of about 765 ps
+in all on the path, because the input reaches flops that see about 230 ps
+of clock insertion delay. The fix that the flow rules allow is a register
+for the install key at the unit boundary, which moves the install by a cycle
+and must keep the fence rules of the walk caches. It has not been made.
 
 The worst path of the whole ``bsw_l2`` after global route runs from the
 input ``mshr_free_count`` through the park wake count to the output
