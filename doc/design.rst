@@ -604,15 +604,15 @@ stage's report (``5_global_route.rpt``).
      -
      - stopped after global route
    * - ``bsw_pwc`` (``PWC_ENTRIES 16``)
-     - 34,691
-     -
-     -
-     -
-     - +1.4 after global route
-     -
-     -
-     -
-     - stopped after global route
+     - 42,273
+     - 6,312
+     - 42,152 of 42,152
+     - 0
+     - -3.1
+     - +70.1
+     - +571.2
+     - +8.2
+     - missed
    * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
      - 66,618
      -
@@ -623,6 +623,15 @@ stage's report (``5_global_route.rpt``).
      -
      -
      - stopped after global route
+
+The worst path of ``bsw_pwc`` after detailed route runs from the input
+``pwc_install_key`` through the install compare of the VS-stage node cache
+into its ``wr_match`` register. The compare itself is seven cells, about
+440 ps at the slow corner. Hold repair put seven hold buffers of about 765 ps
+in all on the path, because the input reaches flops that see about 230 ps
+of clock insertion delay. The fix that the flow rules allow is a register
+for the install key at the unit boundary, which moves the install by a cycle
+and must keep the fence rules of the walk caches. It has not been made.
 
 The worst path of the whole ``bsw_l2`` after global route runs from the
 input ``mshr_free_count`` through the park wake count to the output
@@ -637,6 +646,8 @@ again.
 The worst path of ``bsw_net`` after global route (total negative slack
 -13.0 ps) runs from
 the VA bits of ``l1_miss_msg`` through the home fold and a slice's round
-robin into a slice buffer register, with hold buffers at the input. Sending
-the home slice with each miss from the L1's miss register would remove the
-fold from that path without a cycle of latency. It has not been made.
+robin into a slice buffer register, with hold buffers at the input. The L1
+now sends the home slice with each miss, which removes the fold from that
+path without a cycle of latency. The figures above predate that change, and
+the synthesized figures after it are in "Cluster units" (Timing). The layout
+has not been run again.

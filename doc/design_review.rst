@@ -16,7 +16,9 @@ holds the review of the boundary registers on the fence events of the walk
 unit and on the MSHR lookup, made from the documents and the RTL after the
 RTL had been written. The seventh table holds the review of the network's
 fill buffer, made from the documents, the RTL and the contracts after the
-RTL had been written.
+RTL had been written. The eighth table holds the review of the 25-bit fence
+numbers, the L2 intake buffer, the home slice carried from the L1 and the
+recounted answer bound, made from the requirements and the documents only.
 Faults that the Murphi models found in the fence protocol are listed with
 their tests in the fence protocol document.
 
@@ -786,9 +788,10 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        L1's lower-numbered slots (*c*).
      - Worked by hand from the RTL of ``bsw_mshr``, ``bsw_l2_rsp``,
        ``bsw_net`` and ``bsw_l1_slots``. ``l1 answer`` proves the bound on
-       *c*. ``dv/top/test_top_answer.py`` does not yet make fills collide
-       and is an expected failure (test plan, Answers that collide at the
-       L1s)
+       *c*. ``CollidingAnswers`` in ``dv/top/test_top_answer.py``
+       makes fills of four slices collide at the L1s and measures 44
+       cycles against the 307 that the row allows after the walk (test
+       plan, Answers that collide at the L1s)
    * - 7
      - Slice contract, full size, where ``FILL_TRAIL`` is now 87 and
        ``FENCE_LEAD_LIMIT`` 116. An open miss is at most 71 fences behind
@@ -867,3 +870,87 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        ahead of the last broadcast behind collisions at one L1, and checks
        ``miss_aged`` against the model.
      - ``dv/unit/net/test_net.py``
+
+Fence numbers, intake buffer and carried home slice
+---------------------------------------------------
+
+The cases below were worked by hand from the interface specification, the
+design documents and the test plan, before and after the merge of the context
+buckets. No RTL or test source was read and nothing was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 9 27 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Full configuration, Lr 60 to 120. All 16 MSHR entries of slice 0
+       lead Sv48 over Sv48x4 walks, each well over 1,000 cycles. Miss M of
+       port 3 (ASID 5, home slice 0, number *n*) finds no free entry in P3
+       and parks. Hart 7 issues local SFENCE.VMA by address with ASID 9
+       back to back, and slice 0 starts more than 128 of them within about
+       600 cycles. When the first walk ends, M wakes and is looked up again
+       with a gap of more than 128. With the record of 128 short forms it
+       was answered FILL_RETRY whatever the fences were, the resend parked
+       again at the tail, and a fourth such retry closed the starvation
+       guard on every hart. The L2 design said at the same time that a
+       parked miss waits for any number of fences of other contexts without
+       being retried.
+     - medium
+     - Fixed by the context buckets (L2 design, Fence sequencing), which
+       judge every lookup more than 128 fences behind. By-address fences
+       write no bucket, so M now walks. A V=1 miss can still be retried by
+       two fences that together match its hashes, as the README lists.
+     - none read. The test plan (Old parked misses) describes
+       ``test_old_parked_miss`` for this case, and its source was not read
+       in this review
+   * - 2
+     - The narrow build cannot reach the slice's drop of a walk result
+       beyond its record of 128 fences, because every compared gap there is
+       at most ``BSW_AGE_FILL`` (77). At the product width no test holds a
+       walk result across 128 fences, although at one fence in three cycles
+       that takes only about 400 cycles of a slice unit test. The test plan
+       still said that no test makes a miss wait that long either.
+     - low
+     - No change to the design. A product-width slice case that holds a
+       walk result in the walk unit's output register across 129 fences
+       would cover the drop. The test plan (Stamp age checks) now states
+       what is and is not exercised.
+     - ``test_old_walk_result`` in ``dv/unit/slice/test_slice.py`` holds
+       the result across 120, 128, 129 and 160 fences of other contexts.
+       It passed at seed 41, with the result installed after 120 and 128
+       and not after 129 and 160
+   * - 3
+     - Plain errors in the documents. The aged flags of the MSHR and of the
+       walk unit and the README feature list gave 64 fences, the narrow
+       limit, instead of ``BSW_AGE_LIMIT``. The README still gave the
+       answer part of the attempt bound as unrecounted after the bound had
+       been recounted with the constant 386.
+     - low
+     - Fixed in the L2 and walk design documents, the test plan and the
+       README.
+     - None needed
+   * - 4
+     - The changes as a whole, with these cases worked. A resend under a
+       new context keeps the VA and so the carried home slice, since the
+       fold reads only VA bits 49 to 21, and a resend that the new context
+       makes Bare answers itself in the L1. A fence that starts or finishes
+       while a miss waits in the intake buffer meets it at P1 as it would
+       meet a later miss, and a miss ahead of the slice parks until
+       ``sf_seq`` reaches it. An intake full behind a full park buffer
+       while fills wait for P0 drains, because probes and fills come first
+       in P0 and a head parked ahead of its slice wakes once the at most
+       four broadcast fences finish. The idle L1-miss L2-hit path is 2 + 1
+       + 4 + 2 + 3 = 12 cycles with the intake bypass. The Sequence-number
+       limit figures (8,388,614, 8,388,615, 8,388,621, 12,582,912 and
+       25,165,824 cycles) and the answer bound of 11,538,148 cycles (Twalk
+       8,770, Ttry 140,706, ``N`` 41) recompute as given, and so do the
+       table totals 380 and 154, the constant 386 and the factor 16 of
+       ``Twalk`` at both sizes.
+     - none
+     - No change.
+     - Worked by hand

@@ -323,7 +323,9 @@ Test files
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
        the starvation guard, a store that must not use an entry with D clear,
-       random traffic and reset with misses in flight. The L1 contract is
+       random traffic and reset with misses in flight. The home slice of
+       every miss is compared with the testbench's own fold, for two slices
+       on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
    * - ``dv/unit/l1/test_chk.py``
      - Permission check against the model rules, with every MXR source of a
@@ -349,7 +351,9 @@ Test files
        frees, reset under traffic, the aged output while a hit waits at the
        head of the L2 response queue (see `Stamp age checks`_), and V=0
        misses and fences whose VMID fields differ (see `V=0 messages with
-       another VMID field`_). An answer stamped before its miss's
+       another VMID field`_), misses parked across more than 128 fences
+       (see `Old parked misses`_), and a walk result held across 120 to 160
+       fences (see `Old walk results`_). An answer stamped before its miss's
        number is accepted only from such a join. The network and slice
        contract is bound to the testbench's ports in every slice file.
    * - ``dv/unit/slice/test_slice_napot.py``
@@ -878,7 +882,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``test_cam_full_overlap``, ``test_asid_reuse``, ``test_fence_storm``,
        ``test_parked_full_mshr``, ``test_park_arrival_order``,
        ``test_reset_mid_traffic``, ``test_aged_response_head``,
-       ``test_v0_other_vmid``
+       ``test_v0_other_vmid``, ``test_old_parked_miss``,
+       ``test_old_walk_result``
    * - ``dv/unit/slice/test_slice_napot.py``
      - ``test_napot_back_to_back``, ``test_napot_full_queue``,
        ``test_napot_fence_mid_scrub``, ``test_napot_over_l2_4k``,
@@ -1261,6 +1266,91 @@ to a copy of the tree and never to the design, at stimulus seed 39.
      - ``a_sa_fenced`` fails in the first fence round (an entry still valid
        after fence 1), and the simulation stops.
 
+Old parked misses
+~~~~~~~~~~~~~~~~~
+
+``test_old_parked_miss`` in ``dv/unit/slice/test_slice.py`` fills the
+slice's four MSHR entries with walks that the walker model holds, parks one
+miss behind them, starts 130 or 131 fences and then releases the walks, so
+the slice judges the miss more than 128 fences after its number, by the
+context buckets ("L2 TLB, MSHR and slice fence sequencing", section Fence
+sequencing). The ASID and VMID 0x120 and 0x210 collide under the XOR and the
+sum of the nibbles, the low nibble and the value modulo 15, and 0x125
+differs from 0x120 under all four. The expected outcome comes from the slice
+model's rule 3 (``lookup_retried``) under each of the four readings, which
+must agree. The cases are:
+
+* V=0 with fences of other contexts only (an SFENCE.VMA of ASID 0x125, V=1
+  fences of VMID 0x125, by-address fences of the miss's ASID and of every
+  ASID), which must walk;
+* the same after a V=0 rs1 x0 fence of ASID 0x210 or of the miss's own
+  ASID, which must be retried;
+* V=1 with fences of other contexts only (HFENCE.VVMA and HFENCE.GVMA of
+  VMID 0x125, one with the miss's ASID, and a V=0 fence of its ASID), which
+  must walk;
+* the same after an HFENCE.VVMA with rs1 x0 of the miss's VMID, or an
+  HFENCE.GVMA of VMID 0x210, which must be retried.
+
+At seed 40 each case reached the slice 130 or 131 fences behind and was
+answered as the model expects. The sequencer twin (``a_twin_far_retry``) is
+bound in the slice testbench and checks every lookup more than 128 fences
+behind against the exact contexts of the fences since its number.
+
+Old walk results
+~~~~~~~~~~~~~~~~
+
+``test_old_walk_result`` in ``dv/unit/slice/test_slice.py`` holds a walk
+result in the walker model's output register, which stands for the walk
+unit's output register, while fences start. The answers are held (``fill_ready``
+low) behind three earlier walks, as in the join case, so the MSHR does not
+take the result and the walker model does not restamp it. A second miss to
+the page joins the waiting result. Fences of other contexts then start, about
+one in 3.5 cycles: an SFENCE.VMA of ASID 0x125, by address and without,
+an HFENCE.VVMA and an HFENCE.GVMA of VMID 0x125. None of them covers the V=0
+fill of ASID 0x120 or matches its hashes under any of the four readings.
+After the fences are done the answers are released, and after
+``INSTALL_BOUND`` cycles a third miss looks the page up.
+
+The expected install comes from the slice model's rule 2
+(``fill_installed``), which drops a fill with more than 128 fences started
+since its stamp whatever their forms. Both waiting misses must be answered
+with the walk's translation and stamp, and the L2 must take the result from
+the MSHR's fill register once, so that P1 judges it.
+
+.. list-table:: Old walk results at stimulus seed 41
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Fences since the stamp
+     - Model
+     - Seen
+   * - 120
+     - installed, L2 hit
+     - L2 hit
+   * - 128
+     - installed, L2 hit
+     - L2 hit
+   * - 129
+     - not installed, walk
+     - walk
+   * - 160
+     - not installed, walk
+     - walk
+
+The case was also run against two deliberate test bugs, each applied to a
+copy of the tree outside the repository and never to the design. With
+``fill_beyond`` in ``bsw_l2_fence.v`` tied low, the 129 and 160 rounds hit
+the L2 where the model expects a walk. With ``fill_gap >= OLD`` in place of
+``fill_gap > OLD``, the 128 round walks where the model expects a hit. No
+bound checker fired on either copy, because the rule 2 twin judges a fill
+only by the 120 fences after its number.
+
+The L1 model of the slice testbench judges only answers stamped before
+their miss's number. An L1 would drop these answers, which arrive more than
+eight fences after their stamp, and send the misses again. That is not part
+of this case.
+
+
 Start judgement of the walk engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1518,7 +1608,8 @@ Network testbench
 ``dv/unit/net/test_net.py`` drives ``bsw_net`` through the wrapper
 ``dv/unit/net/bsw_net_unit_tb.v`` and stands in for every L1, every slice and
 the fence broadcast. Each L1 stand-in has four miss slots and reuses a slot
-only after its fill has arrived. Each slice stand-in raises ``miss_ready`` at
+only after its fill has arrived, and puts the fold of each miss's VPN in its
+``HOME`` field, as an L1 does. Each slice stand-in raises ``miss_ready`` at
 random or as a case forces it, and answers each miss it takes with one fill
 after a random delay, with random payload and a count inside the window of
 ``p_fill_count``. A directed case can also hold a slice's fills and release
@@ -1544,9 +1635,11 @@ robin. Instead it matches each fill presented to an L1 with a head of the
 cycle before that is addressed to that L1, and accepts any winner that the
 rules below allow. It then checks these rules in every cycle:
 
-* Every miss is taken by the slice of the XOR fold of VPN bits 37 to 9,
-  exactly once and unchanged, and every fill reaches the L1 named by bits 5
-  to 2 of its ID exactly once and unchanged.
+* Every miss handed over carries the model's own XOR fold of VPN bits 37
+  to 9 in its ``HOME`` field.
+* Every miss is taken by the slice of that fold, exactly once and
+  unchanged, and every fill reaches the L1 named by bits 5 to 2 of its ID
+  exactly once and unchanged.
 * The misses of one L1 to one slice arrive in handover order, a slice is
   presented the oldest entry of its buffer, and the fills of one slice leave
   in handover order, each from the head of its fill buffer.
@@ -1621,7 +1714,9 @@ The directed cases add their own checks, listed below.
      - Stimulus and check
    * - ``test_home_fold``
      - Compares the slice of each VPN bit alone, and of random VPNs, with a
-       fold computed bit by bit apart from the model.
+       fold computed bit by bit apart from the model. The stand-in L1 sends
+       each of them with the model's fold in its ``HOME`` field, so the case
+       checks both folds and the routing by the field.
    * - ``test_miss_collision``
      - Requires every L1's miss to one ready slice to be taken in
        ``NUM_L1`` consecutive cycles.
@@ -1787,6 +1882,47 @@ above.
        ``test_aged_waiting`` fail, each with ``miss_aged`` 0 where an aged
        fill in a fill buffer is expected. ``test_aged_fill_buffer`` also
        fails its own check that a fill 64 behind raises the flag.
+
+Carried home slice against deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home slice is folded in the L1 and checked at its boundary, so two
+deliberate test bugs were applied to copies of the tree, one at a time and
+never to the design. The first flips bit 0 of the ``HOME`` field as the L1's
+miss register is loaded (``req[BSW_L1_RQ_HOME_LSB+:BSW_HOME_W] ^ 3'd1`` in
+``miss_pack`` of ``bsw_l1_slots.v``), so every miss names a wrong slice. The
+copy ran ``dv/unit/l1/test_l1.py`` (seed 8, coverage off) and the ``l1
+stale`` proof. The second leaves the RTL alone and has the network
+testbench's stand-in L1s send the model's fold with bit 0 flipped. That copy
+ran ``test_net_unit_small`` (seed 12345, coverage off) as shipped, and again
+with every checker left out of its build, so that the model alone judges it.
+
+.. list-table:: Carried home slice against deliberate test bugs
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Change on the copy
+     - With the checkers
+     - Without them
+   * - The L1 flips bit 0 of the home slice of every miss
+     - In ``first_cycle_and_hit_latency`` both L1s report a miss whose
+       home slice differs from the testbench's fold at 44 ns (VPN 0xf0cc
+       carries 1 where the two-slice fold gives 0), and ``p_miss_home`` of
+       ``bsw_contract_l1`` stops the simulation at 45 ns, so all 14 cases
+       fail. ``l1 stale`` does not pass: its induction step fails on
+       ``p_miss_home`` and its basecase, three steps deep, ends before the
+       first miss, so the task ends UNKNOWN.
+     - Not run
+   * - The network testbench sends every miss with bit 0 of its home slice
+       flipped
+     - ``p_miss_home`` of the L1 contract on L1 port 0, the side that checks
+       the stimulus, stops the simulation at 11 ns in
+       ``test_reset_first_cycle``, and every case fails.
+     - All 15 cases fail. The first error is the model's: L1 0 handed over
+       miss ID 0x0 with home slice 0 where the fold of its VPN gives 1.
+       The misses then reach the wrong slice, which the model reports as
+       lost or misrouted, and ``test_home_fold`` reports VPN 0x1 at slice 1
+       where its own fold gives 0.
 
 Cover points
 ------------
@@ -2070,41 +2206,89 @@ Answers that collide at the L1s
 ``CollidingAnswers`` in ``dv/top/test_top_answer.py`` runs on the full-size
 build and measures the answer row of the interface specification (Answer
 bound) at the ports and the observation wires of ``bsw_tb_top``. It maps 96
-stream pages in 2 MiB regions that cover all four slices, walks each once,
-and then keeps every port issuing reads to random stream pages, so that
-each L1 misses on pages of every slice. In four rounds, one per slice, all
-16 ports then read one fresh page of that slice. The leaf read of its walk
-is held until the miss of every L1 has reached the slice, or for 2,000
-cycles, so that the misses wait for the same walk.
+stream pages in 2 MiB regions that cover all four slices and walks each once.
+Every hart runs the same table under one ASID, so the case first sets SPACE
+to 0 for every hart. Left at its reset value, SPACE gives each hart its own
+space, and a page walked by one hart then misses the L2 for the other seven,
+whose misses do not join its walk either. All 16 ports then issue reads to
+random stream pages, and the case reads L2_HITS and L2_MISSES to check that
+every slice hits and none misses in the first 200 cycles of the stream.
 
-For each round the case takes the walk's end as the first cycle in which the
-result is shown at the walk unit's output (``obs_walk_rsp_valid`` with the
-walk's MSHR entry). It logs how many fills of the page the slice hands over,
-the longest time from a handover to the fill at its L1 against
-``2 * NUM_SLICES`` (8 cycles), the longest gap between two handovers, how
-many fills waited at the head of the fill buffer (more than 2 cycles from
-the handover), and the last response of a waiting request after the walk's
-end. That figure is compared with 307 cycles: 9 for the path after the walk
-(walk end to answer 4, answer to L1 fill 2, fill to ``trsp_valid`` 3), the
-answer row of 292 cycles and 6 for the L1's earlier fills. A figure over
-either bound fails the case, and so does a run in which no fill waited at
-the head. The case writes an ``ANSWER`` line to the measured targets.
+While the stream runs, all 16 ports read one fresh page of one slice, in
+four rounds, one per slice. A fifth round reads one fresh page of every slice
+at once, so that the answers of four walks meet at the same L1s. The leaf
+read of each walk is held until the MSHR has taken the miss of every L1
+(``obs_mshr_alloc`` with the miss ID in ``obs_p3_id``), or for 1,000 cycles.
+These 16 misses are the waiters of the walk, and the case requires all of
+them and exactly one walk of the page.
 
-The case does not yet do what it is for, and it is an expected failure
-(``xfail``) in pytest. In the last run (seed 1) the stream misses walked
-instead of hitting in the L2: in the first 400 cycles of the stream the four
-slices counted 0, 3, 1 and 0 L2 hits against 15, 21, 24 and 19 misses. The
-cause was not found. The slices were therefore full of stream walks, only
-9 to 13 of the 16 misses of each round reached the slice within the 2,000
-cycles, and a miss that reached the slice could park rather than join the
-walk, because the MSHR was full. No fill of a watched walk waited at the
-head of the fill buffer (0 of 64), and the longest handover was 2 cycles. The
-last response of a request whose miss reached the slice came 606 cycles
-after the walk's end, against 307, but that request did not wait for the
-walk alone, so the figure says nothing about the answer row. The case must
-count as waiters only the misses that the MSHR allocated to the walk
-(``obs_mshr_alloc``), and its stream must hit in the L2, before it measures
-the row.
+The walk's end is the first cycle in which its result is shown at the walk
+unit's output (``obs_walk_rsp_valid`` with the walk's MSHR entry). The case
+follows every fill that the home slice hands to the network during the
+round, in order, to the cycle in which its L1 is shown it. A fill that does
+not lose at the head of the fill buffer is shown two cycles after its
+handover, or one cycle after the fill ahead of it in the same buffer,
+whichever is later. Any later cycle counts as lost at the head, to a head of
+another slice addressed to the same L1.
+
+.. list-table:: Checks of each walk
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Bound
+     - Source of the bound
+   * - Handover to L1 of each waiter's fill
+     - 8 cycles
+     - ``2 * NUM_SLICES``, interface specification (Answer bound)
+   * - Walk's end to the last ``trsp_valid`` of a waiter
+     - 307 cycles
+     - Path after the walk 9 (walk end to answer 4, answer to L1 fill 2,
+       fill to ``trsp_valid`` 3), the answer row 292 and the L1's earlier
+       fills 6
+   * - Waiters' fills that lost at the head, over all rounds
+     - at least 1
+     - Shows that the fills collided
+
+A figure outside its bound fails the case. The case writes an ``ANSWER``
+line to the measured targets. The figures below come from runs of
+``dv/top/test_top_answer.py`` alone, which ``make test`` includes.
+
+.. list-table:: Colliding answers, full configuration
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - Last response after the walk's end (bound 307)
+     - 44
+     - 41
+     - 41
+   * - Longest handover of a waiter's fill (bound 8)
+     - 5
+     - 5
+     - 6
+   * - Waiters' fills that took more than 2 cycles
+     - 32 of 128
+     - 27 of 128
+     - 25 of 128
+   * - Waiters' fills that lost at the head
+     - 17 of 128
+     - 17 of 128
+     - 13 of 128
+
+The case takes about 35 seconds once the full-size model is built. The
+build is shared with ``dv/top/test_top_targets.py`` and takes five to ten
+minutes on its own.
+
+Note that the answers stay far inside the row. The stream keeps the other
+slices' fills colliding with the waiters' fills, but it does not build the
+worst case that the row counts, in which the answer engine is running
+another pass when the result is shown and a full response queue alternates
+with every MSHR answer. The case shows that collisions happen and that the
+answers of one walk survive them. It does not show that the row is tight.
 
 L2 intake buffer
 ----------------
@@ -2156,12 +2340,96 @@ are reached by ``test_slice.py`` as well.
 Stamp age checks
 ----------------
 
+Narrow build of the age tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the product width (``BSW_SEQ_W`` 25, ``BSW_AGE_LIMIT`` 2\ :sup:`23`) an
+entry ages only after millions of fences, which no test can stream in CI
+time. The cases that must reach the aged hold therefore run on a narrow
+build, compiled with the define ``BSW_SEQ_NARROW``, which gives 8-bit numbers
+and a limit of 64. Each narrow build has a build folder of its own, and its
+simulation gets ``BSW_SEQ_NARROW=1`` in the environment so that the Python
+models read the same widths from the definitions include. Every other test
+runs the product width.
+
+.. list-table:: Narrow builds
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Test
+     - Build folder
+     - Cases
+   * - ``dv/top/test_top_age.py``
+     - ``top_small_narrow``
+     - All three cases
+   * - ``test_net_unit_narrow`` in ``dv/unit/net/test_net.py``
+     - ``net_unit_small_narrow``
+     - ``test_aged_fill_buffer``, ``test_aged_presented``,
+       ``test_aged_waiting`` and ``test_random_traffic``
+   * - ``test_slice_unit_narrow`` in ``dv/unit/slice/test_slice.py``
+     - ``slice_unit_narrow``
+     - ``test_aged_response_head``
+
+The product-width runs of the network and slice testbenches skip the aged
+cases, and their random traffic does not require the aged flag to rise. The
+fence distances that the checkers and contracts hold numbers to are derived
+from the limit in the definitions include. The figures that this plan gives
+for the age tests, contracts and proofs are those of the limit of 64, and
+the table gives both widths.
+
+The twins of the L1 fill judgement (``bsw_formal_twin_l1_fill``) and of rule 2
+(``bsw_formal_twin_l2_fenced``) keep the last 128 started fences instead of
+one entry for every number. At the product width they therefore judge a fill
+only by the 128 (L1) or 120 (rule 2) fences after its number, and the L1 twin
+takes a fill from before those as stale, as the L1 drops it. At the product
+width ``test_old_parked_miss`` (see `Old parked misses`_) makes a miss
+wait across more than 128 fences of its slice, and ``test_old_walk_result``
+(see `Old walk results`_) holds a walk result across 129 and 160, which the
+slice answers but does not install. The narrow build cannot reach either
+case, because no gap there exceeds ``BSW_AGE_FILL``.
+
+.. list-table:: Fence distances of the checkers
+   :header-rows: 1
+   :widths: 34 36 15 15
+
+   * - Name
+     - Meaning
+     - Narrow
+     - Product
+   * - ``BSW_AGE_LIMIT``
+     - Aged at this many fences behind
+     - 64
+     - 8,388,608
+   * - ``BSW_AGE_WAIT``
+     - Most a waiting entry trails the last broadcast
+     - 70
+     - 8,388,614
+   * - ``BSW_AGE_PASS``
+     - Most an entry trails when it is compared after pipeline registers
+     - 71
+     - 8,388,615
+   * - ``BSW_AGE_FILL``
+     - Most a fill trails the started count in P1
+     - 77
+     - 8,388,621
+   * - ``BSW_AGE_WINDOW``
+     - Stamps must stay less than this far behind
+     - 96
+     - 12,582,912
+   * - ``BSW_AGE_MISS_LIMIT``
+     - Lead of the last fence over the miss of a fill
+     - 124
+     - 16,777,212
+
+Bound checkers
+~~~~~~~~~~~~~~
+
 ``bsw_age_sva`` is bound once for each place that reports to the aged hold
 (see Sequence-number limit in the interface document), for the answers
 behind the head of the L2 response queue and for the fills that arrive at an
 L1. In every cycle it checks each valid entry's stamp against the count that
-the place compares it with, and fails when the stamp is 96 or more fences
-behind that count or more than eight ahead of it. Because a count moves by
+the place compares it with, and fails when the stamp is ``BSW_AGE_WINDOW`` or
+more fences behind that count or more than eight ahead of it. Because a count moves by
 one fence at a time, a stamp cannot wrap without first failing the check.
 ``bsw_age_ring_sva`` marks the valid entries of the L2 intake buffer, the
 park buffer and the response queue from their head pointer and fill count, and
@@ -2764,9 +3032,9 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 38 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 39 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 38, 32 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 39, 33 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
 ``shoot reach`` and ``shoot harts_reach`` are cover tasks. Nine tasks have
 their own limit in the script. ``top ci``, ``top_match match``, ``l1
@@ -2880,9 +3148,9 @@ other than ``ci``. Each is described with its proof below.
      - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
-       until it is taken, carries the L1's index, never names a slot whose
-       miss is open, and trails the last fence sent to the L1 by fewer than
-       96 fences. Every miss that was taken and not yet filled trails that
+       until it is taken, carries the L1's index and the fold of its VA as
+       its home slice, never names a slot whose miss is open, and trails the
+       last fence sent to the L1 by fewer than 96 fences. Every miss that was taken and not yet filled trails that
        fence by at most 71 fences and is never ahead of it. ``fence_ack``
        pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
@@ -3170,7 +3438,7 @@ is not proved and is not counted.
      - Assumed by
      - Asserted by
    * - L1 contract, L1: ``p_miss_stable``, ``p_miss_index``,
-       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
+       ``p_miss_home``, ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - ``net`` tasks, and ``l1 fence``
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer``
@@ -3250,7 +3518,8 @@ filled, with its stamp, and of the last fence sent to the L1. It exports
 them (``miss_open``, ``miss_open_seq``, ``fence_last``) so that a
 neighbour's proof can relate them to its own state. ``L1_ASSERT`` and
 ``NET_ASSERT`` choose whether each side's properties are assertions or
-assumptions, and ``L1_INDEX`` gives the L1's index.
+assumptions, ``L1_INDEX`` gives the L1's index, and ``NUM_SLICES`` the
+slice count of the home fold.
 
 .. list-table:: L1 contract
    :header-rows: 1
@@ -3266,6 +3535,14 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
    * - ``p_miss_index``
      - L1
      - The miss ID carries the L1's index.
+   * - ``p_miss_home``
+     - L1
+     - The ``HOME`` field equals the fold of the miss's VPN bits 37 to 9
+       (VA bits 49 to 21) in groups of log2(``NUM_SLICES``) bits, with the
+       bits above the fold zero. The contract computes the fold on its own.
+       For a G-stage-only miss the VPN field holds the GPA, so the fold is
+       that of the GPA, as the interface specification states it of
+       ``treq_va``.
    * - ``p_miss_fresh``
      - L1
      - No miss names a slot whose previous miss was taken and has not been
@@ -3313,8 +3590,8 @@ assumptions, and ``L1_INDEX`` gives the L1's index.
      - Properties
      - Role
    * - L1 contract, L1
-     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_fresh``,
-       ``p_miss_stamp``, ``p_open_age``
+     - ``p_miss_stable``, ``p_miss_index``, ``p_miss_home``,
+       ``p_miss_fresh``, ``p_miss_stamp``, ``p_open_age``
      - Asserted in ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``,
        ``l1 answer`` and ``l1 bound``, assumed in ``l1 fence``
    * - L1 contract, NET
@@ -3344,7 +3621,11 @@ if the flag was low in the previous cycle, 70 if it was low two cycles
 before, and 71 otherwise, because ``p_aged_stop`` lets at most two more
 fences through. The contract's stamp of every open slot equals the slot's
 own stamp, and the miss register carries the stamp of its slot, so
-``p_open_age`` follows from the same limit.
+``p_open_age`` follows from the same limit. The request in the second stage
+of a lookup, every busy slot and every valid replay entry carry the fold of
+their own VA in the ``HOME`` field, so ``p_miss_home`` holds for the miss
+register whichever of them it is loaded from. The L1 tasks run at
+``NUM_SLICES`` 2, the size of the network proofs.
 
 ``l1 answer`` follows the fill of the watched request from its arrival. The
 task assumes that no fence arrives and that ``rsp_ready`` is high until the
@@ -3854,6 +4135,11 @@ fence broadcast to all of them. The table lists every assumption.
      - ``p_miss_index``
      - A miss names its own L1.
    * - ``bsw_contract_l1``, L1 side
+     - ``p_miss_home``
+     - The home slice that a miss carries is the fold of its VPN. The
+       network routes by the carried field, so its proof that every miss
+       reaches the slice of the fold rests on this rule.
+   * - ``bsw_contract_l1``, L1 side
      - ``p_miss_fresh``
      - A miss uses no slot whose fill the L1 has not received.
    * - ``bsw_contract_l1``, L1 side
@@ -3889,7 +4175,7 @@ path, and the lemmas state where each open ID is. An ID open at its L1 is in
 exactly one of the miss path, a slice and the fill path, and within a path
 in exactly one skid register, buffer entry, fill buffer entry or fill
 register, with the stamp recorded at its L1. A skid register holds a miss of
-its own L1 for its home slice. The checker also records the count of every
+its own L1 whose carried home slice is the fold of its VPN. The checker also records the count of every
 fill as the network takes it, and the ``net aged`` and ``net exact`` tasks
 compare the fill buffer entries with those records. In a fill buffer, a head
 that lost its L1's round robin in the last cycle is first in that round
@@ -4367,6 +4653,18 @@ and the stored context, by the coverage table of the interface specification
      - ``slice_fence seq``
      - smtbmc, yices
      - k-induction, depth 3
+   * - Every context bucket's high three bits plus its lap count equal
+       those of the started count. The buckets of a started rs1=x0 fence
+       hold numbers from its own up to the started count. A lookup more than
+       128 and less than half the number range behind the started count,
+       with a covering rs1=x0 fence that started after its number and before
+       its P1 cycle, is retried by the buckets. The P2 lookup fields are
+       assumed to be those of P1, and each start to carry the number after
+       the started count, as ``slice_fence seq`` proves.
+     - ``bsw_l2_fence``, 25-bit numbers
+     - ``slice_fence far``
+     - smtbmc, bitwuzla
+     - k-induction, depth 2
    * - A busy walk engine carries the finished count as its stamp. A result
        loaded into the output register carries the finished count of the
        load cycle and does not change while it is held. A walk that is in
@@ -4520,6 +4818,9 @@ step.
    * - ``slice_fence seq``
      - 7 s to 20 s
      - Proved
+   * - ``slice_fence far``
+     - 52 s to 67 s
+     - Proved
    * - ``slice_fence walk``
      - 4 s to 14 s
      - Proved
@@ -4541,13 +4842,21 @@ step.
        at 25-bit fence numbers with the L2's intake buffer
 
 The times were measured one task at a time on the shared machine, with a load
-average between 8 and 14. With the sequencer contract added and 25-bit fence
-numbers, before the L2's intake buffer, ``seq`` proved in 13 s, ``walk`` in
-5 s, ``l2`` in 31 s and ``l2fence`` in 112 s. ``pwc`` and ``mshr`` were not
-run again. The six proved tasks are in ``make formal`` and
-took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
+average between 8 and 14. The proved tasks are in ``make formal``. The six
+besides ``far`` took between 96 s and about 4 minutes in all when run one
+after another. With the sequencer contract added and 25-bit fence numbers,
+before the L2's intake buffer, ``seq`` proved in 13 s, ``walk`` in 5 s,
+``l2`` in 31 s and ``l2fence`` in 112 s. ``pwc``, ``mshr`` and ``far`` were
+not run again. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
+
+With the context buckets in the sequencer and 25-bit fence numbers, the tasks
+``seq``, ``far``, ``walk``, ``l2``, ``l2fence``, ``mshr`` and ``slice``
+were run alone and passed, as were ``slice_once l2`` and ``l2_sa match``.
+All but ``seq``, ``far`` and ``l2fence`` ran before the L2's registered miss
+intake was added, and were not run again after it. ``pwc`` was not run
+again, because it does not read the sequencer.
 
 Each task was also run once against a deliberate test bug applied to a copy
 of its unit, at the depth given in the table. These bugs are not in the
@@ -4563,6 +4872,9 @@ design.
    * - The finished count takes the number after the finishing fence
      - ``seq``, 8
      - Counterexample at step 5
+   * - The P1 select swaps the V=0 and V=1 buckets of every ASID
+     - ``far``, 2
+     - Induction fails (``p_far_retry``)
    * - A walk is not restamped at a finish
      - ``walk``, 4
      - Induction fails
@@ -4993,6 +5305,12 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
        ``a_twin_seq_msg_stable`` and ``a_twin_seq_msg_started`` in
        ``bsw_formal_twin_l2_fence``. The finished count is compared with the
        acknowledgments that the twin counts itself.
+   * - Context buckets (``slice_fence far``)
+     - ``a_twin_far_lap`` for every bucket and ``a_twin_far_retry`` in
+       ``bsw_formal_twin_l2_fence``. The retry check keeps the start count of
+       the last rs1=x0 fence of every exact context, which the proof does
+       not, and requires a retry of every lookup more than 128 fences behind
+       that such a fence started after. The slice testbench binds it as well.
    * - Walk stamps and covered walks (``slice_fence walk``)
      - ``a_twin_walk_engine_stamp`` for every engine,
        ``a_twin_walk_load_stamp``, ``a_twin_walk_held_stable``,
@@ -5206,9 +5524,55 @@ the file fails on the assertion errors.
 Results
 ~~~~~~~
 
+The tasks were run again, one at a time, after the fence numbers were
+widened to 25 bits, on a machine with a load average of 9 to 15 on 8 cores.
+Eight induction steps did not finish within the task's limit, so these tasks
+fail at the product width. Their base cases passed at the depths below.
+
+.. list-table:: Undecided tasks at 25 bits
+   :header-rows: 1
+   :widths: 30 15 15 40
+
+   * - Task
+     - Depth
+     - Limit (s)
+     - Note
+   * - ``l1 answer``
+     - 3
+     - 600
+     - Run before the depth was raised to 12, and not run since
+   * - ``l1 once``
+     - 4
+     - 240
+     -
+   * - ``net once``, ``net aged``
+     - 3
+     - 240
+     - ``net aged`` passes in 36 s with ``BSW_SEQ_NARROW``, and times out
+       with the yices engine as well
+   * - ``net exact``
+     - 4
+     - 240
+     -
+   * - ``net bound``
+     - 6
+     - 240
+     -
+   * - ``shoot harts``
+     - 4
+     - 240
+     -
+
+The other 29 tasks passed at 25 bits. ``shoot msg`` was undecided in the same
+run on yices, and now runs on bitwuzla, where it proved in 58 s. In that run
+``slice_once slice`` stood where ``slice_once count`` and ``slice_once
+contracts`` now are, and both of these passed at 25 bits (see `Slice
+exactly-once proofs`_). No lemma has yet been added for the
+wider counts. The earlier results below are those of the 8-bit numbers.
+
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 38
+runs of the script as the tasks were added, and ``make formal`` with all 39
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
@@ -5273,6 +5637,21 @@ and network tasks were run with ``sby`` alone, two at a time under a load of
 about 10 to 12. ``l1 stale`` took 256 s with yices and 14 s with bitwuzla,
 so it now runs on bitwuzla. The other L1 tasks took 19 s (``fence``) to
 109 s (``once``), and the network tasks 30 s to 69 s.
+
+After the L1 began to carry the home slice with each miss (``p_miss_home``
+and its lemmas), the four network tasks, the seven L1 tasks of ``make
+formal`` and ``top ci`` were run with ``sby`` alone, one at a time, with the
+limits of ``formal/run_formal.sh``. All twelve passed. The network tasks took
+36 s to 67 s, the L1 tasks 16 s (``stale``) to 126 s (``answer``), and ``top
+ci`` 119 s. The L1 cover tasks and the other tasks of ``make formal`` were
+not run again. These runs used 8-bit fence numbers. With the 25-bit numbers,
+``l1 fence``, ``l1 bound`` and ``top ci`` still pass, while ``net exact`` and
+``net bound`` fail and the other L1 and network tasks end UNKNOWN on the
+stamp and count lemmas of their checkers (the 100-fence limit of ``net
+exact``, ``fill_fits`` of the fill buffers in the other network tasks and
+``stamp_fresh`` in the L1 tasks), which still hold 8-bit constants. The RTL
+without the carried home slice fails ``net once``, ``net exact``, ``net
+bound`` and ``l1 once`` on the same lemmas.
 
 The ``slice_once`` tasks were added after these runs and have not been run
 by ``make formal``. Their times when run alone are given in `Slice

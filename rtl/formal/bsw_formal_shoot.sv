@@ -295,8 +295,10 @@ module bsw_formal_shoot #(
   // are decoded from the port by the form table of the interface specification, and only the
   // fields that its form uses are compared.
   wire [31:0] watch_cmd_free;
+  wire [31:0] watch_index_free;
 
   bsw_formal_anyconst u_watch_cmd (.value(watch_cmd_free));
+  bsw_formal_anyconst u_watch_index (.value(watch_index_free));
 
   // Draw the acceptance number apart from the hart, because a fence number can be wider than 16
   wire [31:0] watch_index_free;
