@@ -300,11 +300,6 @@ module bsw_formal_shoot #(
   bsw_formal_anyconst u_watch_cmd (.value(watch_cmd_free));
   bsw_formal_anyconst u_watch_index (.value(watch_index_free));
 
-  // Draw the acceptance number apart from the hart, because a fence number can be wider than 16
-  wire [31:0] watch_index_free;
-
-  bsw_formal_anyconst u_watch_index (.value(watch_index_free));
-
   wire [HART_SEL_W-1:0] cmd_hart = watch_cmd_free[HART_SEL_W-1:0];
   wire [ BSW_SEQ_W-1:0] cmd_index = watch_index_free[BSW_SEQ_W-1:0];
 
