@@ -4596,8 +4596,8 @@ assumes less. Both tasks have their own copy of the fence contract, and
 
 Both tasks are in ``make formal``. At 25-bit fence numbers with the L2's
 intake buffer, each run alone under a load average of about 12 on 8 cores,
-``count`` proved by k-induction at depth 2 in 290 s and ``contracts`` at
-depth 3 in 104 s, both on bitwuzla. Before the intake buffer they took 370 s
+``count`` proved by k-induction at depth 2 in 290 s to 339 s and
+``contracts`` at depth 3 in 104 s to 123 s, both on bitwuzla. Before the intake buffer they took 370 s
 and 96 s to 106 s, and at 8-bit numbers 70 s and 76 s. On
 yices, ``count`` at depth 2 was stopped unfinished after 10 minutes in its
 induction step, and so was a version of ``contracts`` that asserted the
