@@ -48,6 +48,10 @@ def verilator_args(extra=None):
     ]
     if coverage_on():
         args += COVERAGE_ARGS
+
+    # Compile each generated file alone in mutant runs, so that ccache rebuilds only the mutated module's files
+    if os.environ.get("BSW_SPLIT_BUILD") == "1":
+        args += ["--output-groups", "0"]
     return args + list(extra or [])
 
 

@@ -98,7 +98,7 @@ def run_pytest(copy, test, build, folder, timeout, log):
         shutil.rmtree(results)
     results.mkdir(parents=True)
     environment = dict(os.environ, BSW_BUILD_DIR=str(build), BSW_RESULTS_DIR=str(results), BSW_JOBS="1",
-                       BSW_COVERAGE="0")
+                       BSW_COVERAGE="0", BSW_SPLIT_BUILD="1")
     environment.pop("BSW_TESTCASE", None)
     if cases:
         environment["BSW_TESTCASE"] = cases
@@ -131,30 +131,108 @@ def case_results(folder):
     return results
 
 
-def run_baseline(base, path, cases, work, timeout):
-    """Run the rows' cases of one test file on the committed tree; return {case: passed}.
+def bench_of(test):
+    """Return the folder of a row's test, whose rows share one tree and build folder."""
+    path, _ = split_test(test)
+    return path if not path.endswith(".py") else str(Path(path).parent)
 
-    Every baseline shares one build folder, whose lock lets the first run of a model
-    build it for the others.
-    """
-    folder = work / "baseline" / path.replace("/", "_")
+
+def apply_row(tree, row, line):
+    """Write the row's new text into its line of tree; return the file's committed text."""
+    path = tree / row["file"]
+    text = path.read_text()
+    lines = text.split("\n")
+    lines[line - 1] = row["new"]
+    path.write_text("\n".join(lines))
+    return text
+
+
+def run_test(tree, test, build, folder, timeout):
+    """Run one test in tree with its log in folder; return (exit code or None, {case: passed}, seconds)."""
     folder.mkdir(parents=True, exist_ok=True)
-    test = f"{path}::{','.join(sorted(cases))}" if cases and "" not in cases else path
     started = time.monotonic()
     with (folder / "run.log").open("w") as log:
-        code, results = run_pytest(base, test, work / "baseline" / "build", folder, timeout, log)
-    seconds = time.monotonic() - started
-    state = "passes" if code == 0 and results else "FAILED" if code is not None else "timed out"
-    say(f"baseline {test}: {state} in {seconds:.0f} s ({len(results)} cases), log in {folder / 'run.log'}")
-    if code == 0 and results:
-        return results
-    return {case: False for case in results} if results else {}
+        code, cases = run_pytest(tree, test, build, folder, timeout, log)
+    return code, cases, time.monotonic() - started
+
+
+def judge(tree, code, cases, folder, note):
+    """Turn a row's test run into (outcome, note).
+
+    A run that leaves no case results is checked with the lint pass, so that a
+    mutant that does not compile is told apart from a test that broke.
+    """
+    if code is None:
+        return "timeout", note
+    failed = sorted(name for name, passed in cases.items() if not passed)
+    if failed:
+        shown = ", ".join(failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
+        return "killed", ", ".join(filter(None, [note, f"failed: {shown}"]))
+    if code == 0 and cases:
+        return "survived", note
+    with (folder / "run.log").open("a") as log:
+        if not builds(tree, log):
+            return "build-error", note
+    return "test-error", ", ".join(filter(None, [note, f"pytest exit {code}, no failed case recorded"]))
+
+
+def run_bench(base, bench, rows, work, timeout, report):
+    """Run the rows of one test folder in one tree, one after another.
+
+    The tree and its build folder are shared by the rows. The rows' tests run
+    first on the committed tree, which builds every model once. Each row then
+    changes its line, runs its test and puts the line back, so that Verilator
+    and ccache recompile only what the changed module touches.
+    """
+    folder = work / f"bench_{bench.replace('/', '_')}"
+    tree = folder / "tree"
+    build = folder / "build"
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(base, tree)
+
+    # Run the rows' cases on the committed tree
+    wanted = {}
+    for row in rows:
+        path, cases = split_test(row["test"])
+        wanted.setdefault(path, set()).update(name.strip() for name in cases.split(",") if cases)
+        if not cases:
+            wanted[path].add("")
+    baselines = {}
+    for path, cases in sorted(wanted.items()):
+        test = path if "" in cases else f"{path}::{','.join(sorted(cases))}"
+        log_folder = folder / "baseline" / Path(path).stem
+        code, results, seconds = run_test(tree, test, build, log_folder, timeout)
+        state = "passes" if code == 0 and results else "FAILED" if code is not None else "timed out"
+        say(f"baseline {test}: {state} in {seconds:.0f} s ({len(results)} cases), log in {log_folder / 'run.log'}")
+        baselines[path] = results if code == 0 and results else {case: False for case in results}
+
+    # Run each row on the shared tree
+    for row in rows:
+        started = time.monotonic()
+        say(f"row {row['id']} ({row['unit']}) started with {row['test']}")
+        line, note = locate(base, row)
+        if line is None:
+            report(row, note.split(":")[0], "", note, time.monotonic() - started)
+            continue
+        row_folder = work / f"row_{row['id']}"
+        if row_folder.exists():
+            shutil.rmtree(row_folder)
+        committed = apply_row(tree, row, line)
+        try:
+            code, cases, _ = run_test(tree, row["test"], build, row_folder, timeout)
+            outcome, note = judge(tree, code, cases, row_folder, note)
+        finally:
+            (tree / row["file"]).write_text(committed)
+        if outcome == "killed" and not baseline_passed(baselines, row["test"]):
+            outcome, note = "baseline-failed", "the test also fails on the committed tree"
+        report(row, outcome, line, note, time.monotonic() - started)
 
 
 def baseline_passed(baselines, test):
     """Tell whether every case of a row's test passed on the committed tree."""
     path, cases = split_test(test)
-    results = baselines[path].result()
+    results = baselines.get(path)
     if not results:
         return False
     if not cases:
@@ -163,52 +241,32 @@ def baseline_passed(baselines, test):
     return all(any(case.endswith(name) and passed for case, passed in results.items()) for name in names)
 
 
-def run_row(base, row, work, timeout):
-    """Apply one row to a copy and run its test; return (outcome, line, note, seconds)."""
+def run_proof(base, row, work, report):
+    """Apply one eqy row to a copy of its own and prove it equivalent."""
     started = time.monotonic()
     say(f"row {row['id']} ({row['unit']}) started with {row['test']}")
-    outcome, line, note = apply_and_run(base, row, work, timeout)
-    return outcome, line, note, time.monotonic() - started
-
-
-def apply_and_run(base, row, work, timeout):
-    """Apply one row to a copy and run its test; return (outcome, line, note)."""
     line, note = locate(base, row)
     if line is None:
-        return note.split(":")[0], "", note
+        report(row, note.split(":")[0], "", note, time.monotonic() - started)
+        return
     folder = work / f"row_{row['id']}"
     copy = folder / "tree"
     if folder.exists():
         shutil.rmtree(folder)
     shutil.copytree(base, copy)
-    path = copy / row["file"]
-    lines = path.read_text().split("\n")
-    lines[line - 1] = row["new"]
-    path.write_text("\n".join(lines))
-
+    apply_row(copy, row, line)
     with (folder / "run.log").open("w") as log:
         if not builds(copy, log):
-            return "build-error", line, note
-
-        # Prove a row whose test is eqy instead of simulating it
-        if is_proof(row["test"]):
-            config = proof_config(row["test"])
-            proved = prove_equivalent(base, copy, row, folder, log, config)
-            source = f"eqy with {config}" if config else "eqy"
-            if proved:
-                return "equivalent", line, ", ".join(filter(None, [note, f"proved by {source}"]))
-            return "survived", line, ", ".join(filter(None, [note, f"{source} found no proof"]))
-
-        code, cases = run_pytest(copy, row["test"], folder / "build", folder, timeout, log)
-    if code is None:
-        return "timeout", line, note
-    failed = sorted(name for name, passed in cases.items() if not passed)
-    if failed:
-        shown = ", ".join(failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
-        return "killed", line, ", ".join(filter(None, [note, f"failed: {shown}"]))
-    if code == 0 and cases:
-        return "survived", line, note
-    return "test-error", line, ", ".join(filter(None, [note, f"pytest exit {code}, no failed case recorded"]))
+            report(row, "build-error", line, note, time.monotonic() - started)
+            return
+        config = proof_config(row["test"])
+        proved = prove_equivalent(base, copy, row, folder, log, config)
+    source = f"eqy with {config}" if config else "eqy"
+    if proved:
+        outcome, note = "equivalent", ", ".join(filter(None, [note, f"proved by {source}"]))
+    else:
+        outcome, note = "survived", ", ".join(filter(None, [note, f"{source} found no proof"]))
+    report(row, outcome, line, note, time.monotonic() - started)
 
 
 def is_proof(test):
@@ -338,32 +396,41 @@ def main():
     export_tree(base)
     say(f"{len(rows)} rows on {jobs} workers, committed tree in {base}")
 
-    # Run the rows' tests on the committed tree while the rows run
-    paths = {}
+    # Group the rows by test folder, and give each proof a task of its own
+    benches = {}
     for row in rows:
-        if is_proof(row["test"]):
-            continue
-        path, cases = split_test(row["test"])
-        names = [name.strip() for name in cases.split(",")] if cases else [""]
-        paths.setdefault(path, set()).update(names)
+        if not is_proof(row["test"]):
+            benches.setdefault(bench_of(row["test"]), []).append(row)
+    earlier = read_results(args.results)
+
+    def estimate(task_rows):
+        return sum(float(earlier.get(row["id"], {}).get("seconds") or 120) for row in task_rows)
+
+    tasks = [(estimate(bench_rows), f"bench {bench}", run_bench, (base, bench, bench_rows, work, args.timeout))
+             for bench, bench_rows in benches.items()]
+    tasks += [(estimate([row]), f"row {row['id']}", run_proof, (base, row, work))
+              for row in rows if is_proof(row["test"])]
+    tasks.sort(key=lambda task: -task[0])
+
     results = {}
-    started = time.monotonic()
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baselines = {path: pool.submit(run_baseline, base, path, cases, work, args.timeout)
-                     for path, cases in sorted(paths.items(), key=lambda item: ("dv/top" not in item[0], item[0]))}
-        ordered = sorted(rows, key=lambda row: ("dv/top" not in row["test"], int(row["id"])))
-        pending = {pool.submit(run_row, base, row, work, args.timeout): row for row in ordered}
-        for future in as_completed(pending):
-            row = pending[future]
-            row_id = row["id"]
-            outcome, line, note, seconds = future.result()
-            if outcome == "killed" and not baseline_passed(baselines, row["test"]):
-                outcome, note = "baseline-failed", "the test also fails on the committed tree"
+    lock = threading.Lock()
+
+    def report(row, outcome, line, note, seconds):
+        row_id = row["id"]
+        with lock:
             results[row_id] = {"id": row_id, "unit": row["unit"], "file": row["file"], "line": line,
                                "test": row["test"], "outcome": outcome, "seconds": f"{seconds:.0f}", "note": note}
-            waived = f", waived: {row['waiver']}" if row["waiver"] and outcome not in ("killed", "equivalent") else ""
-            say(f"row {row_id} ({row['unit']}, {row['file']}:{line or row['line']}): {outcome}"
-                f"{' (' + note + ')' if note else ''}{waived}")
+        waived = f", waived: {row['waiver']}" if row["waiver"] and outcome not in ("killed", "equivalent") else ""
+        say(f"row {row_id} ({row['unit']}, {row['file']}:{line or row['line']}): {outcome} in {seconds:.0f} s"
+            f"{' (' + note + ')' if note else ''}{waived}")
+
+    # Run the largest tasks first, so that the last one to start is short
+    started = time.monotonic()
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        pending = {pool.submit(function, *arguments): name for _, name, function, arguments in tasks}
+        for future in as_completed(pending):
+            future.result()
+            say(f"{pending[future]} finished after {time.monotonic() - started:.0f} s")
 
     # Record and judge
     write_results(args.results, table, results)
@@ -374,7 +441,8 @@ def main():
         + ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     say(f"outcomes written to {args.results}")
     answered = ("killed", "equivalent")
-    unanswered = [row["id"] for row in rows if results[row["id"]]["outcome"] not in answered and not row["waiver"]]
+    unanswered = [row["id"] for row in rows
+                  if results.get(row["id"], {}).get("outcome") not in answered and not row["waiver"]]
     status = 0
     if len(waivers) > MAX_WAIVERS:
         say(f"FAILED: {len(waivers)} rows are waived, at most {MAX_WAIVERS} may be")
