@@ -406,12 +406,6 @@ def main():
     def estimate(task_rows):
         return sum(float(earlier.get(row["id"], {}).get("seconds") or 120) for row in task_rows)
 
-    tasks = [(estimate(bench_rows), f"bench {bench}", run_bench, (base, bench, bench_rows, work, args.timeout))
-             for bench, bench_rows in benches.items()]
-    tasks += [(estimate([row]), f"row {row['id']}", run_proof, (base, row, work))
-              for row in rows if is_proof(row["test"])]
-    tasks.sort(key=lambda task: -task[0])
-
     results = {}
     lock = threading.Lock()
 
@@ -425,6 +419,12 @@ def main():
             f"{' (' + note + ')' if note else ''}{waived}")
 
     # Run the largest tasks first, so that the last one to start is short
+    tasks = [(estimate(bench_rows), f"bench {bench}", run_bench,
+              (base, bench, bench_rows, work, args.timeout, report)) for bench, bench_rows in benches.items()]
+    tasks += [(estimate([row]), f"row {row['id']}", run_proof, (base, row, work, report))
+              for row in rows if is_proof(row["test"])]
+    tasks.sort(key=lambda task: -task[0])
+
     started = time.monotonic()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = {pool.submit(function, *arguments): name for _, name, function, arguments in tasks}
