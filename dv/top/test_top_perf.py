@@ -262,5 +262,9 @@ class NapotLookupRate(PerfTest):
         await self.set_space(list(range(harts)))
 
 
-def test_top_perf():
-    run_top(__file__, size="full")
+def test_top_perf_warm():
+    run_top(__file__, size="full", testcase="WarmCacheReads", run_name="test_top_perf_warm")
+
+
+def test_top_perf_napot():
+    run_top(__file__, size="full", testcase="NapotLookupRate", run_name="test_top_perf_napot")
