@@ -82,16 +82,23 @@ def build_lock(build_dir):
             fcntl.flock(lock, fcntl.LOCK_UN)
 
 
+def build_slots():
+    """Return how many models may build at once.
+
+    Allow one for every four jobs and at least two, so that the reduced top builds beside
+    the full-size one on two cores, but no more than one for every 8 GB of memory, because
+    the two compile jobs of the full-size model held about 4.6 GB together.
+    """
+    memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
+    return max(1, min(max(2, jobs() // 4), memory // (8 << 30)))
+
+
 @contextlib.contextmanager
 def build_slot(root):
-    """Hold one of the build slots, one for every four jobs, while a model builds.
-
-    Each build runs BSW_JOBS compile jobs, and the full-size model takes about
-    1 GB a job, so the slots keep the parallel workers from running out of
-    memory when every model starts building at once.
-    """
+    """Hold one of the build slots while a model builds, so that the parallel workers
+    do not run out of memory when every model starts building at once."""
     root.mkdir(parents=True, exist_ok=True)
-    slots = [open(root / f".build_slot_{index}", "w") for index in range(max(1, jobs() // 4))]
+    slots = [open(root / f".build_slot_{index}", "w") for index in range(build_slots())]
     try:
         while True:
             for slot in slots:
