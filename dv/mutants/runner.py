@@ -255,17 +255,18 @@ def run_proof(base, row, work, report):
         shutil.rmtree(folder)
     shutil.copytree(base, copy)
     apply_row(copy, row, line)
-    with (folder / "run.log").open("w") as log:
-        if not builds(copy, log):
-            report(row, "build-error", line, note, time.monotonic() - started)
-            return
-        config = proof_config(row["test"])
-        proved = prove_equivalent(base, copy, row, folder, log, config)
+    config = proof_config(row["test"])
     source = f"eqy with {config}" if config else "eqy"
-    if proved:
-        outcome, note = "equivalent", ", ".join(filter(None, [note, f"proved by {source}"]))
-    else:
-        outcome, note = "survived", ", ".join(filter(None, [note, f"{source} found no proof"]))
+    with (folder / "run.log").open("w") as log:
+        proved = prove_equivalent(base, copy, row, folder, log, config)
+
+        # Lint a mutant only when the proof fails, to tell a mutant that does not build from a survivor
+        if proved:
+            outcome, note = "equivalent", ", ".join(filter(None, [note, f"proved by {source}"]))
+        elif not builds(copy, log):
+            outcome = "build-error"
+        else:
+            outcome, note = "survived", ", ".join(filter(None, [note, f"{source} found no proof"]))
     report(row, outcome, line, note, time.monotonic() - started)
 
 
