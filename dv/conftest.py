@@ -1,36 +1,91 @@
 """Test order and worker folders for parallel runs"""
 
+import functools
 import os
 from pathlib import Path
 
 DV = Path(__file__).resolve().parent
 
-# Files whose models take longest to build and run, longest first
-LONGEST = ["top/test_top_targets.py", "top/test_top_perf.py"]
+# Seconds of the longest pytest items, from pytest --durations=0 on one file at a time on two cores. They
+# leave out the builds of the reduced and full-size tops and include those of the other models.
+SECONDS = {
+    "top/test_top_perf.py::test_top_perf_warm": 390,
+    "top/test_top_targets.py::test_top_targets": 175,
+    "top/test_top_perf.py::test_top_perf_napot": 130,
+    "top/test_top_smoke.py::test_top_smoke": 125,
+    "top/test_top_ad.py::test_top_ad": 110,
+    "top/test_top_modes.py::test_top_modes": 105,
+    "top/test_top_fences.py::test_top_fences": 95,
+    "top/test_top_gvma.py::test_top_gvma_address[sv39]": 87,
+    "top/test_top_gvma.py::test_top_gvma_address[sv48]": 77,
+    "top/test_top_age.py::test_top_age_network": 70,
+    "top/test_top_gvma.py::test_top_gvma_whole[sv39]": 67,
+    "top/test_top_gvma.py::test_top_gvma_mixed[sv39]": 60,
+    "unit/net/test_net.py::test_net_unit_full": 60,
+    "top/test_top_ad.py::test_top_ad_random": 55,
+    "top/test_top_gvma.py::test_top_gvma_faults[sv48]": 55,
+    "top/test_top_gvma.py::test_top_gvma_faults[sv39]": 53,
+    "top/test_top_gvma.py::test_top_gvma_whole[sv48]": 50,
+    "unit/slice/test_slice.py::test_slice_unit": 41,
+    "top/test_top_gvma.py::test_top_gvma_mixed[sv48]": 40,
+    "top/test_top_review.py::test_top_review": 33,
+    "unit/l1/test_chk.py::test_chk_unit": 32,
+    "top/test_top_hyper.py::test_top_hyper_adue": 31,
+    "top/test_top_hashed.py::test_top_hashed_parked": 30,
+    "unit/slice/test_slice_pwc.py::test_slice_pwc": 30,
+}
+SIMULATION_SECONDS = 20
+
+# Seconds to build the full-size model, which the first full-size item waits for
+FULL_BUILD_SECONDS = 430
 
 
-def weight(item):
-    """Rank a test by how long it runs: 0 for the longest, 3 for a quick one."""
+def relative_path(item):
+    """Return the item's file relative to dv, or None for a file outside it."""
     try:
-        relative = Path(item.path).resolve().relative_to(DV).as_posix()
+        return Path(item.path).resolve().relative_to(DV).as_posix()
     except ValueError:
-        return 3
-    if relative in LONGEST:
-        return LONGEST.index(relative) * 0.1
-    if relative.startswith("top/") or relative.startswith("unit/"):
-        return 1
-    return 3
+        return None
+
+
+def is_simulation(item):
+    relative = relative_path(item)
+    return bool(relative) and relative.startswith(("top/", "unit/"))
+
+
+@functools.cache
+def full_size(path):
+    """Tell whether a test file runs on the full-size build."""
+    return 'size="full"' in Path(path).read_text()
+
+
+def seconds(item):
+    return SECONDS.get(f"{relative_path(item)}::{item.name}", SIMULATION_SECONDS)
 
 
 def pytest_collection_modifyitems(session, config, items):
-    """Start the simulations first and give each one a quick test to queue behind it.
+    """Start the longest full-size run first, keep the other worker on the reduced top meanwhile,
+    and give each simulation a quick test to queue behind it.
 
-    Every pytest-xdist worker holds one test in hand besides the one it runs.
-    Pairing each simulation with a quick test keeps a second simulation from
-    waiting behind the first on a busy worker while other workers are idle.
+    The first full-size item builds the full-size model. The other full-size items are placed
+    after about that build's time of other simulations, so that the worker that takes them
+    finds the model built instead of waiting for it. Every pytest-xdist worker holds one test
+    in hand besides the one it runs, and a quick test there keeps a second simulation from
+    waiting behind the first on a busy worker while the other worker is idle.
     """
-    simulations = sorted((item for item in items if weight(item) < 3), key=weight)
-    quick = [item for item in items if weight(item) >= 3]
+    simulations = sorted((item for item in items if is_simulation(item)), key=lambda item: -seconds(item))
+    full = [item for item in simulations if full_size(item.path)]
+    reduced = [item for item in simulations if not full_size(item.path)]
+
+    # Hold the later full-size items back by the full-size build time
+    ahead = []
+    queued = 0
+    while reduced and queued < FULL_BUILD_SECONDS:
+        queued += seconds(reduced[0])
+        ahead.append(reduced.pop(0))
+    simulations = full[:1] + ahead + full[1:] + reduced
+
+    quick = [item for item in items if not is_simulation(item)]
     ordered = []
     for simulation in simulations:
         ordered.append(simulation)
