@@ -115,8 +115,9 @@ model:
 	@exit 1
 endif
 
-# Run every row of the mutant table, BSW_JOBS rows at a time, and record the
-# outcomes. MUTANT_IDS runs only the listed rows.
+# Run every row of the mutant table and record the outcomes. The rows of one
+# test folder share a tree and a build folder, and BSW_JOBS such groups and
+# eqy proofs run at a time. MUTANT_IDS runs only the listed rows.
 MUTANT_IDS ?=
 mutants:
 	$(PYTHON) dv/mutants/runner.py --table dv/mutants/table.tsv --results dv/mutants/results.tsv \
