@@ -1,5 +1,6 @@
 """Hardware A/D update at the top level"""
 
+import os
 import random
 
 import pyuvm
@@ -624,6 +625,12 @@ class FenceStormWithUpdates(AdTest):
             self.expect(self.pte(mapping.pte_addresses[0]) & PTE_A, f"A not set at {mapping.va:#x}")
 
 
+# Requests on each port of RandomAdue. CI runs seed 1 with the shorter stream, and a sweep (BSW_SEED set)
+# runs the longer one over many seeds. The two cover points that only the longer stream hits at seed 1 are
+# hit by other files.
+RANDOM_ADUE_REQUESTS = 400 if os.environ.get("BSW_SEED") else 200
+
+
 @pyuvm.test()
 class RandomAdue(AdTest):
     """Random traffic with ADUE on in either or both stages, mixed with fences, A/D clearing and context switches."""
@@ -647,10 +654,11 @@ class RandomAdue(AdTest):
         single_vas = [mapping.va for mapping in single_pages]
         nested_vas = [vs.va for vs, _ in nested_pages]
 
-        traffic = [self.random_traffic(0, 400, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
-                   self.random_traffic(1, 400, single_vas, accs=(ACC_READ, ACC_WRITE)),
-                   self.random_traffic(2 * other, 400, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
-                   self.random_traffic(2 * other + 1, 400, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
+        count = RANDOM_ADUE_REQUESTS
+        traffic = [self.random_traffic(0, count, single_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC)),
+                   self.random_traffic(1, count, single_vas, accs=(ACC_READ, ACC_WRITE)),
+                   self.random_traffic(2 * other, count, nested_vas, accs=(ACC_READ, ACC_WRITE, ACC_EXEC), virt=1),
+                   self.random_traffic(2 * other + 1, count, nested_vas, accs=(ACC_READ, ACC_WRITE), virt=1)]
         actions = 0
         while any(not task.done() for _, task in traffic):
             await ClockCycles(self.dut.clk, rng.randint(50, 300))
