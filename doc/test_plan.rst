@@ -50,11 +50,22 @@ threads and the make jobs of every build, and it defaults to 2. Each test
 file has a pytest function that builds its testbench and runs its cocotb
 tests. A model that several files share, such as the reduced top, is built
 once: the first worker builds it under a lock on its build folder, and the
-others then find it up to date. At most one build for every four jobs runs
-at a time, because each compile job of the full-size model takes about 1 GB.
-The simulations are started first, longest
-first, so that the full-size build does not wait behind short tests. Builds
-compile through ccache when it is installed. Set ``BSW_BUILD_DIR`` to a
+others then find it up to date. One build for every four jobs, and at least
+two, can run at a time, but no more than one for every 8 GB of memory,
+because the two compile jobs of the full-size model held about 4.6 GB
+together. Builds compile through ccache when it is installed.
+
+``dv/conftest.py`` orders the simulations longest first, by the times in its
+table, which were measured with ``pytest --durations=0`` on one file at a
+time. The longest full-size item, ``test_top_perf_warm``, starts first and
+builds the full-size model while the other worker builds the reduced top and
+runs its longest files. The other full-size items are queued after about the
+full-size build's time of reduced-top items, so that they find the model
+built. Each simulation is followed by a quick Python test, because a
+pytest-xdist worker holds one test in hand besides the one it runs, and a
+second simulation there would wait while the other worker is idle. The two
+cases of ``dv/top/test_top_perf.py`` are pytest items of their own, so that
+they run on both workers. Set ``BSW_BUILD_DIR`` to a
 folder outside the repository, because every build and run folder is placed
 under it.
 
@@ -149,6 +160,18 @@ seed and initial state is appended to ``sweep/results.tsv`` with the
 verdict, the run time, the number of cases and the first failing case or
 error line. A run that leaves no case results fails. Runs already in that
 table are skipped, so you can stop a sweep and start it again.
+
+``RandomAdue`` of ``dv/top/test_top_ad.py`` sends 200 requests on each of its
+four ports in ``make test`` and 400 when ``BSW_SEED`` is set, so a sweep runs
+the longer stream, and ``BSW_SEED=1`` runs it at the seed of CI. On the
+shared machine its pytest item took 54 s instead of 90 s. Run alone with
+coverage at seed 1, the shorter stream hit all 74 test-plan bins that the
+longer one hit, and every line, branch and SVA cover point but two. These are
+the ``else`` arm of ``ad_read_ready`` in the AD_REQ state of
+``bsw_walk_ad.v``, which ``test_top_ad`` also hits, and
+``c_rsp_load_abandon``, which ``dv/top/test_top_protocol.py`` and
+``dv/top/test_top_walk_result.py`` also hit. No mutant row runs
+``RandomAdue``.
 
 .. code-block:: sh
 
@@ -527,8 +550,10 @@ Test files
        HFENCE.GVMA that write-protects a guest table page while updates are
        in flight, a fence storm against waiting updates, reset with an
        AtomicCompare outstanding, and random traffic with ADUE on in either
-       or both stages mixed with fences and context switches. The AC_ISSUED
-       and AC_LOST counters are checked against the memory model.
+       or both stages mixed with fences and context switches
+       (``RandomAdue``, 200 requests on each of four ports in ``make test``
+       and 400 in a sweep). The AC_ISSUED and AC_LOST counters are checked
+       against the memory model.
    * - ``dv/top/test_top_cover.py``
      - Directed cases for cover-point bins that the other files leave unhit.
        Bare addresses above 56 bits in M-mode, S-mode and V 1, PMA/PMP
@@ -830,8 +855,8 @@ Test cases
 The unit and top-level files hold cocotb cases (pyuvm tests at the top
 level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
-``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
-pytest item for each case, except that ``test_top_ad`` runs every case of its file but
+``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py``, ``test_top_perf.py`` and
+``test_slice_napot.py`` have a pytest item for each case, except that ``test_top_ad`` runs every case of its file but
 ``RandomAdue``, which ``test_top_ad_random`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
@@ -2336,19 +2361,44 @@ park buffer were removed, which took its line, and row 33 was drawn in its
 place the same way with seed 4. The faults are applied to copies of the
 committed tree, never to the product.
 
-``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
-rows at a time. The runner exports the committed tree once, and for each row
-it locates the line, applies the new text to a copy, checks that the copy
-still builds with a Verilator lint pass, and runs the row's test in its own
-build folder with a wall-clock limit of ``MUTANT_TIMEOUT`` (1,200 s). A row
-finds its line by the old text. The drawn line number is used while it still
-holds that text, otherwise the line that now holds it, or the nearest one if
-several do. Rows of the units
-that have their own testbench name a unit test file. Rows of ``bsw_walk``,
-``bsw_pwc``, ``bsw_mem`` and ``bsw_shoot`` name one case of a top-level file
-as ``file::Case`` and run on the reduced top build. The runner also runs every row's test on the unmutated
-tree, and a failure there turns a kill into ``baseline-failed``. Set
-``MUTANT_IDS`` to run only some rows.
+``make mutants`` runs ``dv/mutants/runner.py`` on every row. The runner
+exports the committed tree once and groups the rows by the folder of their
+test (``dv/unit/slice``, ``dv/unit/l1``, ``dv/unit/mem`` and ``dv/top``).
+Each group gets one copy of the tree and one build folder, and the groups and
+the eqy rows run ``BSW_JOBS`` at a time, largest first by the times of the
+last results. In a group, the rows' cases first run on the unmutated copy.
+This run builds every testbench of the group once and is the baseline, and a
+failure there turns a kill into ``baseline-failed``. Each row then writes its
+new text into its line, runs its test with a wall-clock limit of
+``MUTANT_TIMEOUT`` (1,200 s) and puts the line back before the next row. A
+row finds its line by the old text. The drawn line number is used while it
+still holds that text, otherwise the line that now holds it, or the nearest
+one if several do. Set ``MUTANT_IDS`` to run only some rows.
+
+The mutant runs compile every generated C++ file on its own
+(``--output-groups 0``, set by ``BSW_SPLIT_BUILD=1``), so that ccache, which
+``.ci/run`` installs, compiles again only the files that the mutated module
+changes. Because the group's copy keeps its path, the rest hit the cache. A
+one-line change in ``bsw_shoot.v`` rebuilt the reduced top in about 30 s,
+against about 65 s for a cold build, with one of 44 compiles missing the
+cache. A run that leaves no case results is checked with a Verilator lint
+pass of the mutated tree, and a failed pass makes the row ``build-error``.
+Every mutated line is in a file that the row's testbench compiles, so a fault
+that does not compile also fails the test's build. An eqy row gets a copy of
+its own, and its lint pass runs only when the proof fails.
+
+Each row names the quickest test found to kill it: one case, or a short list
+of cases, of a unit file where a unit testbench catches the fault, and one
+case of a top-level file otherwise. The walk unit rows 21, 25 and 27 are
+caught by ``test_vs_lookup_meets_fence_start`` of
+``dv/unit/slice/test_slice_pwc.py``, which runs the whole ``bsw_slice``, and
+the memory port row 11 by ``dv/unit/mem/test_mem.py``. Rows 5 and 14 survive
+that file and keep their top-level cases, and the shootdown unit rows have no
+unit testbench. Cases that the earlier runs of the whole ``dv/unit/slice``
+folder named as failing did not always fail alone. Rows 2, 3 and 32 survived
+``test_cam_superpages``, row 33 ``test_row_overlap_race``, and row 2 also
+``test_fence_storm``. Each row's test was therefore taken from a run of that
+row alone on the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -2432,26 +2482,58 @@ note of ``dv/mutants/results.tsv``.
 carries a waiver in the table's last column, and at most two rows may be
 waived, each with its reason. The runner writes every row's outcome,
 line and time to ``dv/mutants/results.tsv``, which is generated and is
-committed after a full run.
+committed after a run. Rows that a run leaves out keep their earlier
+outcome there.
 
-``dv/mutants/results.tsv`` holds the outcome of every row from the last full
-``make mutants`` (the last ``.ci/run``, 8 rows at a time, 710 s). 24 rows
-were killed by their tests, rows 17, 18, 23 and 30 were proved equivalent by
-eqy, and rows 1 and 26 survived with a waiver. Row 1 (``park_counted``) and
-row 26 (the G-stage R bit of a walk engine) are waived as equivalent, each with
-its reason in the table. Row 26 was shown equivalent at the top level by
-reading the RTL: the bit is written by every walk that ends in an entry, and
-no unit reads the G-stage permissions of a fault or retry result. eqy cannot
-prove it at the walk engine, whose result message carries the bit.
+``dv/mutants/results.tsv`` holds the last outcome of every row. The rows
+whose test changed to a single case or a unit testbench (1, 2, 3, 5, 6, 8, 9,
+10, 11, 13, 14, 15, 16, 21, 24, 25, 27, 31, 32 and 33) and row 19 were run
+with the grouped runner on the current tree, one row at a time
+(``--jobs 1``) on a machine shared with other builds. 20 of them were killed
+by their tests and row 1 survived with its waiver. Their times in the
+results file are the row's own rebuild and test, without the baseline of its
+group. The other rows keep their outcomes from the last full ``make
+mutants`` (8 rows at a time on 8 cores, before the boundary registers of
+``bsw_walk`` and ``bsw_mshr``): rows 17, 18, 23 and 30 were proved equivalent
+by eqy, rows 20, 22, 28 and 29 were killed by their top-level cases, and row
+26 survived with its waiver. These nine rows have not been run with the
+grouped runner.
 
-That run came before the boundary registers of ``bsw_walk`` and ``bsw_mshr``
-and the MSHR's fill register. Their changes moved the lines of rows 2 and 6
-in ``bsw_l2.v`` to 669 and 663 and of row 21 in ``bsw_walk.v`` to 135, where
-the runner finds them by their old text, and ``make mutants`` has not been
-run since.
+Row 1 (``park_counted``) and row 26 (the G-stage R bit of a walk engine) are
+waived as equivalent, each with its reason in the table. Row 1 runs the two
+park cases of ``test_slice.py``. Row 26 was shown equivalent at the top level
+by reading the RTL: the bit is written by every walk that ends in an entry,
+and no unit reads the G-stage permissions of a fault or retry result. eqy
+cannot prove it at the walk engine, whose result message carries the bit.
 
-Four rows were caught only after cases were added for them, and their test
-column names the case.
+.. list-table:: Grouped runs, one row at a time on a shared machine
+   :header-rows: 1
+   :widths: 22 14 18 46
+
+   * - Group
+     - Rows
+     - Baseline
+     - Rows' own times
+   * - ``dv/unit/slice``
+     - 13
+     - 158 s in the first run, both slice testbenches built cold
+     - 10 to 30 s each, 205 s in all
+   * - ``dv/unit/l1``
+     - 4
+     - 34 s
+     - 10 to 11 s each
+   * - ``dv/unit/mem``
+     - 1
+     - 11 s
+     - 5 s
+   * - ``dv/top``
+     - 3 of 9
+     - 160 s for the cold reduced top build and ``EveryFenceForm``
+     - 41 s (row 19), 37 s (row 14) and 112 s (row 5)
+
+Four rows were caught only after cases were added for them. The test column
+of rows 5, 14 and 28 names the added case, and row 21 is now caught sooner by
+``test_vs_lookup_meets_fence_start`` of the slice walk testbench.
 
 .. list-table::
    :header-rows: 1
@@ -2502,44 +2584,71 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last ``.ci/run`` ran on commit 41d27b1, on an 8-core machine with
-``BSW_JOBS=8`` and nothing else running. It passed every target in 2,815 s,
-with 218 tests passed and 4 expected failures (the known QEMU deviations).
-Later commits change only documents. An earlier run
-with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
-4,878 s on a tree with 177 tests.
+CI has two cores, so the times below are for ``taskset -c 0,1`` with
+``BSW_JOBS=2``. The last such run of the whole ``.ci/run`` took 3,181 s on a
+fast machine, on a tree before the grouped mutant runner, the second build
+slot and the test order of ``dv/conftest.py``. Machines differ in speed by up
+to two times, so a slow machine would come near CI's limit of 120 minutes.
+The aim is under 60 minutes on two cores.
+
+The new parts were timed one file or one mutant row at a time, on a shared
+8-core machine whose load average stayed between 7 and 13, where ``make
+lint`` took 79 s against 54 s in that run. ``make test`` was then estimated
+by replaying pytest-xdist's load scheduling with two workers over the
+measured items, builds and build slots. ``make mutants`` was estimated from
+the grouped runs and the eqy times of the last full run. Lint, elab,
+coverage and formal were not changed and keep the times of the two-core run.
+The integrator's run of the whole ``.ci/run`` on two cores replaces these
+estimates.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 54
+   :widths: 16 20 20 44
 
    * - Target
-     - Time (8 cores, 8 jobs)
+     - Two-core run
+     - Estimate, current tree
      - Note
    * - ``lint``
-     - 105 s
-     -
+     - 54 s
+     - 54 s
+     - Not changed
    * - ``test``
-     - 1,232 s
-     - The full-size build and the serial full-size run of
-       ``dv/top/test_top_perf.py`` set the length
+     - 1,218 s
+     - about 1,060 s
+     - On the tree with the Sv48 guest fence cases, the hashed-history cases
+       and the narrow age builds. The same items in the former order, with
+       one build slot and one item for both performance cases, come to
+       about 1,270 s. The full-size build and ``WarmCacheReads`` (about
+       820 s on the shared machine) are the longest chain, and in the replay
+       the two workers finish within a few seconds of each other
    * - ``elab``
-     - 160 s
-     -
+     - 72 s
+     - 72 s
+     - Not changed
    * - ``coverage``
-     - 4 s
-     -
+     - 1 s
+     - 1 s
+     - Not changed
    * - ``formal``
-     - 322 s
-     - 37 tasks
+     - 428 s
+     - 428 s
+     - Not changed. The order of ``formal/run_formal.sh`` was not measured
+       again
    * - ``mutants``
-     - 989 s
-     - 30 rows, 8 at a time
+     - 1,407 s
+     - about 700 s
+     - The four eqy proofs take about 600 s of the 1,400 s of work, and the
+       reduced-top group about 450 s
+   * - Total
+     - 3,181 s
+     - about 2,320 s
+     - About 39 minutes at the speed of the two-core run, and about 56
+       minutes at the 1.46 times slower speed of the shared machine
 
-The run misses the half-hour aim. On two cores (``taskset -c 0,1`` with
-``BSW_JOBS=2``, the other six cores busy) ``.ci/run`` took 4,338 s, on the
-tree before the stamp age tests, the NAPOT slice cases and the formal tasks
-on the formal top were added. The current tree has not been run on two cores.
+The estimates convert the shared machine's times by the ratio of the lint
+times (1.46). Part of that ratio is the load of the shared machine, so the
+conversion is rough.
 
 Measured targets
 ----------------

@@ -156,7 +156,7 @@ make lint test elab coverage formal mutants
 | `make elab` | Yosys elaboration of each build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of the last `make test` against 90%, with the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | The SymbiYosys proofs |
-| `make mutants` | Every row of the mutant table `dv/mutants/table.tsv`, results in `dv/mutants/results.tsv` |
+| `make mutants` | Every row of the mutant table `dv/mutants/table.tsv` against its quickest killing case, the rows of one test folder in one shared tree and build, results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make sweep` | The random tests over a range of seeds and initial states (outside CI) |
 | `make synth`, `make sta`, `make pnr`, `make pnr-report` | Synthesis, OpenSTA timing and layout of one unit, and the layout figures from the flow's reports (outside CI, needs `FLOW_HOME`) |
@@ -164,8 +164,9 @@ make lint test elab coverage formal mutants
 | `make gate` | Synthesis of the reduced top and its gate-level checks in Icarus (outside CI, needs `FLOW_HOME`) |
 
 Builds go to `build/` unless you set `BUILD_DIR`. `BSW_JOBS` (2 by default)
-sets the pytest workers, the Verilator and C++ build jobs and the mutant rows
-run at a time.
+sets the pytest workers, the Verilator and C++ build jobs, and the mutant
+groups and proofs run at a time. Two models can build at once on a machine
+with 16 GB or more, and ccache is used where it is installed.
 
 Synthesis and layout run unit by unit from the one configuration in `syn/`,
 because the full block is well past 40,000 cells. Choose the unit and its
@@ -208,4 +209,4 @@ four RAM macros).
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI misses the half-hour aim | `.ci/run` took 2,815 s on 8 cores with `BSW_JOBS=8`. Its time on two cores has not been measured on the current tree. |
+| CI misses the half-hour aim | On two cores (`taskset -c 0,1`, `BSW_JOBS=2`) `.ci/run` took 3,181 s before the grouped mutant runner and the new test order, and `<two-core total>` s on the current tree (lint `<s>`, test `<s>`, elab `<s>`, coverage `<s>`, formal `<s>`, mutants `<s>`). |
