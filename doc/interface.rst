@@ -254,9 +254,10 @@ without a page-table read. The exceptions are these:
   not among the last 8 has the translation's V, for V=1 its VMID or all
   VMIDs, and no ASID or, unless the translation is global, an ASID, where
   the VMID and the ASID are compared by their 4-bit hashes. Any fence form
-  counts here, by-address forms included. R can also join a miss whose walk
-  ended before R was accepted, and the fences are then counted from the end
-  of that walk.
+  counts here, by-address forms included. More than 128 such fences are an
+  exception whatever their forms. R can also join a miss whose walk ended
+  before R was accepted, and the fences are then counted from the end of that
+  walk.
 * A fence accepted after R's acceptance removed the entry without covering
   it. Every rs1 = x0 form and every HFENCE.GVMA clears the 4 KiB and NAPOT
   entries of its V whose VMID for V=1 (unless the fence is for all VMIDs)
@@ -449,16 +450,30 @@ Sequence-number limit
 Every miss carries the number of fences its L1 had applied when the request
 was accepted, or when the L1 last sent it again, and every fill and walk
 result carries the count at which its data is known to be current. These
-numbers are ``BSW_SEQ_W`` (8) bits wide and are compared modulo 256, which
-is exact only while fewer than 128 fences separate the two. The block keeps
-every compared distance at most 77.
+numbers are ``BSW_SEQ_W`` (25) bits wide and are compared modulo 2\ :sup:`25`,
+which is exact only while fewer than 2\ :sup:`24` (16,777,216) fences separate
+the two. The block keeps every compared distance at most
+``BSW_AGE_LIMIT + 13`` (8,388,621).
+
+The width is chosen so that normal traffic never ages an entry. A slice
+starts at most one fence in three cycles, so a number falls ``BSW_AGE_LIMIT``
+(2\ :sup:`23`) fences behind no sooner than 25,165,824 cycles after it was
+taken. The answer bound of the full configuration (see `Answer bound`_) is
+11,538,148 cycles with ``Lr`` = ``La`` = 120, ``Lp`` = 6 (the slowest PMA/PMP
+answer of the top-level testbench), ``D`` = 128, ``S`` = 16 and ``C`` = 0.
+Aging therefore takes more than twice the answer bound, which leaves room for
+a larger attempt constant. With 24 bits the limit would be reached after
+12,582,912 cycles, less than 10% above the bound. Every figure of this section
+is derived from ``BSW_AGE_LIMIT``, and the bound checkers derive theirs in the
+same way.
 
 Every place where a miss, a fill or a walk result can wait for a time that
 depends on other traffic compares the number it holds with its own unit's
-fence count. An entry whose number is 64 (``BSW_AGE_LIMIT``) or more fences
-behind that count is aged. While any entry anywhere is aged, the block
-raises its aged hold, one register in the shootdown unit, and neither
-broadcasts nor accepts fences.
+fence count. An entry whose number is ``BSW_AGE_LIMIT`` (8,388,608) or more
+fences behind that count is aged. The aged report and the aged hold remain as
+the backstop for memory that stalls far longer than the targets allow. While
+any entry anywhere is aged, the block raises its aged hold, one register in
+the shootdown unit, and neither broadcasts nor accepts fences.
 
 .. list-table:: Places that report aged entries
    :header-rows: 1
@@ -480,7 +495,7 @@ broadcasts nor accepts fences.
    * - Network fill buffers
      - The fill's number
      - The last number broadcast
-   * - Slice park buffer
+   * - Slice intake buffer and park buffer
      - The miss's number
      - The slice's finished count
    * - Head of the L2 response queue, and its output register
@@ -499,7 +514,8 @@ broadcasts nor accepts fences.
 A number ahead of the count (a miss stamped with a fence its slice has not
 finished, or a RETRY naming a fence its L1 has not applied) is never aged.
 Because a slot reports until its request is answered, no request stays
-outstanding across more than 70 fences, wherever its miss waits.
+outstanding across more than ``BSW_AGE_LIMIT + 6`` (8,388,614) fences, wherever
+its miss waits.
 A walk engine takes the number of every fence that finishes without covering
 its walk, up to and including the cycle in which its result is loaded into
 the walk unit's output register. The register shows the result to the MSHR
@@ -517,28 +533,31 @@ four fences behind the last number broadcast, because at most four fences
 are broadcast and not done. The aged flag of a place reaches the hold two
 cycles after the entry becomes aged, so at most two more fences are
 broadcast. An entry that waits in a reporting place is therefore at most
-64 + 4 + 2 = 70 fences behind the last number broadcast. At most one fence is
-broadcast per cycle, so an entry that leaves a reporting place not yet aged
-and crosses up to four cycles of pipeline registers is at most
-63 + 4 + 4 = 71 behind when it is compared. A walk result waits in its walk
-engine and then in the output register, both reporting places, until the
-MSHR takes it, so it is then at most 70 behind the slice's finished count.
+``BSW_AGE_LIMIT + 4 + 2`` (8,388,614) fences behind the last number broadcast.
+At most one fence is broadcast per cycle, so an entry that leaves a reporting
+place not yet aged and crosses up to four cycles of pipeline registers is at
+most ``BSW_AGE_LIMIT - 1 + 4 + 4`` (8,388,615) behind when it is compared. A
+walk result waits in its walk engine and then in the output register, both
+reporting places, until the MSHR takes it, so it is then at most
+``BSW_AGE_LIMIT + 6`` behind the slice's finished count.
 One more fence can have started when it is taken, and a slice starts at most
 one fence in three cycles, so at most six more start in the 18 cycles to the
-L2 pipeline. A fill is therefore at
-most 70 + 1 + 6 = 77 behind the slice's started count when it is compared.
+L2 pipeline. A fill is therefore at most ``BSW_AGE_LIMIT + 6 + 1 + 6``
+(8,388,621) behind the slice's started count when it is compared.
 
 The bound checkers assert at the arrival of every fill at an L1, on every
 valid entry of every reporting place, and on the answers behind the head of
-the L2 response queue, that a number is less than 96 fences behind the count
-it meets and at most eight fences ahead of it. Since a count moves by one
+the L2 response queue, that a number is less than
+``BSW_AGE_LIMIT + BSW_AGE_LIMIT / 2`` (12,582,912) fences behind the count it
+meets and at most eight fences ahead of it. Since a count moves by one
 fence at a time, a number that wrapped would have to pass through that window
 first.
 
 While the hold is raised, ``fence_ready`` is low on every hart and the fences
 already broadcast complete normally. The hold drops once no entry is aged.
 No aged entry needs a new fence to leave its place: a miss waits only for a
-slot, an MSHR entry, a park slot, a walk, its answer or the network, a fill
+slot, a lookup slot of its slice, an MSHR entry, a park slot, a walk, its
+answer or the network, a fill
 in the network waits only for other fills, a RETRY
 and a miss ahead of its slice wait only for fences already broadcast, an L1 fill buffer
 waits only for the L1's fence queue to empty and the core to take a
@@ -551,8 +570,8 @@ latency targets of `Answer bound and targets`_ do not hold while it is
 raised. The done of a fence accepted before or during the hold comes later
 by up to the time the hold stays raised. That time is bounded by the answer
 bound of the aged request, because the hold drops when the request leaves
-its place. The hold is raised only when an entry waits for the time of 64
-fences, for example a request whose walk waits for memory, or that waits in
+its place. The hold is raised only when an entry waits for the time of
+``BSW_AGE_LIMIT`` fences, for example a request whose walk waits for memory, or that waits in
 the replay register behind four long walks, while another hart issues a
 stream of fences. The fence-latency check of the top-level checker does not
 count the cycles in which the hold is raised. The wait of a fence and of a
@@ -1377,7 +1396,9 @@ including ``treq_ready``, ``trsp_valid``, ``ctx_ready``, ``fence_ready``,
 ``s_apb_pready``. No port accepts a transfer during reset. The outputs go low
 when ``rst_n`` falls, without waiting for a clock edge.
 
-Reset clears every TLB entry, walk-cache entry, miss and walk, every fence
+Reset clears every TLB entry, walk-cache entry, miss and walk (including the
+misses that wait in the network and in a slice's intake and park buffers),
+every fence
 queue and count, every AXI and PMA/PMP transaction in flight, the context
 shadows (every mode Bare, ASID, VMID and PPN zero, ADUE and PBMTE clear), the
 registers to the values in the map, and every counter. RAM contents are not
@@ -1461,10 +1482,10 @@ presented later can enter a slice first. The MSHR issues walks round-robin
 over the index of its HOLD entries, so an entry allocated later can walk
 first, and an L1 slot freed by such a walk can send a new miss that also
 walks first. The walks ahead of a miss are therefore bounded by the slice's
-capacity. A miss gets an MSHR entry once at most ``L + 6`` entries have been
-freed (four parked or in P1 to P3, two in the network buffer, ``L - 1``
-granted first, and its own), which takes at most ``ceil((L + 6) / E)`` walk
-times. It is issued after at most ``Q - 1`` other entries, within
+capacity. A miss gets an MSHR entry once at most ``L + 8`` entries have been
+freed (four parked or in P1 to P3, two in the L2's miss intake, two in the
+network buffer, ``L - 1`` granted first, and its own), which takes at most
+``ceil((L + 8) / E)`` walk times. It is issued after at most ``Q - 1`` other entries, within
 ``ceil(Q / E)`` walk times. A miss that joined a walk whose result does not
 satisfy its access goes back to HOLD and waits as long again. A miss that its
 slice parked because it was ahead of the slice's fences takes its place only
@@ -1486,6 +1507,38 @@ of the handover, and no head of another slice is addressed to the same L1
 in the cycle after the handover. With two L1s and two slices these bounds
 are 3 and 4 cycles.
 
+Every answer of a slice leaves it through one path. The MSHR's answer engine
+writes one waiter of a walk result per cycle into the MSHR's output register.
+The slice's response output register takes these MSHR answers and the
+pipeline answers of P3, and it alternates between the two when both wait.
+It hands every answer to its fill buffer in the network, whose head leaves
+within ``NUM_SLICES`` cycles. When fills of other slices collide at the L1s,
+that head sets the pace of the whole path.
+
+Take a request whose walk result is shown at the walk unit's output in cycle
+*w*. At most these answers are ahead of its fill at the head of the fill
+buffer:
+
+* 3 that are in the response output register and the fill buffer in cycle
+  *w*.
+* ``2 * Q`` MSHR steps. A step is an answer, or a waiter that the result does
+  not serve and that goes back to HOLD. Up to ``Q - 1`` steps belong to the
+  pass that the answer engine is running in cycle *w*, and up to ``Q - 1`` to
+  the other waiters of the request's own walk, because misses keep joining the
+  walk in the entries that the first pass frees until the engine takes the
+  result. One more is the answer held in the MSHR's output register, and one
+  the RETRY of an abandoned entry that is answered in the cycle in which the
+  engine takes the result.
+* ``2 * Q + 5`` pipeline answers. The output register takes one ahead of each
+  MSHR step and ahead of the request's own answer, and up to two more at the
+  start of each of the two passes, while the MSHR's output register is still
+  empty.
+
+Each of these and the request's own fill holds the head for at most
+``NUM_SLICES`` cycles, so the answer part of an attempt takes at most
+``(4 * Q + 9) * NUM_SLICES`` cycles. The path row below counts the request's
+own cycles from the walk to its fill without waiting.
+
 The table gives what one attempt can spend outside page-table walks.
 
 .. list-table:: Cycles of one attempt outside walks
@@ -1503,12 +1556,13 @@ The table gives what one attempt can spend outside page-table walks.
      - 17
      - 17
      - 17
-   * - Slice intake: the misses that the network's round robin grants first
-       and the two in its buffer take one lookup slot each, walk results
-       take two slots each and fence probes one
-     - ``L + 1 + 2 * E + 4``
-     - 29
-     - 13
+   * - Slice intake: the misses that the network's round robin grants first,
+       the two in its buffer and the two in the slice's skid buffer take one
+       lookup slot each, walk results take two slots each and fence probes
+       one
+     - ``L + 2 * E + 7``
+     - 31
+     - 15
    * - Behind a head parked ahead of its slice: the slice finishes the at
        most four fences broadcast and not acknowledged, a flash clear in 3
        cycles and a probe in at most 9, and the parked misses ahead are
@@ -1520,17 +1574,15 @@ The table gives what one attempt can spend outside page-table walks.
      - 1
      - 1
      - 1
-   * - Answer: the other waiters of the walk leave the MSHR one per cycle,
-       and each answer in the slice's six-entry response queue and each fill
-       in the network's two-entry fill buffer can hold the head of that
-       buffer for ``NUM_SLICES`` cycles
-     - ``Q - 1 + 8 * NUM_SLICES``
-     - 47
-     - 23
+   * - Answer: the answers counted above pass the head of the fill buffer
+       one at a time
+     - ``(4 * Q + 9) * NUM_SLICES``
+     - 292
+     - 82
    * - Total
-     - ``61 + L + 2 * E + Q + 8 * NUM_SLICES``
-     - 133
-     - 93
+     - ``64 + L + 2 * E + (4 * Q + 9) * NUM_SLICES``
+     - 380
+     - 154
 
 The last part of the path is the L1's own. Take a fill that arrives at an
 L1 in cycle *f* while the L1's fence queue is empty, and suppose that no
@@ -1540,18 +1592,25 @@ its request is then presented with ``trsp_valid`` high by cycle *f* + 3 +
 same L1 that take the L1's compare port before it. A RETRY, a fill that
 the L1 drops because a fence applied after its count may cover it, and a fill
 that needs an A/D update are not answered, and the miss is sent again
-instead. The table counts this part with *c* = 0, and the constant of one
-attempt below adds 3 cycles for it, because an L1 has four miss slots.
+instead.
+
+*c* is at most 6. Each of the three lower-numbered slots can take the compare
+port twice before the fill: once for its own fill, and once more when that
+fill is dropped or needs an A/D update and the slot answers itself because
+the address is out of range under the current context. A further fill of that
+slot needs a new miss, and the network and the slice take at least 7 cycles
+from the handover of a miss to the fill at its L1. The table counts this part
+with *c* = 0, and the constant of one attempt below adds 6 cycles for it.
 
 A head parked ahead of its slice makes every later miss that needs the MSHR
 park behind it, and once the park buffer is full ``miss_ready`` stays low and
-L2 hits wait as well. The total is at most 133 cycles at every size up to the
+L2 hits wait as well. The total is at most 380 cycles at every size up to the
 full configuration. One attempt therefore takes at most::
 
-   Ttry = (ceil((L + 6) / E) + 2 * ceil(Q / E) + 2) * Twalk + 136
+   Ttry = (ceil((L + 8) / E) + 2 * ceil(Q / E) + 2) * Twalk + 386
 
-That is ``16 * Twalk + 136`` for the full configuration and
-``15 * Twalk + 136`` for the reduced build of the top-level tests (``L`` 4,
+That is ``16 * Twalk + 386`` for the full configuration and
+``16 * Twalk + 386`` for the reduced build of the top-level tests (``L`` 4,
 ``E`` 2, ``Q`` 8).
 
 A lost compare starts its walk again in the same engine. That adds at most
@@ -1580,15 +1639,25 @@ A miss is retried for a fence that abandons its walk, or for an rs1 = x0
 fence that may cover its V, VMID and ASID and that started at its slice after
 the miss's count. It is also retried when its answer was computed before a
 covering fence that its L1 applies first, because the L1 drops such a fill.
-Only a miss whose number is older than that fence can get such an answer. Fences of other contexts can retry a request in two cases
-only. Beyond its last eight fences a slice compares 4-bit hashes of the ASID
-and VMID, so a miss that waited across more than eight fences is retried for
-an older rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash,
-equal its own. By-address fences never retry a miss this way. An L1 keeps the filters of its last
-eight fences, so a fill that reaches it more than eight fences after the
-fill's count is dropped and its miss sent again. A miss that waits for walks,
-MSHR entries or the network is otherwise never retried, however many fences
-pass.
+Only a miss whose number is older than that fence can get such an answer.
+
+Fences of other contexts can retry a request in two cases only. The first is
+a miss judged at its slice. A slice judges its last eight fences in
+full and older ones by 4-bit hashes of the ASID and VMID. A miss that waited
+across more than eight and at most 128 fences is retried for an older
+rs1 = x0 fence of its V whose ASID hash, and for V=1 VMID hash, equal its
+own. A miss more than 128 fences behind is judged by the hashed contexts of
+all the rs1 = x0 fences of its V since its number. At V=0 it is retried when
+one of them has its ASID hash or no ASID filter. At V=1 it is retried when
+one of them has its VMID hash or covers every VMID and one has its ASID hash
+or no ASID filter, and these can be two different fences. By-address fences
+never retry a miss this way. A walk result more than 128 fences behind the
+started count is answered but not installed in the L2. The second case is a
+fill at its L1. An L1 keeps
+the filters of its last eight fences, so a fill that reaches it more than
+eight fences after the fill's count is dropped and its miss sent again. A
+miss that waits for walks, MSHR entries or the network is otherwise never
+retried, however many fences pass.
 
 Fence wait and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~

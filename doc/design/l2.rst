@@ -22,6 +22,9 @@ Modules
    * - ``bsw_l2``
      - P0 arbitration, stage registers, P3 outcome with ``bsw_chk``, fill
        queue
+   * - ``bsw_l2_intake``
+     - Intake buffer of two misses behind the registered ``miss_ready``, and
+       the age check of both entries
    * - ``bsw_l2_park``
      - Park buffer of misses that wait for an MSHR entry or for a fence, and
        the age check of every parked miss
@@ -33,8 +36,8 @@ Modules
      - The fully associative array for 2 MiB and larger pages, in flops
    * - ``bsw_l2_fence``
      - Fence queue, started and finished counts, filter history, the short
-       forms of the last 128 fences, the ``sf_*`` events, the rule-2 and
-       rule-3 checks
+       forms of the last 128 fences, the context buckets of older lookups,
+       the ``sf_*`` events, the rule-2 and rule-3 checks
    * - ``bsw_l2_rsp``
      - Response queue and the arbitration of L2 and MSHR answers onto
        ``fill_*``, and the age check of the queue head and the output
@@ -186,8 +189,35 @@ Pipeline
 
 P0 takes, in this order: the probe of a by-address fence, the fill at the
 head of the fill queue (4 KiB, NAPOT or CAM), the parked miss at the head of
-the park buffer, and a new miss. When no fill or probe takes the slot, the L2
-starts one lookup per cycle.
+the park buffer, and a new miss from the intake. When no fill or probe takes
+the slot, the L2 starts one lookup per cycle.
+
+Intake
+~~~~~~
+
+Every miss enters the L2 through a two-entry intake buffer
+(``bsw_l2_intake``, ``BSW_L2_INTAKE_DEPTH``). ``miss_ready`` is the flop
+``intake_ready_q``, so no path runs from an input of ``bsw_l2`` to
+``miss_ready``. The flop is loaded at every edge with whether the buffer
+holds fewer than two misses after that cycle. ``miss_ready`` is therefore
+high exactly while the buffer has room, and low in reset and in the first
+cycle after it.
+
+The new miss offered to P0 is the oldest miss in the buffer or, when the
+buffer is empty, the miss at the port. A miss that arrives at an empty buffer
+in a cycle in which P0 takes a new miss goes straight to P1, so an idle slice
+takes a miss in the same cycle as a slice without the buffer, and the L2 hit
+latency is unchanged. Otherwise the miss is written into the buffer and waits
+behind the misses already there. Misses leave the buffer in the order in
+which the slice accepted them.
+
+A miss in the buffer has not been looked up yet. It is stamped, judged by the
+fence rules and counted only when it reaches P1 to P3, as a miss that
+arrives later would be. The buffer only delays misses, so no miss reaches P1
+earlier than it could without it, and every rule stated below for a new miss
+holds for it. Each entry is checked for age against ``sf_seq`` like a parked
+miss (see ``l2_aged`` below). Reset empties the buffer, and the misses it
+held get no answer.
 
 Fills and lookups share the slots as follows. A counter (``fill_run``) counts
 the fills that issue in a row while a lookup could issue, that is, while the
@@ -203,8 +233,7 @@ bank, leaves none. Under a steady stream of bank fills to different rows and
 lookups, and no probes, the slots run fill, fill, bubble, bubble, lookup, so
 neither side can starve the other. A fill held by the row interlock takes no
 slot.
-``look_due`` and the other slot conditions depend only on flops, which keeps
-``miss_ready`` a function of flops.
+``look_due`` and the other slot conditions depend only on flops.
 
 Two rules keep the read-modify-write of a row correct. P0 issues no fill or
 probe that reads a row which a fill in P1, P2 or P3 will write. P0
@@ -220,7 +249,8 @@ room for every lookup in P1 to P3 and for itself. The parked head needs the
 same room in the response queue but none in the park buffer, because it
 frees its own slot when it issues. The park buffer's occupancy plus the
 lookups in P1 to P3 is therefore never more than 4, and the pipeline never
-stalls. ``miss_ready`` is low in reset and in the first cycle after it.
+stalls. While a new miss cannot issue, misses collect in the intake buffer,
+and ``miss_ready`` falls in the cycle after the second one is written.
 
 An L2 hit on an idle slice is answered four cycles after its miss is accepted:
 P3 loads the answer straight into the ``fill_*`` output register when the
@@ -277,7 +307,8 @@ an entry and none is free, it parks again at the tail. Such a miss takes its
 place in arrival order when it is looked up again, not when it first
 arrived. While it waits for its fence it holds back every miss behind it.
 Misses that go to the MSHR park behind it even while entries are free, and
-once the park buffer is full ``miss_ready`` stays low, so L2 hits wait too.
+once the park buffer is full the intake fills and ``miss_ready`` stays low, so
+L2 hits wait too.
 This lasts until the slice finishes the fences already broadcast, at most
 four.
 
@@ -286,10 +317,10 @@ miss pulses ``cnt_l2_hit`` or ``cnt_l2_miss`` once, when its outcome is first
 decided. A miss parked only because it was ahead of the slice is counted when
 it is looked up again.
 
-``l2_aged`` is a flop that is set in the cycle after a parked miss, the head
-of the response queue or the answer in the output register carries a
-sequence number ``BSW_AGE_LIMIT`` (64) or more fences behind ``sf_seq``. A
-number ahead of ``sf_seq``, such as the started count of a retry, is never
+``l2_aged`` is a flop that is set in the cycle after a miss in the intake
+buffer, a parked miss, the head of the response queue or the answer in the
+output register carries a sequence number ``BSW_AGE_LIMIT`` or more fences
+behind ``sf_seq``. A number ahead of ``sf_seq``, such as the started count of a retry, is never
 aged. The fill queue is not checked, because a walk result leaves it within
 17 cycles (see `Fills <l2-fills_>`_).
 
@@ -429,8 +460,8 @@ which fences start at most one in three cycles, so a gap of more than 8
 fences arises only while the result waits to be taken. That wait is not
 bounded by the slice, because the MSHR answers one waiter per cycle and its
 answers wait for ``fill_ready``. For such a fill P1 also checks a short form
-of the last 128 fences, kept in flops by the low seven bits of their
-sequence numbers: live, rs1=x0, V, ASID-filtered, all VMIDs and 4-bit hashes
+of the last 128 fences (``BSW_L2_OLD``), kept in flops by the low seven bits
+of their sequence numbers: live, rs1=x0, V, ASID-filtered, all VMIDs and 4-bit hashes
 of the ASID and VMID, without the address. Every live form counts for a
 fill, that is every form but NOP, by-address forms included. Their address
 is not kept, so a by-address form is taken to cover every page of its
@@ -439,12 +470,24 @@ VMID hash. The fill is dropped if a fence since its stamp and older than the
 last 8 has the fill's V, for V=1 the fill's VMID hash or all VMIDs, and no
 ASID filter or, unless the fill is global, the fill's ASID hash. This is a
 superset of coverage. The last 8 are compared in full from the history as
-before, so a fence among them drops the fill only if it covers it. The gap
-at P1 is at most 77 fences (see "Sequence-number limit" in the interface
-document), so the seven-bit index never wraps within it. The rule 3 check of
-a lookup in P2 reads the same short forms, but only those of rs1=x0 forms
-(see `Fence sequencing`_). The short forms cost 1,664 flops per slice, and
-the two checks each compare all 128 of them.
+before, so a fence among them drops the fill only if it covers it. The rule 3
+check of a lookup in P2 reads the same short forms, but only those of rs1=x0
+forms (see `Fence sequencing`_). The short forms cost 1,664 flops per slice,
+and the two checks each compare all 128 of them.
+
+The short forms reach back 128 fences, and the gap at P1 can reach
+``BSW_AGE_LIMIT + 13`` fences (interface specification, Sequence-number
+limit), so a fill whose FILL_SEQ is further behind the started count is
+treated as covered (``fill_beyond``). It still
+answers its waiters, which the MSHR does in any case, but it is not
+installed, and the next miss to the page walks again. Such a fill is rare.
+The walk engines restamp a walk at every finish until the MSHR takes its
+result, so a fill falls this far behind only while its result waits in the
+walk unit's output register, behind MSHR answers held by ``fill_ready``. The context
+buckets of the rule 3 check are not used for fills, because they record
+rs1=x0 fences only, and a fill must also be judged against every by-address
+fence of its context. Buckets for by-address fences would cost as much again
+for a fill that only loses its install.
 
 MSHR
 ----
@@ -477,8 +520,8 @@ installable result goes to the L2 from the fill register in the next cycle
 (see `Fills <l2-fills_>`_), so no path runs from ``walk_rsp_*`` to an output
 through logic. The leader receives the result as it is. A joined miss is checked against its own access
 with ``bsw_chk``. ``mshr_aged`` is a flop that is set in the cycle after the
-result being answered or the answer register carries a number 64 or more
-fences behind ``sf_seq``.
+result being answered or the answer register carries a number
+``BSW_AGE_LIMIT`` or more fences behind ``sf_seq``.
 
 .. list-table::
    :header-rows: 1
@@ -601,10 +644,72 @@ from the started count, the older ones are judged by their short forms (see
 `Fills <l2-fills_>`_). The miss is retried if any rs1=x0 fence among them has
 its V, for V=1 its VMID hash or all VMIDs, and no ASID filter or its ASID
 hash. By-address forms never retry a lookup, neither from the history nor by
-their short forms, and for a V=0 miss the VMID fields are ignored. A miss
-therefore waits in the park buffer, the network or its L1 for any number of
-fences of other contexts without being retried. Its count cannot wrap, because
-the aged hold stops new fences when it is 64 behind.
+their short forms, and for a V=0 miss the VMID fields are ignored.
+
+A miss more than 128 fences behind is older than the short forms, and the
+context buckets judge it instead. A bucket holds the number of the last
+rs1=x0 fence of one hashed context. Every live rs1=x0 fence writes its number
+into one bucket of its V=0 or V=1 ASID hash, or into the bucket of every ASID
+when it has no ASID filter (HFENCE.GVMA included). A V=1 fence also writes
+the bucket of its VMID hash, or the bucket of every VMID. The miss is retried
+when a bucket of its ASID hash or of every ASID, and for V=1 also a bucket of
+its VMID hash or of every VMID, holds a number after its own. At V=1 the two
+buckets can name different fences, so an HFENCE.VVMA of another VMID with the
+miss's ASID hash, together with one of the miss's VMID hash and another ASID,
+retries it. A bucket number is after the miss's when it leads it by less
+than half the number range, which is exact while the miss stays within the
+window that the aged hold keeps.
+
+.. list-table:: Context buckets
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Buckets
+     - Count
+     - Written by a live rs1=x0 fence with
+   * - V=0 ASID hash
+     - 16
+     - V=0 and an ASID filter of that hash
+   * - V=0 every ASID
+     - 1
+     - V=0 and no ASID filter
+   * - V=1 VMID hash
+     - 16
+     - V=1 and one VMID of that hash
+   * - V=1 every VMID
+     - 1
+     - V=1 and ALL_VMID
+   * - V=1 ASID hash
+     - 16
+     - V=1, no G-stage form and an ASID filter of that hash
+   * - V=1 every ASID
+     - 1
+     - V=1 and no ASID filter, or a G-stage form
+
+A bucket is only ever moved to a later number, so it never falls behind the
+last fence written into it. A stale bucket can therefore add a retry but never
+hide a covering fence. A bucket also counts laps of ``BSW_L2_FAR_LAP``
+(4,194,304) numbers since its last write, in a 2-bit lap count, and a
+fence whose number is a multiple of the lap is the tick of every bucket it
+does not write. At a tick a bucket with three laps is moved forward to three
+laps behind the tick. The high three bits of a bucket plus its lap count
+always equal those of the started count, so a bucket is never four laps, half
+the number range, behind it, and the modulo compare never wraps. A moved
+bucket is 1.5 times ``BSW_AGE_LIMIT`` behind, which no miss reaches while the
+aged hold stands, so the move retries nothing. In the narrow build of the age
+tests half the number range is 128, so no miss is judged more than 128
+behind and the buckets never decide.
+
+P1 selects the four buckets of the lookup (its ASID hash, every ASID, its
+VMID hash and every VMID) into flops, and P2 compares them with the miss's
+number. A fence that starts in the P1 cycle is not in the selected values,
+and it is among the last 8, which P2 compares in full. The buckets cost 1,377
+flops per slice and the P2 copies 100.
+
+A miss therefore waits in the park buffer, the network or its L1 for any
+number of fences of other contexts without being retried, apart from the
+hashed cases above. Its count cannot wrap, because the aged hold stops new
+fences when it is ``BSW_AGE_LIMIT`` behind.
 
 Checkers
 --------
@@ -622,8 +727,15 @@ Checkers
      - ``miss``, ``fill``, MSHR answers, walk requests and walk results
        hold until accepted (walk requests except after a finish)
    * - Queues
-     - No overflow of the fence, response and park queues, no underflow of
-       the park buffer
+     - No overflow of the fence, response and park queues and of the intake
+       buffer, no underflow of the park and intake buffers
+   * - Intake
+     - ``miss_ready`` is high exactly while the intake buffer holds fewer
+       than two misses, and never in the first cycle after reset
+       (``a_intake_ready``). Misses enter P0 in acceptance order, checked
+       against the checker's own queue of accepted misses
+       (``a_intake_order``), and at most two accepted misses wait for P0
+       (``a_intake_depth``)
    * - Single match
      - The set-associative hit vector and the CAM hit vector of every
        lookup have at most one bit set
@@ -635,7 +747,7 @@ Checkers
      - No walk result is pushed into a full fill queue, and the head issues
        within ``BSW_L2_FILL_WAIT`` cycles
    * - Fill age in P1
-     - A fill in P1 is at most 77 fences behind the started count, the bound
+     - A fill in P1 is at most ``BSW_AGE_LIMIT + 13`` fences behind the started count, the bound
        that Sequence-number limit in the interface specification derives
        (``a_fill_age_p1``, limit in ``FILL_BEHIND_LIMIT``)
    * - Fence coverage
@@ -661,8 +773,10 @@ Checkers
        (``a_held_fenced_mark``), and no miss stamped with that fence or a
        later one joins it (``a_held_fenced_join``)
 
-The L2 checker also covers a NAPOT install that takes the P0 slot while a new
-miss waits (``c_napot_over_lookup``), a fill held back for a lookup by
+The L2 checker also covers a miss that goes straight to P1 from an empty
+intake (``c_intake_bypass``), a full intake (``c_intake_full``), a NAPOT
+install that takes the P0 slot while a new miss waits
+(``c_napot_over_lookup``), a fill held back for a lookup by
 ``look_due`` (``c_look_due``) and a fill that reaches P1 more than 8 fences
 behind the started count (``c_fill_past_history``).
 
@@ -744,9 +858,31 @@ setup there by 58.1 ps at the slow corner, on the path from the input
 ``miss_ready``, and missed by 101.0 ps after clock tree synthesis on the path
 from the fill queue's read pointer to ``miss_ready``. The clock tree of this
 unit reaches its flops about 470 ps after the clock edge, which the 30%
-output budget does not allow for. ``miss_ready`` must come from a flop, or
-``mshr_free_count`` must be registered where it enters the L2, before the
-next run of this unit.
+output budget does not allow for. Both paths now end at the intake's ready
+flop (see `Intake`_), and the unit has not been laid out again since.
+
+.. list-table:: Whole ``bsw_l2`` after synthesis, ``L2_WAYS 2 L2_CAM 4``, commit ff6569b
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells (``make sta``)
+     - 69,922
+   * - Worst setup slack, slow corner
+     - +391.3 ps, 6 levels, ``fill_ready`` to ``mshr_rsp_ready``
+   * - Worst register-to-register setup slack
+     - +721.1 ps, 15 levels, ``mshr_look_msg`` register to ``p2_covered``
+   * - Paths from an input to an output
+     - ``fill_ready`` to ``mshr_rsp_ready`` (+391.3 ps), ``mshr_rsp_valid``
+       to ``mshr_rsp_ready`` (+426.8 ps), ``mshr_alloc_ready`` to
+       ``mshr_alloc_valid`` (+552.5 ps)
+   * - Paths to ``miss_ready``
+     - None from an input, and none from ``mshr_free_count`` to any output
+
+These are post-synthesis figures with an ideal clock, from ``make synth
+SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2 L2_CAM 4"`` and ``make sta`` with the
+same parameters.
 
 The MSHR was first laid out alone on the RTL before the held-result mark.
 Every net was routed without a DRC violation, and setup

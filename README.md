@@ -42,7 +42,8 @@ named.
 - Full configuration, run by the target tests: sixteen fully associative L1s
   (eight 32-entry ITLBs, eight 48-entry DTLBs) with two-cycle hits and four
   misses outstanding each, and a network that homes misses by a fold of VA
-  bits 49:21 and returns fills out of order by miss ID. Each of the four
+  bits 49:21, computed in the L1 and sent with each miss, and returns fills
+  out of order by miss ID. Each of the four
   slices has a 1,024-entry 8-way L2 for 4 KiB and NAPOT entries with two
   index functions, a 64-entry array for 2 MiB and larger pages, one lookup
   per cycle, 16 miss registers that coalesce misses to one page, four walk
@@ -68,8 +69,9 @@ named.
   with every address, ASID and VMID operand, local or broadcast by the
   issuing hart's BCAST_EN bit, with traffic in flight, ASID and VMID reuse
   and mode changes. No fence sequence number is compared after it wraps,
-  because a stamp 64 fences old holds new fences until it has left
-  (`dv/top/test_top_age.py`).
+  because a stamp `BSW_AGE_LIMIT` (2^23) fences old holds new fences until
+  it has left (`dv/top/test_top_age.py`, on the narrow build with a limit
+  of 64).
 - Fence and fill races: a covering fence that starts around a fill's P2
   cycle, a walk-cache lookup at a fence start, and walk results held at the
   walk unit's output or in the MSHR's fill register
@@ -127,7 +129,7 @@ cycles.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 37 tasks pass, all by k-induction or pdr except three bounded checks and two cover tasks, with the open steps listed under Known issues | `make formal` |
 | Worst slack after layout, finished units | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner) | `make pnr`, `make pnr-report` |
-| Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps, `bsw_net` -11.4 ps, `bsw_l1` and `bsw_pwc` +1.4 ps | `make pnr` |
+| Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps, `bsw_net` -11.4 ps (before the home slice was carried from the L1), `bsw_l1` and `bsw_pwc` +1.4 ps | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
 
 The units that finished layout are `bsw_regs`, `bsw_mem`, `bsw_shoot`,
@@ -184,10 +186,10 @@ four RAM macros).
 |---|---|
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
 | Layout of `bsw_l1` and `bsw_pwc` stopped after global route | Both reached +1.4 ps after global route (`make pnr`) and have not been routed in detail, because each detailed route needs about 12 GB and they run one at a time. |
-| The whole `bsw_l2` misses setup by 58.1 ps after global route (`make pnr`) | `miss_ready` is combinational from `mshr_free_count` and the pipeline state. A register at the L2 boundary would fix it, but it changes the slice intake and its bounds and has not been made. |
-| `bsw_net` (`NUM_L1 8`) misses setup by 11.4 ps after global route (`make pnr`) | The path runs from `l1_miss_msg` through the home fold and the slice round robin. Sending the home slice with each miss from the L1's miss register would fix it without latency and has not been made. |
+| The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`) | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
+| `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`), and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
 | The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the last changes to the L2, MSHR, walk unit and network. |
-| Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). The slice's `miss_ready` path is the one that already misses in the whole `bsw_l2` after global route. |
+| Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
 | One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | Installs clear 4 KiB entries by hashed contexts, a held walk result is dropped for an old fence of a matching hash, and a by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache. A walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks it whatever the fence's address, so a later miss to that page walks again. It costs only a walk. |
@@ -195,13 +197,13 @@ four RAM macros).
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, which costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | This takes up to twice the memory latency. The fence targets count from acceptance, as the interface specification states. |
 | Fence done can exceed the latency targets while the aged hold is raised | Fences that met the hold reached done up to 4,056 cycles after acceptance in `dv/top/test_top_age.py` (`make test`), because accepted fences wait in their queues. Without the cycles of the hold every fence was done within 33 cycles of presentation, against 258 from the interface specification (Fence wait and recovery). |
-| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes, and an L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py`, and the second is not produced on the reduced build, so `WaitingResultBehindFences` is a strict expected failure. |
+| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes, and a V=1 miss more than 128 fences behind even by one fence of its VMID hash and another of its ASID hash. An L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py` and by `test_old_parked_miss` in `dv/unit/slice/test_slice.py` (no case sends the V=1 pair of fences), and the second is not produced on the reduced build, so `WaitingResultBehindFences` is a strict expected failure. |
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
-| The answer part of one attempt's bound may be short when fills collide at the L1s | The interface specification (Answer bound) lets the other waiters of a walk leave one per cycle, but each handover can take `NUM_SLICES` cycles. This was found by reading the RTL, and the bound and the checkers' attempt constant must be recounted. |
+| The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one, and the slice side of that window is not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs restate the network rules, and the walk proof the sequencer rules, rather than using the contract text. |
