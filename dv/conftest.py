@@ -6,10 +6,12 @@ from pathlib import Path
 
 DV = Path(__file__).resolve().parent
 
-# Seconds of the longest pytest items, from pytest --durations=0 on one file at a time on two cores. They
-# leave out the builds of the reduced and full-size tops and include those of the other models.
+# Seconds of the longest pytest items on two cores, measured one file at a time. They leave out the builds
+# of the reduced and full-size tops and include those of the other models.
 SECONDS = {
     "top/test_top_perf.py::test_top_perf_warm": 390,
+    "top/test_top_targets.py::test_top_targets_fence_stream": 310,
+    "top/test_top_answer.py::test_top_answer": 190,
     "top/test_top_targets.py::test_top_targets": 175,
     "top/test_top_perf.py::test_top_perf_napot": 130,
     "top/test_top_smoke.py::test_top_smoke": 125,
