@@ -2805,19 +2805,16 @@ line and time to ``dv/mutants/results.tsv``, which is generated and is
 committed after a run. Rows that a run leaves out keep their earlier
 outcome there.
 
-``dv/mutants/results.tsv`` holds the last outcome of every row. The rows
-whose test changed to a single case or a unit testbench (1, 2, 3, 5, 6, 8, 9,
-10, 11, 13, 14, 15, 16, 21, 24, 25, 27, 31, 32 and 33) and row 19 were run
-with the grouped runner on the current tree, one row at a time
-(``--jobs 1``) on a machine shared with other builds. 20 of them were killed
-by their tests and row 1 survived with its waiver. Their times in the
-results file are the row's own rebuild and test, without the baseline of its
-group. The other rows keep their outcomes from the last full ``make
-mutants`` (8 rows at a time on 8 cores, before the boundary registers of
-``bsw_walk`` and ``bsw_mshr``): rows 17, 18, 23 and 30 were proved equivalent
-by eqy, rows 20, 22, 28 and 29 were killed by their top-level cases, and row
-26 survived with its waiver. These nine rows have not been run with the
-grouped runner.
+``dv/mutants/results.tsv`` holds the last outcome of every row, from runs of
+the grouped runner on one row at a time (``--jobs 1``) on a machine shared
+with other builds. 24 rows were killed by their tests, rows 17, 18, 23 and 30
+were proved equivalent by eqy, and rows 1 and 26 survived with their waivers.
+The rows of the ``dv/unit/slice``, ``dv/unit/l1`` and ``dv/top`` groups were
+run on the current tree. Row 11 and the four eqy rows were run on the tree
+before the L2 intake buffer and the home slice carried from the L1, which
+left ``bsw_mem``, ``bsw_shoot`` and ``bsw_walk_engine`` unchanged. The times
+in the results file are each row's own rebuild and test, without the
+baseline of its group.
 
 Row 1 (``park_counted``) and row 26 (the G-stage R bit of a walk engine) are
 waived as equivalent, each with its reason in the table. Row 1 runs the two
@@ -2828,28 +2825,39 @@ cannot prove it at the walk engine, whose result message carries the bit.
 
 .. list-table:: Grouped runs, one row at a time on a shared machine
    :header-rows: 1
-   :widths: 22 14 18 46
+   :widths: 22 10 26 42
 
-   * - Group
+   * - Group or row
      - Rows
      - Baseline
      - Rows' own times
+   * - ``dv/top``
+     - 8
+     - 166 s, three cases of ``test_top_corners.py``, ``EveryFenceForm``
+       and ``GStageOnly``
+     - 26 to 99 s each, 345 s in all
    * - ``dv/unit/slice``
      - 13
-     - 158 s in the first run, both slice testbenches built cold
-     - 10 to 30 s each, 205 s in all
+     - 141 s, both slice testbenches
+     - 11 to 41 s each, 220 s in all
    * - ``dv/unit/l1``
      - 4
-     - 34 s
-     - 10 to 11 s each
+     - 33 s
+     - 9 to 11 s each
    * - ``dv/unit/mem``
      - 1
      - 11 s
      - 5 s
-   * - ``dv/top``
-     - 3 of 9
-     - 160 s for the cold reduced top build and ``EveryFenceForm``
-     - 41 s (row 19), 37 s (row 14) and 112 s (row 5)
+   * - eqy rows 17, 18, 23 and 30
+     - 4
+     - none
+     - 63, 131, 45 and 54 s
+
+In the former runner every row built its model from scratch in its own copy
+of the tree, after a lint pass of the full design, and the baseline ran each
+row's test file again. Scheduled two at a time, largest first, the groups
+above add up to about 640 s on the shared machine. This is an estimate from
+the times above, because ``make mutants`` was not run whole.
 
 Four rows were caught only after cases were added for them. The test column
 of rows 5, 14 and 28 names the added case, and row 21 is now caught sooner by
@@ -2915,11 +2923,13 @@ The new parts were timed one file or one mutant row at a time, on a shared
 8-core machine whose load average stayed between 7 and 13, where ``make
 lint`` took 79 s against 54 s in that run. ``make test`` was then estimated
 by replaying pytest-xdist's load scheduling with two workers over the
-measured items, builds and build slots. ``make mutants`` was estimated from
-the grouped runs and the eqy times of the last full run. Lint, elab,
-coverage and formal were not changed and keep the times of the two-core run.
-The integrator's run of the whole ``.ci/run`` on two cores replaces these
-estimates.
+measured items, builds and build slots. ``FenceStreamLatency`` (310 s) and
+``CollidingAnswers`` (up to 190 s), which came with the last merge, were not
+run here, and their times come from earlier runs on the same machine.
+``make mutants`` was estimated from the grouped runs. Lint, elab, coverage
+and formal were not changed and keep the times of the two-core run, although
+the formal tasks have changed since. The integrator's run of the whole
+``.ci/run`` on two cores replaces these estimates.
 
 .. list-table::
    :header-rows: 1
@@ -2935,13 +2945,13 @@ estimates.
      - Not changed
    * - ``test``
      - 1,218 s
-     - about 1,060 s
-     - On the tree with the Sv48 guest fence cases, the hashed-history cases
-       and the narrow age builds. The same items in the former order, with
-       one build slot and one item for both performance cases, come to
-       about 1,270 s. The full-size build and ``WarmCacheReads`` (about
-       820 s on the shared machine) are the longest chain, and in the replay
-       the two workers finish within a few seconds of each other
+     - about 1,210 s
+     - The current tree adds the Sv48 guest fence cases, the hashed-history
+       cases, the narrow age builds and two full-size cases. The same items
+       in the former order, with one build slot, one item for both
+       performance cases and the longer ``RandomAdue``, come to about
+       1,470 s. In the replay the two workers finish within a few seconds of
+       each other, and one build slot instead of two adds about 200 s
    * - ``elab``
      - 72 s
      - 72 s
@@ -2957,13 +2967,14 @@ estimates.
        again
    * - ``mutants``
      - 1,407 s
-     - about 700 s
-     - The four eqy proofs take about 600 s of the 1,400 s of work, and the
-       reduced-top group about 450 s
+     - about 440 s
+     - The reduced-top group (510 s on the shared machine) and the L1 group
+       run on one worker while the other runs the slice and memory port
+       groups and the four eqy proofs
    * - Total
      - 3,181 s
-     - about 2,320 s
-     - About 39 minutes at the speed of the two-core run, and about 56
+     - about 2,210 s
+     - About 37 minutes at the speed of the two-core run, and about 54
        minutes at the 1.46 times slower speed of the shared machine
 
 The estimates convert the shared machine's times by the ratio of the lint
