@@ -165,13 +165,16 @@ table are skipped, so you can stop a sweep and start it again.
 four ports in ``make test`` and 400 when ``BSW_SEED`` is set, so a sweep runs
 the longer stream, and ``BSW_SEED=1`` runs it at the seed of CI. On the
 shared machine its pytest item took 54 s instead of 90 s. Run alone with
-coverage at seed 1, the shorter stream hit all 74 test-plan bins that the
-longer one hit, and every line, branch and SVA cover point but two. These are
-the ``else`` arm of ``ad_read_ready`` in the AD_REQ state of
-``bsw_walk_ad.v``, which ``test_top_ad`` also hits, and
-``c_rsp_load_abandon``, which ``dv/top/test_top_protocol.py`` and
-``dv/top/test_top_walk_result.py`` also hit. No mutant row runs
-``RandomAdue``.
+coverage at seed 1 on the current tree, the shorter stream hit all 74
+test-plan bins and every SVA cover property and line that the longer one
+hit, and every branch but two. These are the ``else`` arm of
+``ad_read_ready`` in the AD_REQ state of ``bsw_walk_ad.v`` and the ``else``
+arm of ``eng_glookup_grant`` in the ST_GREQ state of ``bsw_walk_step.v``.
+``test_top_ad`` hits both, and the Sv48 cases of ``test_top_gvma.py`` hit the
+second. On the tree before the L2 intake buffer the shorter stream missed
+the first of them and ``c_rsp_load_abandon``, which
+``dv/top/test_top_protocol.py`` and ``dv/top/test_top_walk_result.py`` hit.
+No mutant row runs ``RandomAdue``.
 
 .. code-block:: sh
 
