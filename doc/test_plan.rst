@@ -2896,8 +2896,9 @@ cannot prove it at the walk engine, whose result message carries the bit.
      - 26 to 99 s each, 345 s in all
    * - ``dv/unit/slice``
      - 13
-     - 141 s, both slice testbenches
-     - 11 to 41 s each, 220 s in all
+     - 52 s with ccache warm, 141 s after an RTL change and 158 s cold, for
+       both slice testbenches
+     - 10 to 27 s each, 192 s in all
    * - ``dv/unit/l1``
      - 4
      - 33 s
