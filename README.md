@@ -68,10 +68,30 @@ named.
 - Every fence form (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, the Svinval forms)
   with every address, ASID and VMID operand, local or broadcast by the
   issuing hart's BCAST_EN bit, with traffic in flight, ASID and VMID reuse
-  and mode changes. No fence sequence number is compared after it wraps,
-  because a stamp `BSW_AGE_LIMIT` (2^23) fences old holds new fences until
-  it has left (`dv/top/test_top_age.py`, on the narrow build with a limit
-  of 64).
+  and mode changes. Fence numbers are 25 bits, so an entry ages only after
+  `BSW_AGE_LIMIT` (2^23) fences, more than twice the answer bound of the
+  full configuration at the highest fence rate. An aged entry holds new
+  fences until it has left, so no number is compared after it wraps
+  (`dv/top/test_top_age.py`, on a narrow test build with 8-bit numbers and a
+  limit of 64).
+- A stream of 320 broadcast by-address fences from one hart, with full
+  flushes from another, under random traffic on all 16 ports that is mostly
+  Sv48 over Sv48x4, meets both fence targets without raising the aged hold
+  (`FenceStreamLatency` in `dv/top/test_top_targets.py`, full
+  configuration).
+- A slice judges a miss looked up more than 128 fences after its number by
+  the last rs1 = x0 fence of each hashed context, so a miss that waits behind
+  walks is not retried for other contexts' fences, and a walk result held
+  across more than 128 fences answers its misses but is not installed
+  (`test_old_parked_miss` and `test_old_walk_result` in
+  `dv/unit/slice/test_slice.py`).
+- The L2 takes misses through a two-entry intake buffer with a registered
+  `miss_ready`, and an idle slice still takes a miss in the cycle it
+  arrives (`dv/unit/slice/test_slice_intake.py`).
+- Answers of one walk joined by all 16 L1s, while fills of every slice
+  collide at the L1s, stay inside the answer row of the interface
+  specification: 44 cycles after the walk end against 307
+  (`CollidingAnswers` in `dv/top/test_top_answer.py`, full configuration).
 - Fence and fill races: a covering fence that starts around a fill's P2
   cycle, a walk-cache lookup at a fence start, and walk results held at the
   walk unit's output or in the MSHR's fill register
@@ -123,13 +143,16 @@ cycles.
 | L1 miss, L2 hit, idle cluster | 12 cycles | 12 cycles | `make test` |
 | Broadcast by-address fence, acceptance to done | 96 cycles | 23 cycles (mean 14.9) | `make test` |
 | Full flush, acceptance to done | 128 cycles | 14 cycles (mean 9.4) | `make test` |
+| Broadcast by-address fence in a stream of 320 under mostly nested traffic, acceptance to done | 96 cycles | 33 cycles (mean 25.7), aged hold never raised | `make test` |
+| Full flush during that stream, acceptance to done | 128 cycles | 19 cycles (mean 11.4) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads per miss | 2.5 | 2.06 | `make test` |
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 39 tasks, all by k-induction or pdr except three bounded checks and two cover tasks, with the open steps listed under Known issues. At 25-bit fence numbers, run task by task, the induction steps of `l1 answer`, `l1 once`, the four `net` tasks and `shoot harts` did not finish within their limits. The whole target has not been run at 25 bits. | `make formal` |
 | Worst slack after layout, finished units | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner) | `make pnr`, `make pnr-report` |
-| Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps, `bsw_net` -11.4 ps (before the home slice was carried from the L1), `bsw_l1` and `bsw_pwc` +1.4 ps | `make pnr` |
+| Worst setup slack after layout, `bsw_pwc` (`PWC_ENTRIES 16`) | 0 or more | -3.1 ps (slow corner), hold +8.2 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
+| Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes), `bsw_l1` +1.4 ps (before the 25-bit fence numbers) | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
 
 The units that finished layout are `bsw_regs`, `bsw_mem`, `bsw_shoot`,
@@ -185,7 +208,8 @@ four RAM macros).
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
-| Layout of `bsw_l1` and `bsw_pwc` stopped after global route | Both reached +1.4 ps after global route (`make pnr`) and have not been routed in detail, because each detailed route needs about 12 GB and they run one at a time. |
+| `bsw_pwc` (`PWC_ENTRIES 16`) misses setup by 3.1 ps after layout (`make pnr`) | The path runs from the input `pwc_install_key` through the install compare into a `wr_match` register, with about 765 ps of hold buffers that hold repair placed on it. A register for the install key at the unit boundary would fix it, and has not been made. |
+| Layout of `bsw_l1` stopped after global route | It reached +1.4 ps after global route (`make pnr`) before the 25-bit fence numbers, and has not been routed in detail. |
 | The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`) | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
 | `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`), and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
 | The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the last changes to the L2, MSHR, walk unit and network. |
@@ -204,8 +228,9 @@ four RAM macros).
 | The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, and the MSHR's held-result mark are not proved. Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Seven formal tasks are undecided at 25-bit fence numbers | Run task by task, `l1 answer`, `l1 once`, `net once`, `net aged`, `net exact`, `net bound` and `shoot harts` did not finish their induction steps within their limits in `make formal`, so the target fails at the product width. `net aged` passes with 8-bit numbers (`BSW_SEQ_NARROW`). |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
+| A stream of by-address HFENCE.GVMA over live guest pages keeps the issuing hart's fence port closed most of the time | In `FenceStreamLatency` the starvation guard held hart 0's port closed for 17,762 of the stream's 18,110 cycles, because each such fence abandons the guest walks of its VMID that started from the walk cache, and the retried requests reach the retry limit. The fence targets, counted from acceptance, are met. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
-| The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
+| The L1's bound on fills that take the compare port first rests on an assumption | `l1 answer` proves at most two such fills per lower-numbered slot (six in all, which the attempt constant adds), assuming that no fill arrives within six cycles of its miss. No proof asserts that minimum. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
