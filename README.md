@@ -125,9 +125,11 @@ and QEMU the two-stage ones.
 
 ## Measured results
 
-Release 1.0 is not made. It waits for finished layouts of `bsw_l1`,
-`bsw_pwc`, `bsw_net` and `bsw_l2` on the final RTL (`make pnr`), and for the
-full-size top and gate-level figures on the final RTL (`make synth-top`,
+Release 1.0 is not made. It waits for layouts on the final RTL (`make pnr`)
+of `bsw_l1`, `bsw_net` and `bsw_l2`, of `bsw_shoot`, `bsw_mshr` and
+`bsw_walk`, which met before the 25-bit fence numbers, and of `bsw_pwc`
+after its boundary fix, and for the full-size top and gate-level figures on
+the final RTL (`make synth-top`,
 `make sta-top`, `make gate`). No known issue is a data
 corruption or a hang.
 
@@ -150,7 +152,7 @@ cycles.
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 39 tasks, all by k-induction or pdr except three bounded checks and two cover tasks, with the open steps listed under Known issues. At 25-bit fence numbers, run task by task, the induction steps of `l1 answer`, `l1 once`, the four `net` tasks and `shoot harts` did not finish within their limits. The whole target has not been run at 25 bits. | `make formal` |
-| Worst slack after layout, finished units | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner) | `make pnr`, `make pnr-report` |
+| Worst slack after layout, units that met | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner), `bsw_regs` and `bsw_mem` on the current RTL, `bsw_shoot`, `bsw_mshr` and `bsw_walk` before the 25-bit fence numbers | `make pnr`, `make pnr-report` |
 | Worst setup slack after layout, `bsw_pwc` (`PWC_ENTRIES 16`) | 0 or more | -3.1 ps (slow corner), hold +8.2 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes), `bsw_l1` +1.4 ps (before the 25-bit fence numbers) | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
@@ -220,7 +222,7 @@ four RAM macros).
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, which costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | This takes up to twice the memory latency. The fence targets count from acceptance, as the interface specification states. |
-| Fence done can exceed the latency targets while the aged hold is raised | Fences that met the hold reached done up to 4,056 cycles after acceptance in `dv/top/test_top_age.py` (`make test`), because accepted fences wait in their queues. Without the cycles of the hold every fence was done within 33 cycles of presentation, against 258 from the interface specification (Fence wait and recovery). |
+| Fence done can exceed the latency targets while the aged hold is raised | The hold rises only when an entry waits across 2^23 fences, for example behind a stalled memory port, and accepted fences then wait in their queues. On the narrow test build (limit 64) fences that met the hold reached done up to 4,056 cycles after acceptance in `dv/top/test_top_age.py` (`make test`), and without the cycles of the hold every fence was done within 33 cycles of presentation. |
 | Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes, and a V=1 miss more than 128 fences behind even by one fence of its VMID hash and another of its ASID hash. An L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py` and by `test_old_parked_miss` in `dv/unit/slice/test_slice.py` (no case sends the V=1 pair of fences), and the second is not produced on the reduced build, so `WaitingResultBehindFences` is a strict expected failure. |
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
