@@ -18,7 +18,7 @@ l2fence: mode prove
 mshr: mode prove
 seq: depth 3
 far: depth 2
-walk: depth 2
+walk: depth 3
 pwc: depth 2
 l2: depth 3
 l2fence: depth 3

@@ -32,7 +32,22 @@ module bsw_formal_walk_fence #(
     input wire [         BSW_VMID_W-1:0] eng_vmid,
     input wire [         BSW_MODE_W-1:0] eng_s1_mode,
     input wire [         BSW_ASID_W-1:0] eng_asid,
-    input wire                           eng_global
+    input wire                           eng_global,
+    input wire                           mem_req_valid,
+    input wire                           mem_req_ready,
+    input wire                           eng_in_lookup,
+    input wire                           eng_vs_done,
+    input wire [         BSW_SIZE_W-1:0] eng_vs_size,
+    input wire [        BSW_LEVEL_W-1:0] eng_vs_level,
+    input wire [          BSW_VPN_W-1:0] eng_vpn,
+    input wire                           eng_phase_g,
+    input wire                           eng_s1_on,
+    input wire                           eng_s2_on,
+    input wire                           walk_ac_lost,
+    input wire                           eng_g_final,
+    input wire [         BSW_SIZE_W-1:0] pte_size,
+    input wire                           eng_g_write,
+    input wire [                    1:0] ad_state
 );
 
   `include "bsw_defs.vh"
@@ -41,6 +56,8 @@ module bsw_formal_walk_fence #(
   localparam SEQ_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_SEQ_LSB;
   localparam KIND_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_KIND_LSB;
   localparam NOCACHE_BIT = BSW_WRSP_FILL_LSB + BSW_FILL_NOCACHE_BIT;
+  localparam VS_SIZE_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_VS_SIZE_LSB;
+  localparam GLOBAL_BIT = BSW_WRSP_FILL_LSB + BSW_FILL_S1_G_BIT;
 
   // The ghost marks below follow one engine
   generate
@@ -167,10 +184,112 @@ module bsw_formal_walk_fence #(
     end
   end
 
+  // Judge a walk by a VS-stage or single-stage fence with an address, from the request alone
+  // The page is judged later, at the VS-stage leaf size of the result that leaves.
+  function automatic addr_cover(input [BSW_FMSG_W-1:0] fence, input [BSW_MISS_W-1:0] miss);
+    reg virt;
+    reg s1_on;
+    reg same_vmid;
+    reg same_asid;
+    begin
+      virt = miss[BSW_MISS_VIRT_BIT];
+      s1_on = miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE;
+      same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == miss[BSW_MISS_VMID_LSB+:BSW_VMID_W];
+      same_asid = fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == miss[BSW_MISS_ASID_LSB+:BSW_ASID_W];
+      addr_cover = !fence[BSW_FMSG_NOP_BIT] && fence[BSW_FMSG_USE_ADDR_BIT] &&
+          !fence[BSW_FMSG_GSTAGE_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+          (!virt || same_vmid) && s1_on && (!fence[BSW_FMSG_USE_ASID_BIT] || same_asid);
+    end
+  endfunction
+
+  function automatic [BSW_SIZE_W-1:0] level_size(input [BSW_LEVEL_W-1:0] level);
+    begin
+      case (level)
+        2'd0: level_size = BSW_SIZE_64K;
+        2'd1: level_size = BSW_SIZE_2M;
+        2'd2: level_size = BSW_SIZE_1G;
+        default: level_size = BSW_SIZE_512G;
+      endcase
+    end
+  endfunction
+
+  function automatic [BSW_SIZE_W-1:0] leaf_size(input [BSW_LEVEL_W-1:0] level, input napot);
+    begin
+      case (level)
+        2'd0: leaf_size = napot ? BSW_SIZE_64K : BSW_SIZE_4K;
+        2'd1: leaf_size = BSW_SIZE_2M;
+        2'd2: leaf_size = BSW_SIZE_1G;
+        default: leaf_size = BSW_SIZE_512G;
+      endcase
+    end
+  endfunction
+
+  function automatic page_hit(input [BSW_VPN_W-1:0] fence_vpn, input [BSW_VPN_W-1:0] vpn,
+                              input [BSW_SIZE_W-1:0] size);
+    reg [BSW_VPN_W-1:0] mask;
+    begin
+      case (size)
+        BSW_SIZE_4K: mask = {BSW_VPN_W{1'b1}};
+        BSW_SIZE_64K: mask = {{(BSW_VPN_W - 4) {1'b1}}, 4'd0};
+        BSW_SIZE_2M: mask = {{(BSW_VPN_W - 9) {1'b1}}, 9'd0};
+        BSW_SIZE_1G: mask = {{(BSW_VPN_W - 18) {1'b1}}, 18'd0};
+        default: mask = {{(BSW_VPN_W - 27) {1'b1}}, 27'd0};
+      endcase
+      page_hit = ((fence_vpn ^ vpn) & mask) == {BSW_VPN_W{1'b0}};
+    end
+  endfunction
+
+  // Mark a walk that has read memory when the watched address fence finishes
+  // A walk that has read nothing yet reads its leaf after the finish, so it is left out. A walk
+  // that loses its AtomicCompare reads every PTE again from its root, so its mark is cleared.
+  reg walk_read_q;
+  reg addr_mark_q;
+  reg [BSW_FMSG_W-1:0] addr_fence_q;
+  reg out_addr_q;
+  reg [BSW_FMSG_W-1:0] out_fence_q;
+  reg [BSW_VPN_W-1:0] out_vpn_q;
+
+  wire watch_finish = fence_finish_q && (fence_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq);
+  wire addr_now = watch_finish && !eng_idle[0] && walk_read_q && addr_cover(
+      fence_msg_q, walk_miss_q
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_read_q  <= 1'b0;
+      addr_mark_q  <= 1'b0;
+      addr_fence_q <= {BSW_FMSG_W{1'b0}};
+      out_addr_q   <= 1'b0;
+      out_fence_q  <= {BSW_FMSG_W{1'b0}};
+      out_vpn_q    <= {BSW_VPN_W{1'b0}};
+    end else begin
+      if (walk_req_valid && walk_req_ready) begin
+        walk_read_q <= 1'b0;
+        addr_mark_q <= 1'b0;
+      end else begin
+        if (mem_req_valid && mem_req_ready) walk_read_q <= 1'b1;
+        if (rsp_load || walk_ac_lost) addr_mark_q <= 1'b0;
+        else if (addr_now) addr_mark_q <= 1'b1;
+      end
+      if (addr_now) addr_fence_q <= fence_msg_q;
+      if (rsp_load) begin
+        out_addr_q  <= addr_mark_q || addr_now;
+        out_fence_q <= addr_now ? fence_msg_q : addr_fence_q;
+        out_vpn_q   <= walk_miss_q[BSW_MISS_VPN_LSB+:BSW_VPN_W];
+      end else if (walk_rsp_ready) begin
+        out_addr_q <= 1'b0;
+      end
+    end
+  end
+
+  wire out_addr_hit = page_hit(
+      out_fence_q[BSW_FMSG_VPN_LSB+:BSW_VPN_W], out_vpn_q, walk_rsp_msg[VS_SIZE_LSB+:BSW_SIZE_W]
+  ) && !(out_fence_q[BSW_FMSG_USE_ASID_BIT] && walk_rsp_msg[GLOBAL_BIT]);
+
   wire [BSW_SEQ_W-1:0] eng_seq = eng_rsp_msg[SEQ_LSB+:BSW_SEQ_W];
-  wire [          1:0] eng_kind = eng_rsp_msg[KIND_LSB+:2];
+  wire [1:0] eng_kind = eng_rsp_msg[KIND_LSB+:2];
   wire [BSW_SEQ_W-1:0] out_seq = walk_rsp_msg[SEQ_LSB+:BSW_SEQ_W];
-  wire [          1:0] out_kind = walk_rsp_msg[KIND_LSB+:2];
+  wire [1:0] out_kind = walk_rsp_msg[KIND_LSB+:2];
 
   // Check the stamps and the marked walk
   always @(*) begin
@@ -181,6 +300,8 @@ module bsw_formal_walk_fence #(
         p_marked_stamp : assert (!out_mark_q || (out_seq == watch_seq - 1'b1) || out_global_q);
         p_marked_nocache : assert (!out_found_q || walk_rsp_msg[NOCACHE_BIT]);
       end
+      p_addr_abandoned :
+      assert (!(walk_rsp_valid && out_addr_q && (out_kind == BSW_FILL_ENTRY)) || !out_addr_hit);
       p_marked_install :
       assert (!(pwc_install_valid || pwc_gnode_install_valid || pwc_gleaf_install_valid) ||
               !install_mark_q);
@@ -209,6 +330,19 @@ module bsw_formal_walk_fence #(
 
 `ifdef BSW_CHECK_LEMMA
   // Relate the marks to the engine
+  localparam [3:0] ST_CHECK = 4'd6;
+  localparam [3:0] ST_DONE = 4'd7;
+  localparam [3:0] ST_UPDATE = 4'd10;
+  localparam [1:0] AD_IDLE = 2'd0;
+
+  wire eng_early_entry = eng_rsp_valid[0] && (eng_kind == BSW_FILL_ENTRY) && !eng_vs_done;
+  wire [BSW_SIZE_W-1:0] walk_region = eng_vs_done ? eng_vs_size : level_size(eng_vs_level);
+  wire walk_region_hit = page_hit(
+      addr_fence_q[BSW_FMSG_VPN_LSB+:BSW_VPN_W],
+      walk_miss_q[BSW_MISS_VPN_LSB+:BSW_VPN_W],
+      walk_region
+  );
+
   always @(*) begin
     if (rst_n) begin
       assert (!walk_mark_q || !eng_idle[0]);
@@ -226,8 +360,35 @@ module bsw_formal_walk_fence #(
         assert (eng_vmid == walk_miss_q[BSW_MISS_VMID_LSB+:BSW_VMID_W]);
         assert (eng_s1_mode == walk_miss_q[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W]);
         assert (eng_asid == walk_miss_q[BSW_MISS_ASID_LSB+:BSW_ASID_W]);
+        assert (eng_vpn == walk_miss_q[BSW_MISS_VPN_LSB+:BSW_VPN_W]);
+        assert (!(eng_s1_on && eng_phase_g) || eng_s2_on || (eng_state == ST_DONE));
+        assert (!(eng_rsp_valid[0] && (eng_kind == BSW_FILL_ENTRY)) || eng_vs_done || !eng_s1_on);
+        assert (!(eng_s1_on && eng_phase_g && eng_g_final) || eng_vs_done || (eng_state == ST_DONE));
+        assert (!(eng_s1_on && eng_vs_done && eng_phase_g) || eng_g_final || (eng_state == ST_DONE));
+        assert (!(eng_s1_on && eng_s2_on && eng_vs_done && !eng_phase_g) || (eng_state == ST_DONE));
+        assert (!eng_in_lookup || !walk_read_q);
+        if (eng_s1_on && eng_g_write && (eng_state != ST_DONE)) begin
+          assert (!eng_vs_done && eng_phase_g && !eng_g_final);
+        end
+        if (eng_s1_on && eng_vs_done && (eng_state != ST_DONE)) begin
+          assert (eng_vs_size == leaf_size(eng_vs_level, eng_vs_size == BSW_SIZE_64K));
+        end
+        if (eng_s1_on && eng_vs_done && !eng_phase_g) begin
+          assert ((eng_state == ST_DONE) ||
+                  (((eng_state == ST_CHECK) || (eng_state == ST_UPDATE)) && (pte_size == eng_vs_size)));
+        end
       end
       assert (!out_mark_q || walk_rsp_valid);
+      assert (!out_addr_q || walk_rsp_valid);
+      assert ((ad_state == AD_IDLE) || (eng_state == ST_UPDATE));
+      assert (!addr_mark_q || !eng_idle[0]);
+      if (addr_mark_q) begin
+        assert (addr_cover(addr_fence_q, walk_miss_q));
+        assert (addr_fence_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq);
+        assert ((eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) ||
+                (addr_fence_q[BSW_FMSG_USE_ASID_BIT] && eng_global) ||
+                (!eng_in_lookup && !eng_early_entry && !walk_region_hit));
+      end
       assert (!out_found_q || out_mark_q);
       if (walk_mark_q) begin
         assert ((eng_rsp_valid[0] && (eng_kind == BSW_FILL_RETRY)) || (walk_fence_q[BSW_FMSG_USE_ASID_BIT] && (walk_global_q || eng_global)) ||

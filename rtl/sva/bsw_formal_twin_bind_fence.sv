@@ -45,7 +45,9 @@ bind bsw_walk bsw_formal_twin_walk_fence #(
     .eng_install_valid      (eng_install_valid),
     .rsp_load               (rsp_load),
     .rsp_grant              (rsp_grant),
-    .disp_onehot            (disp_onehot)
+    .disp_onehot            (disp_onehot),
+    .mem_req_valid          (mem_req_valid),
+    .mem_req_ready          (mem_req_ready)
 );
 
 bind bsw_pwc bsw_formal_twin_pwc_fence #(

@@ -24,7 +24,9 @@ module bsw_formal_twin_walk_fence #(
     input logic [           NUM_WALK-1:0] eng_install_valid,
     input logic                           rsp_load,
     input logic [           NUM_WALK-1:0] rsp_grant,
-    input logic [           NUM_WALK-1:0] disp_onehot
+    input logic [           NUM_WALK-1:0] disp_onehot,
+    input logic [           NUM_WALK-1:0] mem_req_valid,
+    input logic [           NUM_WALK-1:0] mem_req_ready
 );
 
   `include "bsw_defs.vh"
@@ -32,6 +34,8 @@ module bsw_formal_twin_walk_fence #(
   localparam SEQ_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_SEQ_LSB;
   localparam KIND_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_KIND_LSB;
   localparam NOCACHE_BIT = BSW_WRSP_FILL_LSB + BSW_FILL_NOCACHE_BIT;
+  localparam VS_SIZE_LSB = BSW_WRSP_FILL_LSB + BSW_FILL_VS_SIZE_LSB;
+  localparam GLOBAL_BIT = BSW_WRSP_FILL_LSB + BSW_FILL_S1_G_BIT;
 
   wire [BSW_SEQ_W-1:0] sf_msg_seq = sf_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
   wire                 fence_asid = sf_msg[BSW_FMSG_USE_ASID_BIT];
@@ -192,6 +196,111 @@ module bsw_formal_twin_walk_fence #(
   wire [BSW_SEQ_W-1:0] out_seq = walk_rsp_msg[SEQ_LSB+:BSW_SEQ_W];
   wire out_answer = walk_rsp_valid && (walk_rsp_msg[KIND_LSB+:2] != BSW_FILL_RETRY);
 
+  // Judge a walk by a VS-stage or single-stage fence with an address, from the request alone
+  function automatic logic addr_cover(input logic [BSW_FMSG_W-1:0] fence,
+                                      input logic [BSW_MISS_W-1:0] miss);
+    logic virt;
+    logic s1_on;
+    logic same_vmid;
+    logic same_asid;
+    virt = miss[BSW_MISS_VIRT_BIT];
+    s1_on = miss[BSW_MISS_S1_MODE_LSB+:BSW_MODE_W] != BSW_MODE_BARE;
+    same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == miss[BSW_MISS_VMID_LSB+:BSW_VMID_W];
+    same_asid = fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == miss[BSW_MISS_ASID_LSB+:BSW_ASID_W];
+    return !fence[BSW_FMSG_NOP_BIT] && fence[BSW_FMSG_USE_ADDR_BIT] &&
+        !fence[BSW_FMSG_GSTAGE_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+        (!virt || same_vmid) && s1_on && (!fence[BSW_FMSG_USE_ASID_BIT] || same_asid);
+  endfunction
+
+  function automatic logic page_hit(input logic [BSW_VPN_W-1:0] fence_vpn,
+                                    input logic [BSW_VPN_W-1:0] vpn,
+                                    input logic [BSW_SIZE_W-1:0] size);
+    logic [BSW_VPN_W-1:0] mask;
+    case (size)
+      BSW_SIZE_4K: mask = {BSW_VPN_W{1'b1}};
+      BSW_SIZE_64K: mask = {{(BSW_VPN_W - 4) {1'b1}}, 4'd0};
+      BSW_SIZE_2M: mask = {{(BSW_VPN_W - 9) {1'b1}}, 9'd0};
+      BSW_SIZE_1G: mask = {{(BSW_VPN_W - 18) {1'b1}}, 18'd0};
+      default: mask = {{(BSW_VPN_W - 27) {1'b1}}, 27'd0};
+    endcase
+    return ((fence_vpn ^ vpn) & mask) == '0;
+  endfunction
+
+  // Read the AtomicCompare loss of each engine
+  logic [NUM_WALK-1:0] eng_ac_lost;
+
+  for (genvar e = 0; e < NUM_WALK; e++) begin : g_lost
+    assign eng_ac_lost[e] = g_engine[e].u_engine.eng_ac_lost;
+  end
+
+  // Mark a walk that has read memory when a fence with an address finishes
+  // A walk keeps the last such fence that covered its context. A walk that loses its
+  // AtomicCompare reads every PTE again after the finish, so its mark is cleared.
+  logic                  finish_q;
+  logic [BSW_FMSG_W-1:0] finish_msg_q;
+  logic [  NUM_WALK-1:0] read_q;
+  logic [  NUM_WALK-1:0] addr_mark_q;
+  logic [BSW_FMSG_W-1:0] addr_fence_q [NUM_WALK];
+  logic [  NUM_WALK-1:0] addr_now;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WALK; e++) begin
+      addr_now[e] = finish_q && !eng_idle[e] && read_q[e] && addr_cover(finish_msg_q, miss_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_q     <= 1'b0;
+      finish_msg_q <= '0;
+      read_q       <= '0;
+      addr_mark_q  <= '0;
+      for (int e = 0; e < NUM_WALK; e++) addr_fence_q[e] <= '0;
+    end else begin
+      finish_q     <= sf_finish_valid;
+      finish_msg_q <= sf_msg;
+      for (int e = 0; e < NUM_WALK; e++) begin
+        if (disp_fire && disp_onehot[e]) begin
+          read_q[e]      <= 1'b0;
+          addr_mark_q[e] <= 1'b0;
+        end else begin
+          if (mem_req_valid[e] && mem_req_ready[e]) read_q[e] <= 1'b1;
+          if ((rsp_load && rsp_grant[e]) || eng_ac_lost[e]) addr_mark_q[e] <= 1'b0;
+          else if (addr_now[e]) addr_mark_q[e] <= 1'b1;
+        end
+        if (addr_now[e]) addr_fence_q[e] <= finish_msg_q;
+      end
+    end
+  end
+
+  // Carry the address mark of the loaded walk with the output register
+  logic                  out_addr_q;
+  logic [BSW_FMSG_W-1:0] out_fence_q;
+  logic [ BSW_VPN_W-1:0] out_vpn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_addr_q  <= 1'b0;
+      out_fence_q <= '0;
+      out_vpn_q   <= '0;
+    end else if (rsp_load) begin
+      out_addr_q <= 1'b0;
+      for (int e = 0; e < NUM_WALK; e++) begin
+        if (rsp_grant[e]) begin
+          out_addr_q  <= addr_mark_q[e] || addr_now[e];
+          out_fence_q <= addr_now[e] ? finish_msg_q : addr_fence_q[e];
+          out_vpn_q   <= miss_q[e][BSW_MISS_VPN_LSB+:BSW_VPN_W];
+        end
+      end
+    end else if (walk_rsp_ready) begin
+      out_addr_q <= 1'b0;
+    end
+  end
+
+  wire out_addr_hit = page_hit(
+      out_fence_q[BSW_FMSG_VPN_LSB+:BSW_VPN_W], out_vpn_q, walk_rsp_msg[VS_SIZE_LSB+:BSW_SIZE_W]
+  ) && !(out_fence_q[BSW_FMSG_USE_ASID_BIT] && walk_rsp_msg[GLOBAL_BIT]);
+
   // Check the engine stamps
   for (genvar e = 0; e < NUM_WALK; e++) begin : g_engine_stamp
     a_twin_walk_engine_stamp :
@@ -234,6 +343,16 @@ module bsw_formal_twin_walk_fence #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !held_q || (walk_rsp_valid && (walk_rsp_msg == held_msg_q)))
   else $error("bsw_walk: waiting result dropped or changed");
+
+  a_twin_walk_addr_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walk_rsp_valid && out_addr_q && (walk_rsp_msg[KIND_LSB+:2] == BSW_FILL_ENTRY)) ||
+      !out_addr_hit)
+  else
+    $error(
+        "bsw_walk: walk that had read memory at the finish of fence %0d answered from its page",
+        out_fence_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W]
+    );
 
 endmodule
 
