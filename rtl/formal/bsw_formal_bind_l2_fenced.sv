@@ -40,7 +40,11 @@ bind bsw_l2 bsw_formal_l2_fenced #(
     .old_by_asid    (u_fence.old_by_asid),
     .old_all_vmid   (u_fence.old_all_vmid),
     .old_vhash      (u_fence.old_vhash),
-    .old_ahash      (u_fence.old_ahash)
+    .old_ahash      (u_fence.old_ahash),
+    .sa_key_p2      (u_sa.sa_key_p2),
+    .sa_g           (u_sa.ent_g),
+    .sa_ahash       (u_sa.ent_ahash),
+    .sa_vhash       (u_sa.ent_vhash)
 );
 
 `default_nettype wire

@@ -8,41 +8,45 @@ module bsw_formal_l2_fenced #(
     parameter ENTRIES = 2 * L2_ROWS * L2_WAYS,
     parameter ROW_W   = $clog2(L2_ROWS)
 ) (
-    input wire                        clk,
-    input wire                        rst_n,
-    input wire                        sf_start_valid,
-    input wire                        sf_finish_valid,
-    input wire [      BSW_FMSG_W-1:0] sf_msg,
-    input wire                        p1_valid,
-    input wire [                 2:0] p1_op,
-    input wire [       BSW_SEQ_W-1:0] p1_seq,
-    input wire [       BSW_VPN_W-1:0] p1_vpn,
-    input wire [       BSW_L2E_W-1:0] p1_key,
-    input wire                        p3_valid,
-    input wire [                 2:0] p3_op,
-    input wire [      BSW_MISS_W-1:0] p3_miss,
-    input wire                        sa_commit_p3,
-    input wire                        cam_commit_p3,
-    input wire [         ENTRIES-1:0] sa_valid,
-    input wire [         ENTRIES-1:0] sa_virt,
-    input wire [          L2_CAM-1:0] cam_valid,
-    input wire [L2_CAM*BSW_L2E_W-1:0] cam_data,
-    input wire                        sa_write,
-    input wire                        sa_write_bank,
-    input wire [           ROW_W-1:0] sa_write_row,
-    input wire [         L2_WAYS-1:0] sa_write_way,
-    input wire [          L2_CAM-1:0] cam_write,
-    input wire [       BSW_SEQ_W-1:0] fence_started,
-    input wire [                 2:0] fence_state,
-    input wire [      BSW_FMSG_W-1:0] fence_cur,
-    input wire [      BSW_FMSG_W-1:0] fence_hist     [0:BSW_L2_HIST-1],
-    input wire [               127:0] old_live,
-    input wire [               127:0] old_whole,
-    input wire [               127:0] old_virt,
-    input wire [               127:0] old_by_asid,
-    input wire [               127:0] old_all_vmid,
-    input wire [           128*4-1:0] old_vhash,
-    input wire [           128*4-1:0] old_ahash
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             sf_start_valid,
+    input wire                             sf_finish_valid,
+    input wire [           BSW_FMSG_W-1:0] sf_msg,
+    input wire                             p1_valid,
+    input wire [                      2:0] p1_op,
+    input wire [            BSW_SEQ_W-1:0] p1_seq,
+    input wire [            BSW_VPN_W-1:0] p1_vpn,
+    input wire [            BSW_L2E_W-1:0] p1_key,
+    input wire                             p3_valid,
+    input wire [                      2:0] p3_op,
+    input wire [           BSW_MISS_W-1:0] p3_miss,
+    input wire                             sa_commit_p3,
+    input wire                             cam_commit_p3,
+    input wire [              ENTRIES-1:0] sa_valid,
+    input wire [              ENTRIES-1:0] sa_virt,
+    input wire [               L2_CAM-1:0] cam_valid,
+    input wire [     L2_CAM*BSW_L2E_W-1:0] cam_data,
+    input wire                             sa_write,
+    input wire                             sa_write_bank,
+    input wire [                ROW_W-1:0] sa_write_row,
+    input wire [              L2_WAYS-1:0] sa_write_way,
+    input wire [               L2_CAM-1:0] cam_write,
+    input wire [            BSW_SEQ_W-1:0] fence_started,
+    input wire [                      2:0] fence_state,
+    input wire [           BSW_FMSG_W-1:0] fence_cur,
+    input wire [           BSW_FMSG_W-1:0] fence_hist     [0:BSW_L2_HIST-1],
+    input wire [                    127:0] old_live,
+    input wire [                    127:0] old_whole,
+    input wire [                    127:0] old_virt,
+    input wire [                    127:0] old_by_asid,
+    input wire [                    127:0] old_all_vmid,
+    input wire [                128*4-1:0] old_vhash,
+    input wire [                128*4-1:0] old_ahash,
+    input wire [            BSW_L2E_W-1:0] sa_key_p2,
+    input wire [              ENTRIES-1:0] sa_g,
+    input wire [ENTRIES*BSW_L2_HASH_W-1:0] sa_ahash,
+    input wire [ENTRIES*BSW_L2_HASH_W-1:0] sa_vhash
 );
 
   `include "bsw_defs.vh"
@@ -178,6 +182,63 @@ module bsw_formal_l2_fenced #(
     end
   end
 
+  // Judge a context by any fence form without an address
+  function automatic context_cover(input [BSW_FMSG_W-1:0] fence, input virt,
+                                   input [BSW_VMID_W-1:0] vmid, input [BSW_ASID_W-1:0] asid,
+                                   input is_global);
+    reg same_vmid;
+    reg asid_ok;
+    begin
+      same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == vmid;
+      asid_ok = !fence[BSW_FMSG_USE_ASID_BIT] ||
+          (!is_global && (fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == asid));
+      context_cover = !fence[BSW_FMSG_NOP_BIT] && !fence[BSW_FMSG_USE_ADDR_BIT] &&
+          (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+          (!virt ? asid_ok : fence[BSW_FMSG_GSTAGE_BIT] ?
+                             (fence[BSW_FMSG_ALL_VMID_BIT] || same_vmid) : (same_vmid && asid_ok));
+    end
+  endfunction
+
+  // Pick the watched bank entry and keep its whole context
+  // The bank flops keep only hashes of the VMID and ASID, so the context of one entry is kept here.
+  localparam ENTRY_W = $clog2(ENTRIES);
+
+  wire [31:0] entry_value;
+  bsw_formal_anyconst u_entry (.value(entry_value));
+  wire [ENTRY_W-1:0] watch_entry = entry_value[ENTRY_W-1:0];
+
+  reg [BSW_L2E_W-1:0] key_p3;
+  reg entry_virt_q;
+  reg entry_global_q;
+  reg [BSW_VMID_W-1:0] entry_vmid_q;
+  reg [BSW_ASID_W-1:0] entry_asid_q;
+  reg entry_stale_q;
+
+  wire entry_cover = context_cover(
+      sf_msg, entry_virt_q, entry_vmid_q, entry_asid_q, entry_global_q
+  );
+
+  always @(posedge clk) key_p3 <= sa_key_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_virt_q   <= 1'b0;
+      entry_global_q <= 1'b0;
+      entry_vmid_q   <= {BSW_VMID_W{1'b0}};
+      entry_asid_q   <= {BSW_ASID_W{1'b0}};
+      entry_stale_q  <= 1'b0;
+    end else begin
+      if (sa_rewrite[watch_entry]) begin
+        entry_virt_q   <= key_p3[BSW_L2E_VIRT_BIT];
+        entry_global_q <= key_p3[BSW_L2E_G_BIT];
+        entry_vmid_q   <= key_p3[BSW_L2E_VMID_LSB+:BSW_VMID_W];
+        entry_asid_q   <= key_p3[BSW_L2E_ASID_LSB+:BSW_ASID_W];
+      end
+      entry_stale_q <= sa_valid[watch_entry] && !sa_rewrite[watch_entry] &&
+          (entry_stale_q || (watch_start && entry_cover));
+    end
+  end
+
   // Carry the fill stamp and the fence state of P2 along the pipeline
   reg [BSW_SEQ_W-1:0] p2_fill_seq;
   reg [BSW_SEQ_W-1:0] p3_fill_seq;
@@ -211,6 +272,7 @@ module bsw_formal_l2_fenced #(
       if (watch_finish || watch_done_q) begin
         p_bank_removed : assert ((sa_valid & sa_stale_q) == {ENTRIES{1'b0}});
         p_cam_removed : assert ((cam_valid & cam_stale_q) == {L2_CAM{1'b0}});
+        p_entry_removed : assert (!(sa_valid[watch_entry] && entry_stale_q));
       end
       if (p3_fill_op && p3_old && fill_cover(watch_msg_q, p3_fill_key, p3_fill_vpn)) begin
         p_rule2 : assert (!sa_commit_p3 && !cam_commit_p3);
@@ -231,6 +293,20 @@ module bsw_formal_l2_fenced #(
   wire [BSW_ASID_W-1:0] watch_asid = watch_msg_q[BSW_FMSG_ASID_LSB+:BSW_ASID_W];
   wire [H-1:0] watch_ahash = watch_asid[3:0] ^ watch_asid[7:4] ^ watch_asid[11:8] ^ watch_asid[15:12];
 
+  wire [BSW_VMID_W-1:0] entry_vmid = entry_vmid_q;
+  wire [BSW_ASID_W-1:0] entry_asid = entry_asid_q;
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (sa_virt[watch_entry] == entry_virt_q);
+      assert (sa_g[watch_entry] == entry_global_q);
+      assert (sa_vhash[watch_entry*H+:H] == (entry_vmid[3:0] ^ entry_vmid[7:4] ^ entry_vmid[11:8] ^
+                                             {2'b00, entry_vmid[13:12]}));
+      assert (sa_ahash[watch_entry*H+:H] == (entry_asid[3:0] ^ entry_asid[7:4] ^ entry_asid[11:8] ^
+                                             entry_asid[15:12]));
+    end
+  end
+
   always @(*) begin
     if (rst_n && watch_seen_q && (watch_after_q != 7'd127)) begin
       assert (watch_msg_q[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] == watch_seq);
@@ -250,7 +326,8 @@ module bsw_formal_l2_fenced #(
       end
     end
     if (rst_n && (((sa_valid & sa_stale_q) != {ENTRIES{1'b0}}) ||
-                  ((cam_valid & cam_stale_q) != {L2_CAM{1'b0}}))) begin
+                  ((cam_valid & cam_stale_q) != {L2_CAM{1'b0}}) ||
+                  (sa_valid[watch_entry] && entry_stale_q))) begin
       assert (watch_seen_q && (watch_after_q == 7'd0) && (fence_state == F_FLASH));
     end
   end

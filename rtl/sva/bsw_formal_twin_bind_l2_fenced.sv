@@ -26,7 +26,8 @@ bind bsw_l2 bsw_formal_twin_l2_fenced #(
     .sa_write_bank  (u_sa.p3_bank),
     .sa_write_row   (u_sa.p3_row),
     .sa_write_way   (u_sa.p3_victim),
-    .cam_write      (u_cam.commit_set)
+    .cam_write      (u_cam.commit_set),
+    .sa_key_p2      (u_sa.sa_key_p2)
 );
 
 `default_nettype wire

@@ -28,7 +28,8 @@ module bsw_formal_twin_l2_fenced #(
     input logic                        sa_write_bank,
     input logic [           ROW_W-1:0] sa_write_row,
     input logic [         L2_WAYS-1:0] sa_write_way,
-    input logic [          L2_CAM-1:0] cam_write
+    input logic [          L2_CAM-1:0] cam_write,
+    input logic [       BSW_L2E_W-1:0] sa_key_p2
 );
 
   `include "bsw_defs.vh"
@@ -79,11 +80,19 @@ module bsw_formal_twin_l2_fenced #(
          (((fence[BSW_FMSG_VPN_LSB+:BSW_VPN_W] ^ vpn) & mask) == '0));
   endfunction
 
-  // Judge a bank entry by its V bit alone, for the fences that cover a whole V 0 or V 1 space
-  function automatic logic space_cover(input logic [BSW_FMSG_W-1:0] fence, input logic virt);
+  // Judge a context by any fence form without an address
+  function automatic logic context_cover(input logic [BSW_FMSG_W-1:0] fence, input logic virt,
+                                         input logic [BSW_VMID_W-1:0] vmid,
+                                         input logic [BSW_ASID_W-1:0] asid, input logic is_global);
+    logic same_vmid;
+    logic asid_ok;
+    same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == vmid;
+    asid_ok = !fence[BSW_FMSG_USE_ASID_BIT] ||
+        (!is_global && (fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == asid));
     return !fence[BSW_FMSG_NOP_BIT] && !fence[BSW_FMSG_USE_ADDR_BIT] &&
-        !fence[BSW_FMSG_USE_ASID_BIT] && (fence[BSW_FMSG_VIRT_BIT] == virt) &&
-        (!virt || (fence[BSW_FMSG_GSTAGE_BIT] && fence[BSW_FMSG_ALL_VMID_BIT]));
+        (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+        (!virt ? asid_ok : fence[BSW_FMSG_GSTAGE_BIT] ?
+                           (fence[BSW_FMSG_ALL_VMID_BIT] || same_vmid) : (same_vmid && asid_ok));
   endfunction
 
   // Keep the message of every recent started fence by its number
@@ -119,6 +128,27 @@ module bsw_formal_twin_l2_fenced #(
     end
   end
 
+  // Keep the whole context of every bank entry
+  // The bank flops keep only hashes of the VMID and ASID, so the context is kept here.
+  logic [ BSW_L2E_W-1:0] key_p3;
+  logic [   ENTRIES-1:0] entry_virt;
+  logic [   ENTRIES-1:0] entry_global;
+  logic [BSW_VMID_W-1:0] entry_vmid  [ENTRIES];
+  logic [BSW_ASID_W-1:0] entry_asid  [ENTRIES];
+
+  always_ff @(posedge clk) key_p3 <= sa_key_p2;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (sa_rewrite[entry]) begin
+        entry_virt[entry]   <= key_p3[BSW_L2E_VIRT_BIT];
+        entry_global[entry] <= key_p3[BSW_L2E_G_BIT];
+        entry_vmid[entry]   <= key_p3[BSW_L2E_VMID_LSB+:BSW_VMID_W];
+        entry_asid[entry]   <= key_p3[BSW_L2E_ASID_LSB+:BSW_ASID_W];
+      end
+    end
+  end
+
   logic [ L2_CAM-1:0] cam_cover;
   logic [ENTRIES-1:0] sa_cover;
 
@@ -131,7 +161,8 @@ module bsw_formal_twin_l2_fenced #(
       );
     end
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      sa_cover[entry] = space_cover(sf_msg, sa_virt[entry]);
+      sa_cover[entry] = sa_valid[entry] && context_cover(
+          sf_msg, entry_virt[entry], entry_vmid[entry], entry_asid[entry], entry_global[entry]);
     end
   end
 
