@@ -3549,10 +3549,14 @@ is not proved and is not counted.
        removes covered CAM entries and whole-space bank entries and refuses
        a covered fill by rule 2 for every form (``l2fence``), and that the
        MSHR answers with the stamp of the walk result it took (``mshr``).
-       Open: the by-address forms for walks and bank entries, the ASID and
-       single-VMID forms for bank entries, the numbers in the fill queue,
-       and the MSHR's held-result mark. These rest on the simulation
-       checkers and the scoreboard.
+       The walk proof also shows that a walk which read memory before a
+       covering SFENCE.VMA or HFENCE.VVMA with an address finished answers
+       from no page that holds the address (``walk``), and the L2 proof that
+       the ASID and single-VMID forms remove their bank entries by the finish
+       (``l2fence``). Open: the by-address forms for bank entries,
+       HFENCE.GVMA with an address and faults for walks, the numbers in the
+       fill queue, and the MSHR's held-result mark. These rest on the
+       simulation checkers and the scoreboard.
 
 .. list-table:: Assumptions and the proofs that assert them
    :header-rows: 1
@@ -4801,10 +4805,14 @@ and the stored context, by the coverage table of the interface specification
        in the cycle after the start, or becomes global later, is left out of
        the NOCACHE, install and stamp checks, because every walk-cache entry
        it writes after that is global or G-stage and no ASID form covers it.
+       A walk that has read memory when a covering SFENCE.VMA or HFENCE.VVMA
+       with an address finishes does not answer with an entry whose VS-stage
+       or single-stage leaf page holds the fence's address, unless the fence
+       names an ASID and the entry is global.
      - ``bsw_walk``, one engine
      - ``slice_fence walk``
      - smtbmc, yices
-     - k-induction, depth 2
+     - k-induction, depth 3
    * - Every walk-cache entry that a fence covers when it starts is invalid
        from the next cycle until it is written again. No install is written
        in the start cycle or the cycle after it. A VS-stage or single-stage
@@ -4829,7 +4837,10 @@ and the stored context, by the coverage table of the interface specification
        covered at its start is still valid unless written again. The same
        holds for bank entries when the fence covers a whole V=0 or V=1 space
        (SFENCE.VMA with both operands ``x0``, HFENCE.GVMA with both operands
-       ``x0``). A fill stamped before a fence of any form that covers it is
+       ``x0``). For one bank entry that the prover chooses, the checker keeps
+       the entry's whole V bit, VMID, ASID and G bit, and the same holds for
+       every fence form without an address, the ASID and single-VMID forms
+       included. A fill stamped before a fence of any form that covers it is
        not installed if the fence started by the fill's P2 cycle, while the
        fill's stamp is at most 120 fences behind the last fence started. An
        address is compared at the larger of the fill's size and its VS-stage
@@ -4914,9 +4925,8 @@ leaves with a stamp before the fence. A fill with a stamp before the fence is
 not installed in the L2, and the L1 drops it by rule 1. The rule-2 row holds
 for every fence form.
 
-The proofs leave out by-address fences for walks and bank entries, fences with
-an ASID for bank entries, bank entries of one VMID (the bank flops keep only
-hashes of the VMID and ASID), the transit of stamps through the fill queue,
+The proofs leave out by-address fences for bank entries, HFENCE.GVMA with an
+address and faults for walks, the transit of stamps through the fill queue,
 and the MSHR's mark on a held result. These are checked in simulation only.
 The numbers in the response queue and on their way to it, the bound on the
 age of a fill's number against its miss's stamp, and the stamps of misses in
@@ -4947,7 +4957,7 @@ step.
      - Proved
    * - ``slice_fence walk``
      - 4 s to 14 s
-     - Proved
+     - Proved, at depth 3 with the by-address form
    * - ``slice_fence pwc``
      - 2 s
      - Proved
@@ -4956,7 +4966,7 @@ step.
      - Proved
    * - ``slice_fence l2fence``
      - 66 s to 163 s
-     - Proved
+     - Proved, in 132 s with the ASID and single-VMID forms
    * - ``slice_fence mshr``
      - 1 s
      - Proved
@@ -4981,6 +4991,24 @@ were run alone and passed, as were ``slice_once l2`` and ``l2_sa match``.
 All but ``seq``, ``far`` and ``l2fence`` ran before the L2's registered miss
 intake was added, and were not run again after it. ``pwc`` was not run
 again, because it does not read the sequencer.
+
+With the by-address form for walks, ``walk`` proved in 4 s at depth 3 (its
+induction step fails at depth 2), and with the ASID and single-VMID forms for
+bank entries ``l2fence`` proved in 132 s at depth 3. Each was run alone as
+``make formal`` runs it, with a load average of about 5. The other slice fence
+tasks were not run again, because their checkers did not change.
+
+The by-address check for walks marks a walk that is in its engine and has
+read memory in the cycle in which the watched fence is judged. A walk that
+has read nothing yet reads its leaf after the finish, and a walk that loses
+its AtomicCompare reads every PTE again from its root, so neither is
+marked. The page of the result is taken at its VS-stage leaf size. Two
+cases are left out. A fault is not checked, because its page is that of the
+PTE at which the walk stopped, which the checker does not record. HFENCE.GVMA
+with an address is not checked for walks, because the G-stage leaves that a
+walk used are not visible at the walk unit's ports. The induction step needs
+lemmas that carry the walk's region through the A/D update and through the
+held VS-stage leaf of a two-stage walk.
 
 Each task was also run once against a deliberate test bug applied to a copy
 of its unit, at the depth given in the table. These bugs are not in the
@@ -5033,6 +5061,15 @@ design.
    * - The fill cover ignores the address of a fence
      - ``l2fence``, 8
      - Counterexample at step 5
+   * - The walk cover never matches a VS-stage or single-stage address
+     - ``walk``, 24, without the lemmas
+     - Counterexample at step 10 (``p_addr_abandoned``)
+   * - The flash clear ignores the ASID of a fence
+     - ``l2fence``, 14, without the lemmas
+     - Counterexample at step 8 (``p_entry_removed``)
+   * - The flash clear of HFENCE.GVMA ignores its VMID
+     - ``l2fence``, 14, without the lemmas
+     - Counterexample at step 8 (``p_entry_removed``)
 
 Cluster proofs
 ~~~~~~~~~~~~~~
@@ -5438,9 +5475,10 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
    * - Walk stamps and covered walks (``slice_fence walk``)
      - ``a_twin_walk_engine_stamp`` for every engine,
        ``a_twin_walk_load_stamp``, ``a_twin_walk_held_stable``,
-       ``a_twin_walk_marked_stamp``, ``a_twin_walk_marked_nocache`` and
-       ``a_twin_walk_marked_install`` in ``bsw_formal_twin_walk_fence``, for
-       every fence and every engine
+       ``a_twin_walk_marked_stamp``, ``a_twin_walk_marked_nocache``,
+       ``a_twin_walk_marked_install`` and ``a_twin_walk_addr_abandoned`` in
+       ``bsw_formal_twin_walk_fence``, for every fence and every engine. For
+       the by-address check, a walk keeps the last such fence that marked it
    * - Walk-cache removal at a fence start (``slice_fence pwc``)
      - ``a_twin_pwc_vs_removed``, ``a_twin_pwc_gnode_removed``,
        ``a_twin_pwc_gleaf_removed`` and ``a_twin_pwc_install_dropped`` in
@@ -5456,7 +5494,9 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
    * - L2 removal at a finish and rule 2 (``slice_fence l2fence``)
      - ``a_twin_l2_bank_removed`` and ``a_twin_l2_cam_removed`` for every
        bank and CAM entry, and ``a_twin_l2_rule2`` for every fence in the
-       window of each fill, in ``bsw_formal_twin_l2_fenced``
+       window of each fill, in ``bsw_formal_twin_l2_fenced``. The twin keeps
+       the whole context of every bank entry, so the bank check covers every
+       form without an address
    * - MSHR answer stamps (``slice_fence mshr``)
      - ``a_twin_mshr_answer_stamp``, ``a_twin_mshr_install_taken`` and
        ``a_twin_mshr_install_stamp`` in ``bsw_formal_twin_mshr_stamp``
@@ -6326,10 +6366,10 @@ Limitations
 * The formal top has one hart with APB idle, so the broadcast scope, other
   harts' L1s and the SPACE register are not in the cluster checks. The
   shootdown proofs run at one and two harts.
-* The slice fence proofs leave out the by-address forms for walks and bank
-  entries, the ASID and single-VMID forms for bank entries, the numbers in
-  the fill queue, and the MSHR's held-result mark. The open steps are listed
-  in `Composition of the invariants`_.
+* The slice fence proofs leave out the by-address forms for bank entries,
+  HFENCE.GVMA with an address and faults for walks, the numbers in the fill
+  queue, and the MSHR's held-result mark. The open steps are listed in
+  `Composition of the invariants`_.
 * The slice side of the fill count window (``p_fill_count``) is proved at
   the formal size (one walk engine, two MSHR entries). The number lemmas
   name the places of that size, so a slice with more engines or MSHR
