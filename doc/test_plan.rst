@@ -3174,9 +3174,9 @@ folder.
 The other tasks of ``formal/*.sby`` are run by hand and are not in ``make
 formal``: ``l1 reach``, ``l1 answer_reach`` and ``l1 bound_reach``, ``l2_sa
 ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
-``slice_once slice``, ``slice_fence slice``, ``top_match sa``,
-``top_match sa_full`` and ``top_match sa_reach``, and the ``top`` tasks
-other than ``ci``. Each is described with its proof below.
+``slice_once slice``, ``slice_fence l2addr`` and ``slice_fence slice``,
+``top_match sa``, ``top_match sa_full`` and ``top_match sa_reach``, and the
+``top`` tasks other than ``ci``. Each is described with its proof below.
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -4966,10 +4966,14 @@ step.
      - Proved
    * - ``slice_fence l2fence``
      - 66 s to 163 s
-     - Proved, in 132 s with the ASID and single-VMID forms
+     - Proved, in 132 s and 203 s with the ASID and single-VMID forms
    * - ``slice_fence mshr``
      - 1 s
      - Proved
+   * - ``slice_fence l2addr``
+     - 414 s
+     - No failure in the first 13 cycles after reset (bounded, not a proof).
+       The induction step fails (see below)
    * - ``slice_fence slice``
      - 970 s
      - No failure in the first 17 cycles after reset (bounded, not a proof),
@@ -4994,9 +4998,33 @@ again, because it does not read the sequencer.
 
 With the by-address form for walks, ``walk`` proved in 4 s at depth 3 (its
 induction step fails at depth 2), and with the ASID and single-VMID forms for
-bank entries ``l2fence`` proved in 132 s at depth 3. Each was run alone as
+bank entries ``l2fence`` proved in 132 s at depth 3, and in 203 s once the
+checker also held the state of ``l2addr``. Each was run alone as
 ``make formal`` runs it, with a load average of about 5. The other slice fence
 tasks were not run again, because their checkers did not change.
+
+Task ``l2addr`` checks the by-address forms for bank entries and is not in
+``make formal``. You run it with ``cd formal && sby -f slice_fence.sby
+l2addr``. It reads the same L2 as ``l2fence`` with ``BSW_CHECK_BANK_ADDRESS``
+defined, which adds ``p_entry_address_removed``. The watched bank entry is
+marked when the watched fence starts if the fence has an address and covers
+it. For SFENCE.VMA and HFENCE.VVMA that means the entry's context and a page
+that holds the fence's address, taken at the entry's size for V=0 and at the
+larger of its size and its VS-stage leaf size for V=1. HFENCE.GVMA with an
+address covers every V=1 entry of its VMID, because the block removes those.
+From the cycle after the finish, a marked entry must be invalid unless it was
+written again. The check starts one cycle after the finish because the probe
+clears its entries at the edge that ends the finish cycle. A first version
+that checked in the finish cycle itself failed for that reason at step 10.
+A second one failed at step 11 because it took the VS-stage size of a V=0
+fill, which is a free input of the unit proof. The current version passed
+its bounded check of 13 steps from reset in 414 s, run alone with a load
+average of about 5. In k-induction at depth 3, with the lemmas of
+``l2fence``, its base case passed and its induction step failed on
+``p_entry_address_removed`` after 32 s. No lemma yet ties the kept entry to
+the bank RAM and to a probe in flight, so the form stays open. A bounded run
+to depth 14 passed steps 0 to 12 in about 5 minutes and was stopped after 10
+minutes in step 13.
 
 The by-address check for walks marks a walk that is in its engine and has
 read memory in the cycle in which the watched fence is judged. A walk that

@@ -5,6 +5,7 @@ walk
 pwc
 l2
 l2fence
+l2addr
 mshr
 slice
 
@@ -15,6 +16,7 @@ walk: mode prove
 pwc: mode prove
 l2: mode prove
 l2fence: mode prove
+l2addr: mode bmc
 mshr: mode prove
 seq: depth 3
 far: depth 2
@@ -22,6 +24,7 @@ walk: depth 3
 pwc: depth 2
 l2: depth 3
 l2fence: depth 3
+l2addr: depth 13
 mshr: depth 2
 slice: mode bmc
 slice: depth 17
@@ -33,6 +36,7 @@ walk: smtbmc yices
 pwc: smtbmc yices
 l2: smtbmc yices
 l2fence: smtbmc yices
+l2addr: smtbmc yices
 mshr: smtbmc yices
 slice: smtbmc bitwuzla
 
@@ -68,6 +72,13 @@ l2fence:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_
 l2fence:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2_intake.v rtl/l2/bsw_l2.v \
 l2fence:   rtl/sva/bsw_contract_fence.sv rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
 l2fence:   rtl/formal/bsw_formal_l2_fenced.sv rtl/formal/bsw_formal_bind_l2_fenced.sv
+l2addr: read_slang -D BSW_CHECK_BANK_ADDRESS --allow-use-before-declare -I rtl/include -G L2_ROWS=16 -G L2_WAYS=2 \
+l2addr:   -G L2_CAM=2 -G NUM_HARTS=1 -G NUM_WALK=1 --top bsw_l2 \
+l2addr:   rtl/common/bsw_fifo.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v rtl/chk/bsw_chk.v \
+l2addr:   rtl/l2/bsw_l2_cover_entry.v rtl/l2/bsw_l2_cover_miss.v rtl/l2/bsw_l2_sa.v rtl/l2/bsw_l2_cam.v \
+l2addr:   rtl/l2/bsw_l2_fence.v rtl/l2/bsw_l2_rsp.v rtl/l2/bsw_l2_park.v rtl/l2/bsw_l2_intake.v rtl/l2/bsw_l2.v \
+l2addr:   rtl/sva/bsw_contract_fence.sv rtl/sva/bsw_contract_seq.sv rtl/formal/bsw_formal_l2_fence.sv rtl/formal/bsw_formal_bind_l2_fence.sv \
+l2addr:   rtl/formal/bsw_formal_l2_fenced.sv rtl/formal/bsw_formal_bind_l2_fenced.sv
 slice: read_slang -D BSW_CHECK_LEMMA --allow-use-before-declare -I rtl/include -G NUM_HARTS=1 -G NUM_WALK=1 \
 slice:   -G L2_ROWS=16 -G L2_WAYS=2 -G L2_CAM=2 -G MSHR_ENTRIES=2 -G PWC_ENTRIES=2 --top bsw_slice \
 slice:   rtl/common/bsw_fifo.v rtl/common/bsw_rr_arb.v rtl/common/bsw_ram_sp_model.v rtl/common/bsw_ram_sp.v \
@@ -86,6 +97,7 @@ walk: prep -top bsw_walk
 pwc: prep -top bsw_pwc
 l2: prep -top bsw_l2
 l2fence: prep -top bsw_l2
+l2addr: prep -top bsw_l2
 mshr: prep -top bsw_mshr
 slice: prep -top bsw_slice
 memory_map

@@ -44,7 +44,8 @@ bind bsw_l2 bsw_formal_l2_fenced #(
     .sa_key_p2      (u_sa.sa_key_p2),
     .sa_g           (u_sa.ent_g),
     .sa_ahash       (u_sa.ent_ahash),
-    .sa_vhash       (u_sa.ent_vhash)
+    .sa_vhash       (u_sa.ent_vhash),
+    .sa_vpn_p2      (u_sa.sa_vpn_p2)
 );
 
 `default_nettype wire

@@ -46,7 +46,8 @@ module bsw_formal_l2_fenced #(
     input wire [            BSW_L2E_W-1:0] sa_key_p2,
     input wire [              ENTRIES-1:0] sa_g,
     input wire [ENTRIES*BSW_L2_HASH_W-1:0] sa_ahash,
-    input wire [ENTRIES*BSW_L2_HASH_W-1:0] sa_vhash
+    input wire [ENTRIES*BSW_L2_HASH_W-1:0] sa_vhash,
+    input wire [            BSW_VPN_W-1:0] sa_vpn_p2
 );
 
   `include "bsw_defs.vh"
@@ -199,6 +200,35 @@ module bsw_formal_l2_fenced #(
     end
   endfunction
 
+  // Judge a bank entry by a fence with an address
+  // HFENCE.GVMA with an address removes every V 1 entry of its VMID, as the block promises. The
+  // page of a V 1 entry is taken at the larger of its size and its VS-stage leaf size.
+  function automatic address_cover(input [BSW_FMSG_W-1:0] fence, input virt,
+                                   input [BSW_VMID_W-1:0] vmid, input [BSW_ASID_W-1:0] asid,
+                                   input is_global, input [BSW_VPN_W-1:0] vpn,
+                                   input [BSW_SIZE_W-1:0] size);
+    reg same_vmid;
+    reg asid_ok;
+    reg [BSW_VPN_W-1:0] mask;
+    begin
+      case (size)
+        BSW_SIZE_4K: mask = {BSW_VPN_W{1'b1}};
+        BSW_SIZE_64K: mask = {{(BSW_VPN_W - 4) {1'b1}}, 4'd0};
+        BSW_SIZE_2M: mask = {{(BSW_VPN_W - 9) {1'b1}}, 9'd0};
+        BSW_SIZE_1G: mask = {{(BSW_VPN_W - 18) {1'b1}}, 18'd0};
+        default: mask = {{(BSW_VPN_W - 27) {1'b1}}, 27'd0};
+      endcase
+      same_vmid = fence[BSW_FMSG_VMID_LSB+:BSW_VMID_W] == vmid;
+      asid_ok = !fence[BSW_FMSG_USE_ASID_BIT] ||
+          (!is_global && (fence[BSW_FMSG_ASID_LSB+:BSW_ASID_W] == asid));
+      address_cover = !fence[BSW_FMSG_NOP_BIT] && fence[BSW_FMSG_USE_ADDR_BIT] &&
+          (fence[BSW_FMSG_VIRT_BIT] == virt) &&
+          (fence[BSW_FMSG_GSTAGE_BIT] ? (virt && (fence[BSW_FMSG_ALL_VMID_BIT] || same_vmid)) :
+           ((!virt || same_vmid) && asid_ok &&
+            (((fence[BSW_FMSG_VPN_LSB+:BSW_VPN_W] ^ vpn) & mask) == {BSW_VPN_W{1'b0}})));
+    end
+  endfunction
+
   // Pick the watched bank entry and keep its whole context
   // The bank flops keep only hashes of the VMID and ASID, so the context of one entry is kept here.
   localparam ENTRY_W = $clog2(ENTRIES);
@@ -213,12 +243,25 @@ module bsw_formal_l2_fenced #(
   reg [BSW_VMID_W-1:0] entry_vmid_q;
   reg [BSW_ASID_W-1:0] entry_asid_q;
   reg entry_stale_q;
+  reg [BSW_VPN_W-1:0] vpn_p3;
+  reg [BSW_VPN_W-1:0] entry_vpn_q;
+  reg [BSW_SIZE_W-1:0] entry_size_q;
+  reg entry_address_q;
 
   wire entry_cover = context_cover(
       sf_msg, entry_virt_q, entry_vmid_q, entry_asid_q, entry_global_q
   );
 
-  always @(posedge clk) key_p3 <= sa_key_p2;
+  wire [BSW_SIZE_W-1:0] key_size = key_p3[BSW_L2E_SIZE_LSB+:BSW_SIZE_W];
+  wire [BSW_SIZE_W-1:0] key_vs_size = key_p3[BSW_L2E_VS_SIZE_LSB+:BSW_SIZE_W];
+  wire entry_address = address_cover(
+      sf_msg, entry_virt_q, entry_vmid_q, entry_asid_q, entry_global_q, entry_vpn_q, entry_size_q
+  );
+
+  always @(posedge clk) begin
+    key_p3 <= sa_key_p2;
+    vpn_p3 <= sa_vpn_p2;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,13 +270,21 @@ module bsw_formal_l2_fenced #(
       entry_vmid_q   <= {BSW_VMID_W{1'b0}};
       entry_asid_q   <= {BSW_ASID_W{1'b0}};
       entry_stale_q  <= 1'b0;
+      entry_vpn_q    <= {BSW_VPN_W{1'b0}};
+      entry_size_q   <= BSW_SIZE_4K;
+      entry_address_q <= 1'b0;
     end else begin
       if (sa_rewrite[watch_entry]) begin
-        entry_virt_q   <= key_p3[BSW_L2E_VIRT_BIT];
+        entry_virt_q <= key_p3[BSW_L2E_VIRT_BIT];
         entry_global_q <= key_p3[BSW_L2E_G_BIT];
-        entry_vmid_q   <= key_p3[BSW_L2E_VMID_LSB+:BSW_VMID_W];
-        entry_asid_q   <= key_p3[BSW_L2E_ASID_LSB+:BSW_ASID_W];
+        entry_vmid_q <= key_p3[BSW_L2E_VMID_LSB+:BSW_VMID_W];
+        entry_asid_q <= key_p3[BSW_L2E_ASID_LSB+:BSW_ASID_W];
+        entry_vpn_q <= vpn_p3;
+        entry_size_q <= (key_p3[BSW_L2E_VIRT_BIT] && (key_vs_size > key_size)) ?
+            key_vs_size : key_size;
       end
+      entry_address_q <= sa_valid[watch_entry] && !sa_rewrite[watch_entry] &&
+          (entry_address_q || (watch_start && entry_address));
       entry_stale_q <= sa_valid[watch_entry] && !sa_rewrite[watch_entry] &&
           (entry_stale_q || (watch_start && entry_cover));
     end
@@ -274,6 +325,13 @@ module bsw_formal_l2_fenced #(
         p_cam_removed : assert ((cam_valid & cam_stale_q) == {L2_CAM{1'b0}});
         p_entry_removed : assert (!(sa_valid[watch_entry] && entry_stale_q));
       end
+`ifdef BSW_CHECK_BANK_ADDRESS
+      // Check from the cycle after the finish, because a probe clears its entries at the edge
+      // that ends the finish cycle
+      if (watch_done_q) begin
+        p_entry_address_removed : assert (!(sa_valid[watch_entry] && entry_address_q));
+      end
+`endif
       if (p3_fill_op && p3_old && fill_cover(watch_msg_q, p3_fill_key, p3_fill_vpn)) begin
         p_rule2 : assert (!sa_commit_p3 && !cam_commit_p3);
       end

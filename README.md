@@ -227,7 +227,7 @@ four RAM macros).
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
-| The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for bank entries, HFENCE.GVMA with an address and faults for walks, the numbers in the fill queue, and the MSHR's held-result mark are not proved. Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
+| The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for bank entries, HFENCE.GVMA with an address and faults for walks, the numbers in the fill queue, and the MSHR's held-result mark are not proved. The by-address bank forms are checked only to 13 cycles after reset (`slice_fence l2addr`, by hand). Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Seven formal tasks are undecided at 25-bit fence numbers | Run task by task, `l1 answer`, `l1 once`, `net once`, `net aged`, `net exact`, `net bound` and `shoot harts` did not finish their induction steps within their limits in `make formal`, so the target fails at the product width. `net aged` passes with 8-bit numbers (`BSW_SEQ_NARROW`). |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | A stream of by-address HFENCE.GVMA over live guest pages keeps the issuing hart's fence port closed most of the time | In `FenceStreamLatency` the starvation guard held hart 0's port closed for 17,762 of the stream's 18,110 cycles, because each such fence abandons the guest walks of its VMID that started from the walk cache, and the retried requests reach the retry limit. The fence targets, counted from acceptance, are met. |
