@@ -55,7 +55,7 @@ stale: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA 
 reach: read_slang -D BSW_COVER_L1 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
 answer_reach: read_slang -D BSW_CHECK_ANSWER -D BSW_COVER_ANSWER --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
 bound_reach: read_slang -D BSW_CHECK_BOUND -D BSW_COVER_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
-  bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
+  bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_seq_place.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_contract_l1.sv bsw_contract_fence.sv bsw_formal_l1.sv bsw_formal_bind_l1.sv
 prep -top bsw_l1
 memory_map
@@ -67,6 +67,7 @@ opt -fast
 ../rtl/common/bsw_fifo.v
 ../rtl/chk/bsw_chk.v
 ../rtl/l1/bsw_l1_cover.v
+../rtl/l1/bsw_l1_seq_place.v
 ../rtl/l1/bsw_l1_array.v
 ../rtl/l1/bsw_l1_fence.v
 ../rtl/l1/bsw_l1_slots.v

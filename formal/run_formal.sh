@@ -18,6 +18,8 @@ proofs=(
   "slice_once.sby slice 400"
   "l1.sby answer 600"
   "l1_array.sby match"
+  "l1_seq.sby place"
+  "l1_seq.sby place_narrow"
   "l2_cam.sby match"
   "pwc.sby node"
   "pwc.sby gnode"

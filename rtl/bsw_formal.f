@@ -5,6 +5,7 @@ rtl/common/bsw_ram_sp_model.v
 rtl/common/bsw_ram_sp.v
 rtl/chk/bsw_chk.v
 rtl/l1/bsw_l1_cover.v
+rtl/l1/bsw_l1_seq_place.v
 rtl/l1/bsw_l1_array.v
 rtl/l1/bsw_l1_fence.v
 rtl/l1/bsw_l1_slots.v

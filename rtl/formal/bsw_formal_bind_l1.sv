@@ -59,6 +59,8 @@ bind bsw_l1 bsw_formal_l1 #(
     .fo_req        (fo_req),
     .fo_ctx        (fo_ctx),
     .fc_count      (fc_count),
+    .fc_high_prev  (fc_high_prev),
+    .fc_high_next  (fc_high_next),
     .fc_hist       (fc_hist),
     .fb_msg        (u_slots.fb_msg),
     .sl_ctx        (u_slots.sl_ctx),

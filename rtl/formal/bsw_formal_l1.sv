@@ -70,6 +70,8 @@ module bsw_formal_l1 #(
     input wire [                 BSW_L1_RQ_W-1:0] fo_req,
     input wire [                 BSW_L1_CX_W-1:0] fo_ctx,
     input wire [                   BSW_SEQ_W-1:0] fc_count,
+    input wire [           BSW_L1_SEQ_HIGH_W-1:0] fc_high_prev,
+    input wire [           BSW_L1_SEQ_HIGH_W-1:0] fc_high_next,
     input wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist,
     input wire [                  BSW_FILL_W-1:0] fb_msg        [  0:NSLOT-1],
     input wire [                 BSW_L1_CX_W-1:0] sl_ctx        [  0:NSLOT-1],
@@ -115,6 +117,18 @@ module bsw_formal_l1 #(
 
   always @(*) begin
     if (!started) assume (!rst_n);
+  end
+
+  // Keep the count's neighbours in step with the count
+  // Every task asserts this, because induction could otherwise start from neighbours that no run
+  // reaches and judge a fill against them.
+  wire [BSW_L1_SEQ_HIGH_W-1:0] count_high = fc_count[BSW_SEQ_W-1:BSW_L1_SEQ_LOW_W];
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (fc_high_prev == count_high - 1'b1);
+      assert (fc_high_next == count_high + 1'b1);
+    end
   end
 
   // Compare a VPN under an ignore mask

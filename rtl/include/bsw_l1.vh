@@ -14,6 +14,12 @@ localparam BSW_L1_FENCE_DEPTH = 4;
 localparam BSW_L1_AGE_W = 4;
 localparam BSW_L1_RETRY_W = 3;
 
+// Split of a fence number for the fill judgement
+// Two to the power of the low width must exceed BSW_FENCE_HIST and be at least the eight fences
+// by which a fill can lead the count.
+localparam BSW_L1_SEQ_LOW_W = 4;
+localparam BSW_L1_SEQ_HIGH_W = BSW_SEQ_W - BSW_L1_SEQ_LOW_W;
+
 // Response counts that time fence acknowledgments, compared modulo 256
 localparam BSW_L1_RSP_COUNT_W = 8;
 

@@ -240,6 +240,8 @@ module bsw_l1 #(
   wire [BSW_L1_RSP_COUNT_W-1:0] fq_target;
   wire [BSW_L1_RSP_COUNT_W-1:0] rsp_pop_count;
   wire [BSW_SEQ_W-1:0] fc_count;
+  wire [BSW_L1_SEQ_HIGH_W-1:0] fc_high_prev;
+  wire [BSW_L1_SEQ_HIGH_W-1:0] fc_high_next;
   wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist;
 
   bsw_l1_fence #(
@@ -257,6 +259,8 @@ module bsw_l1 #(
       .fq_target    (fq_target),
       .rsp_pop_count(rsp_pop_count),
       .fc_count     (fc_count),
+      .fc_high_prev (fc_high_prev),
+      .fc_high_next (fc_high_next),
       .fc_hist      (fc_hist)
   );
 
@@ -291,6 +295,8 @@ module bsw_l1 #(
       .al_req         (al_req),
       .al_ctx         (al_ctx),
       .fc_count       (fc_count),
+      .fc_high_prev   (fc_high_prev),
+      .fc_high_next   (fc_high_next),
       .fc_hist        (fc_hist),
       .fn_take        (fq_take),
       .fn_applied     (fq_applied),

@@ -16,6 +16,8 @@ module bsw_l1_fence #(
     input  wire [          BSW_L1_RSP_COUNT_W-1:0] fq_target,
     input  wire [          BSW_L1_RSP_COUNT_W-1:0] rsp_pop_count,
     output wire [                   BSW_SEQ_W-1:0] fc_count,
+    output wire [           BSW_L1_SEQ_HIGH_W-1:0] fc_high_prev,
+    output wire [           BSW_L1_SEQ_HIGH_W-1:0] fc_high_next,
     output wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist
 );
 
@@ -58,25 +60,38 @@ module bsw_l1_fence #(
   assign fq_applied = fq_scope && !fq_msg[BSW_FMSG_NOP_BIT];
 
   // Keep the count and the filter history
+  // The high part of the count is also kept minus one and plus one, so that the fill judgement
+  // needs no carry chain behind fill_msg.
   reg [BSW_SEQ_W-1:0] fc_count_q;
+  reg [BSW_L1_SEQ_HIGH_W-1:0] fc_high_prev_q;
+  reg [BSW_L1_SEQ_HIGH_W-1:0] fc_high_next_q;
   reg [BSW_L1_HIST_W-1:0] fc_hist_q[0:BSW_FENCE_HIST-1];
+
+  wire [BSW_L1_SEQ_HIGH_W-1:0] fq_high =
+      fq_msg[BSW_FMSG_SEQ_LSB+BSW_L1_SEQ_LOW_W+:BSW_L1_SEQ_HIGH_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fc_count_q <= {BSW_SEQ_W{1'b0}};
+      fc_count_q     <= {BSW_SEQ_W{1'b0}};
+      fc_high_prev_q <= {BSW_L1_SEQ_HIGH_W{1'b1}};
+      fc_high_next_q <= {{(BSW_L1_SEQ_HIGH_W - 1) {1'b0}}, 1'b1};
       for (i = 0; i < BSW_FENCE_HIST; i = i + 1) begin
         fc_hist_q[i] <= {BSW_L1_HIST_W{1'b0}};
       end
     end else if (fq_take) begin
-      fc_count_q   <= fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
-      fc_hist_q[0] <= {fq_applied, fq_msg};
+      fc_count_q     <= fq_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+      fc_high_prev_q <= fq_high - 1'b1;
+      fc_high_next_q <= fq_high + 1'b1;
+      fc_hist_q[0]   <= {fq_applied, fq_msg};
       for (i = 1; i < BSW_FENCE_HIST; i = i + 1) begin
         fc_hist_q[i] <= fc_hist_q[i-1];
       end
     end
   end
 
-  assign fc_count = fc_count_q;
+  assign fc_count     = fc_count_q;
+  assign fc_high_prev = fc_high_prev_q;
+  assign fc_high_next = fc_high_next_q;
 
   genvar g;
   generate

@@ -10,6 +10,8 @@ module bsw_l1_slots #(
     input  wire [                 BSW_L1_RQ_W-1:0] al_req,
     input  wire [                 BSW_L1_CX_W-1:0] al_ctx,
     input  wire [                   BSW_SEQ_W-1:0] fc_count,
+    input  wire [           BSW_L1_SEQ_HIGH_W-1:0] fc_high_prev,
+    input  wire [           BSW_L1_SEQ_HIGH_W-1:0] fc_high_next,
     input  wire [BSW_FENCE_HIST*BSW_L1_HIST_W-1:0] fc_hist,
     input  wire                                    fn_take,
     input  wire                                    fn_applied,
@@ -216,10 +218,25 @@ module bsw_l1_slots #(
 
   generate
     for (g = 0; g < NSLOT; g = g + 1) begin : g_hold
-      wire [BSW_SEQ_W-1:0] ahead = fb_msg[g][BSW_FILL_SEQ_LSB+:BSW_SEQ_W] - fc_count;
+      wire beyond;
+      wire exact;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The hold needs only the direction of the fill's number.
+      wire [BSW_L1_SEQ_LOW_W-1:0] low;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      bsw_l1_seq_place u_place (
+          .place_count (fc_count),
+          .place_prev  (fc_high_prev),
+          .place_next  (fc_high_next),
+          .place_number(fb_msg[g][BSW_FILL_SEQ_LSB+:BSW_SEQ_W]),
+          .place_beyond(beyond),
+          .place_exact (exact),
+          .place_low   (low)
+      );
+
       wire retry = (fb_msg[g][BSW_FILL_KIND_LSB+:2] == BSW_FILL_RETRY);
-      assign fb_ready[g] = fb_valid[g] &&
-          !(retry && (ahead != {BSW_SEQ_W{1'b0}}) && !ahead[BSW_SEQ_W-1]);
+      assign fb_ready[g] = fb_valid[g] && !(retry && !beyond && !exact);
     end
   endgenerate
 
@@ -261,11 +278,44 @@ module bsw_l1_slots #(
   wire ar_g = fill_msg[BSW_FILL_S1_G_BIT] ||
       (sl_ctx[ar_slot][BSW_L1_CX_S1_MODE_LSB+:BSW_MODE_W] == BSW_MODE_BARE);
 
-  wire [BSW_SEQ_W-1:0] ar_dist = fc_count - ar_seq;
-  wire ar_older = (ar_dist != {BSW_SEQ_W{1'b0}}) && !ar_dist[BSW_SEQ_W-1];
-  wire ar_gap = ar_older && (ar_dist > BSW_FENCE_HIST);
-  wire [BSW_SEQ_W-1:0] ar_dist_next = fn_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W] - ar_seq;
-  wire ar_older_next = (ar_dist_next != {BSW_SEQ_W{1'b0}}) && !ar_dist_next[BSW_SEQ_W-1];
+  // Place the fill's number against the count and the fence applied now
+  // Only the low part is subtracted. The high part is matched against the reference's high part
+  // and its neighbours, which come from flops, so fill_msg drives no 25-bit carry chain.
+  wire ar_beyond;
+  wire ar_exact;
+  wire [BSW_L1_SEQ_LOW_W-1:0] ar_low;
+
+  bsw_l1_seq_place u_ar_place (
+      .place_count (fc_count),
+      .place_prev  (fc_high_prev),
+      .place_next  (fc_high_next),
+      .place_number(ar_seq),
+      .place_beyond(ar_beyond),
+      .place_exact (ar_exact),
+      .place_low   (ar_low)
+  );
+
+  wire [BSW_SEQ_W-1:0] fn_seq = fn_msg[BSW_FMSG_SEQ_LSB+:BSW_SEQ_W];
+  wire [BSW_L1_SEQ_HIGH_W-1:0] fn_high = fn_seq[BSW_SEQ_W-1:BSW_L1_SEQ_LOW_W];
+  wire [BSW_L1_SEQ_HIGH_W-1:0] fn_high_prev = fn_high - 1'b1;
+  wire [BSW_L1_SEQ_HIGH_W-1:0] fn_high_next = fn_high + 1'b1;
+  wire ar_next_beyond;
+  wire ar_next_exact;
+  wire [BSW_L1_SEQ_LOW_W-1:0] ar_next_low;
+
+  bsw_l1_seq_place u_ar_next_place (
+      .place_count (fn_seq),
+      .place_prev  (fn_high_prev),
+      .place_next  (fn_high_next),
+      .place_number(ar_seq),
+      .place_beyond(ar_next_beyond),
+      .place_exact (ar_next_exact),
+      .place_low   (ar_next_low)
+  );
+
+  wire ar_gap = ar_beyond || (ar_exact && (ar_low > BSW_FENCE_HIST));
+  wire ar_older_next = ar_next_beyond ||
+      (ar_next_exact && (ar_next_low != {BSW_L1_SEQ_LOW_W{1'b0}}));
 
   wire [BSW_FENCE_HIST-1:0] ar_cov_hist;
   wire ar_cov_now;
@@ -306,7 +356,7 @@ module bsw_l1_slots #(
 
   always @(*) begin
     for (n = 0; n < BSW_FENCE_HIST; n = n + 1) begin
-      ar_in_r1[n] = ar_older && (ar_dist > n[BSW_SEQ_W-1:0]);
+      ar_in_r1[n] = ar_beyond || (ar_exact && (ar_low > n[BSW_L1_SEQ_LOW_W-1:0]));
       ar_in_r2[n] = (ar_age > n[BSW_L1_AGE_W-1:0]);
     end
   end
