@@ -2942,9 +2942,9 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 37 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 39 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 37, 31 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 39, 33 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
 ``shoot reach`` and ``shoot harts_reach`` are cover tasks. Eight tasks have
 their own limit in the script. ``top ci``, ``top_match match`` and ``l1
@@ -2980,6 +2980,16 @@ other than ``ci``. Each is described with its proof below.
      - ``l1_array match``
      - smtbmc, yices
      - k-induction, depth 4
+   * - The placement of a fence number against a count (``bsw_l1_seq_place``)
+       gives the same retry hold, the same older flag and the same result
+       of every distance compare up to ``BSW_FENCE_HIST`` as a subtract of
+       the whole numbers, for every count and every number from 16 fences
+       ahead of it to 2\ :sup:`24` - 1 behind. The neighbours of the count
+       are derived from it as the L1 keeps them.
+     - ``bsw_l1_seq_place``, 25-bit and 8-bit numbers
+     - ``l1_seq place``, ``l1_seq place_narrow``
+     - smtbmc, bitwuzla
+     - k-induction, depth 1 (combinational)
    * - No two valid entries can match one lookup, and no lookup hits two
        entries.
      - ``bsw_l2_cam``, 4 entries
@@ -5286,7 +5296,7 @@ wider counts. The earlier results below are those of the 8-bit numbers.
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 37
+runs of the script as the tasks were added, and ``make formal`` with all 39
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
@@ -5302,6 +5312,8 @@ same target took 4 minutes 32 seconds before the install task was added.
      - Time
    * - ``l1_array match``
      - 6 s
+   * - ``l1_seq place``, ``l1_seq place_narrow``
+     - 1 s each, run alone
    * - ``l2_cam match``
      - 10 s
    * - ``l2_sa row``

@@ -33,6 +33,9 @@ Modules
      - Fence queue, applied count, filter history, acknowledgment queue
    * - ``bsw_l1_cover``
      - Whether one fence covers one translation, used by the fill judgement
+   * - ``bsw_l1_seq_place``
+     - Placement of a fence number against a count, used by the fill
+       judgement and the retry hold (combinational)
    * - ``bsw_chk``
      - Permission rules of both stages and the cause encoding
        (combinational)
@@ -246,8 +249,7 @@ the compare port. It is judged against the fences on arrival and again
 whenever a fence is applied while it waits, using the filter history of the
 last eight applied fences and a per-slot age (fences applied since the
 request was accepted or resent, saturating at nine). Counts are compared
-modulo 2\ :sup:`25`, and a fill count 2\ :sup:`24` or more behind the L1
-count is taken to be ahead of it. The response counts that time the fence
+modulo 2\ :sup:`25` as described in `Number placement`_. The response counts that time the fence
 acknowledgments are a separate 8-bit pair (``BSW_L1_RSP_COUNT_W``), because
 at most three responses are buffered.
 
@@ -283,6 +285,62 @@ PA = VA, which is not installed, or an access fault if VA[63:56] is not
 zero, and otherwise the page fault or guest-page fault of the address check.
 A miss therefore never carries a context under which its VPN needs no walk
 or cannot be walked.
+
+Number placement
+~~~~~~~~~~~~~~~~
+
+The judgement needs the distance from a fill's number to the L1's count only
+up to ``BSW_FENCE_HIST`` (8) fences, and beyond that only its direction.
+``bsw_l1_seq_place`` therefore splits both numbers into a low part of
+``BSW_L1_SEQ_LOW_W`` (4) bits and a high part of the remaining 21 bits. The
+low parts are subtracted, and the fill's high part is compared for equality
+with the count's high part and with that high part minus one and plus one.
+``bsw_l1_fence`` keeps the two neighbours in flops beside the count and loads
+them whenever it loads the count, so the path from ``fill_msg`` holds no carry
+chain longer than four bits.
+
+.. list-table:: Placement of a number against the count
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - High part of the number
+     - Borrow of the low parts
+     - Result
+   * - Equal to the count's
+     - No
+     - Behind by the low difference (0 to 15)
+   * - Equal to the count's
+     - Yes
+     - Ahead
+   * - The count's minus one
+     - Yes
+     - Behind by the low difference (1 to 15)
+   * - The count's minus one
+     - No
+     - 16 or more behind
+   * - The count's plus one
+     - Either
+     - Ahead
+   * - None of the three
+     - Either
+     - 17 or more behind
+
+A number that matches none of the three high parts is taken to be behind,
+because a fill is never more than eight fences ahead of the count it meets.
+The result agrees with a subtract of the whole numbers for every number from
+16 fences ahead of the count to 2\ :sup:`24` - 1 behind it, which holds the
+window of the interface specification (Sequence-number limit). The
+``l1_seq place`` proof shows this for the retry hold, for the older flag and
+for every distance compare up to ``BSW_FENCE_HIST``. Outside that range a
+number more than 16 fences ahead is judged as far behind, and a number
+2\ :sup:`24` or more behind is judged as behind. The subtract took both to be
+ahead.
+
+The hold of a RETRY places the buffered number against the count. Rule 1 also
+asks whether an arriving fill is older than a fence applied in the same
+cycle. That fill's number is placed against the fence's number in the same
+way, with the neighbours computed from the head of the fence queue, which
+comes from flops.
 
 An installing fill writes its victim at the end of its compare cycle, so the
 next operation already compares against it. The compare of the fill uses the
@@ -442,6 +500,9 @@ Checkers
    * - ``a_fence_queue_*``, ``a_ack_queue_*``, ``a_rsp_over``,
        ``a_replay_over``
      - No queue overflow or underflow
+   * - ``a_count_neighbours``
+     - The flops beside the count hold its high part minus one and plus one.
+       The formal harness asserts the same in every ``l1`` task.
    * - ``a_single_match``
      - At every lookup at most one valid entry matches the VPN and context,
        computed independently of the design's compare
