@@ -351,7 +351,9 @@ Test files
        frees, reset under traffic, the aged output while a hit waits at the
        head of the L2 response queue (see `Stamp age checks`_), and V=0
        misses and fences whose VMID fields differ (see `V=0 messages with
-       another VMID field`_). An answer stamped before its miss's
+       another VMID field`_), misses parked across more than 128 fences
+       (see `Old parked misses`_), and a walk result held across 120 to 160
+       fences (see `Old walk results`_). An answer stamped before its miss's
        number is accepted only from such a join. The network and slice
        contract is bound to the testbench's ports in every slice file.
    * - ``dv/unit/slice/test_slice_napot.py``
@@ -880,7 +882,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``test_cam_full_overlap``, ``test_asid_reuse``, ``test_fence_storm``,
        ``test_parked_full_mshr``, ``test_park_arrival_order``,
        ``test_reset_mid_traffic``, ``test_aged_response_head``,
-       ``test_v0_other_vmid``
+       ``test_v0_other_vmid``, ``test_old_parked_miss``,
+       ``test_old_walk_result``
    * - ``dv/unit/slice/test_slice_napot.py``
      - ``test_napot_back_to_back``, ``test_napot_full_queue``,
        ``test_napot_fence_mid_scrub``, ``test_napot_over_l2_4k``,
@@ -1262,6 +1265,91 @@ to a copy of the tree and never to the design, at stimulus seed 39.
        too
      - ``a_sa_fenced`` fails in the first fence round (an entry still valid
        after fence 1), and the simulation stops.
+
+Old parked misses
+~~~~~~~~~~~~~~~~~
+
+``test_old_parked_miss`` in ``dv/unit/slice/test_slice.py`` fills the
+slice's four MSHR entries with walks that the walker model holds, parks one
+miss behind them, starts 130 or 131 fences and then releases the walks, so
+the slice judges the miss more than 128 fences after its number, by the
+context buckets ("L2 TLB, MSHR and slice fence sequencing", section Fence
+sequencing). The ASID and VMID 0x120 and 0x210 collide under the XOR and the
+sum of the nibbles, the low nibble and the value modulo 15, and 0x125
+differs from 0x120 under all four. The expected outcome comes from the slice
+model's rule 3 (``lookup_retried``) under each of the four readings, which
+must agree. The cases are:
+
+* V=0 with fences of other contexts only (an SFENCE.VMA of ASID 0x125, V=1
+  fences of VMID 0x125, by-address fences of the miss's ASID and of every
+  ASID), which must walk;
+* the same after a V=0 rs1 x0 fence of ASID 0x210 or of the miss's own
+  ASID, which must be retried;
+* V=1 with fences of other contexts only (HFENCE.VVMA and HFENCE.GVMA of
+  VMID 0x125, one with the miss's ASID, and a V=0 fence of its ASID), which
+  must walk;
+* the same after an HFENCE.VVMA with rs1 x0 of the miss's VMID, or an
+  HFENCE.GVMA of VMID 0x210, which must be retried.
+
+At seed 40 each case reached the slice 130 or 131 fences behind and was
+answered as the model expects. The sequencer twin (``a_twin_far_retry``) is
+bound in the slice testbench and checks every lookup more than 128 fences
+behind against the exact contexts of the fences since its number.
+
+Old walk results
+~~~~~~~~~~~~~~~~
+
+``test_old_walk_result`` in ``dv/unit/slice/test_slice.py`` holds a walk
+result in the walker model's output register, which stands for the walk
+unit's output register, while fences start. The answers are held (``fill_ready``
+low) behind three earlier walks, as in the join case, so the MSHR does not
+take the result and the walker model does not restamp it. A second miss to
+the page joins the waiting result. Fences of other contexts then start, about
+one in 3.5 cycles: an SFENCE.VMA of ASID 0x125, by address and without,
+an HFENCE.VVMA and an HFENCE.GVMA of VMID 0x125. None of them covers the V=0
+fill of ASID 0x120 or matches its hashes under any of the four readings.
+After the fences are done the answers are released, and after
+``INSTALL_BOUND`` cycles a third miss looks the page up.
+
+The expected install comes from the slice model's rule 2
+(``fill_installed``), which drops a fill with more than 128 fences started
+since its stamp whatever their forms. Both waiting misses must be answered
+with the walk's translation and stamp, and the L2 must take the result from
+the MSHR's fill register once, so that P1 judges it.
+
+.. list-table:: Old walk results at stimulus seed 41
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Fences since the stamp
+     - Model
+     - Seen
+   * - 120
+     - installed, L2 hit
+     - L2 hit
+   * - 128
+     - installed, L2 hit
+     - L2 hit
+   * - 129
+     - not installed, walk
+     - walk
+   * - 160
+     - not installed, walk
+     - walk
+
+The case was also run against two deliberate test bugs, each applied to a
+copy of the tree outside the repository and never to the design. With
+``fill_beyond`` in ``bsw_l2_fence.v`` tied low, the 129 and 160 rounds hit
+the L2 where the model expects a walk. With ``fill_gap >= OLD`` in place of
+``fill_gap > OLD``, the 128 round walks where the model expects a hit. No
+bound checker fired on either copy, because the rule 2 twin judges a fill
+only by the 120 fences after its number.
+
+The L1 model of the slice testbench judges only answers stamped before
+their miss's number. An L1 would drop these answers, which arrive more than
+eight fences after their stamp, and send the misses again. That is not part
+of this case.
+
 
 Start judgement of the walk engines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2293,10 +2381,12 @@ The twins of the L1 fill judgement (``bsw_formal_twin_l1_fill``) and of rule 2
 (``bsw_formal_twin_l2_fenced``) keep the last 128 started fences instead of
 one entry for every number. At the product width they therefore judge a fill
 only by the 128 (L1) or 120 (rule 2) fences after its number, and the L1 twin
-takes a fill from before those as stale, as the L1 drops it. No test makes a
-miss or a walk result wait across more than 128 fences of its slice at the
-product width, so the slice's retry and drop beyond its record of 128 fences
-(interface specification, Answer bound) are not exercised.
+takes a fill from before those as stale, as the L1 drops it. At the product
+width ``test_old_parked_miss`` (see `Old parked misses`_) makes a miss
+wait across more than 128 fences of its slice, and ``test_old_walk_result``
+(see `Old walk results`_) holds a walk result across 129 and 160, which the
+slice answers but does not install. The narrow build cannot reach either
+case, because no gap there exceeds ``BSW_AGE_FILL``.
 
 .. list-table:: Fence distances of the checkers
    :header-rows: 1
@@ -4419,6 +4509,18 @@ and the stored context, by the coverage table of the interface specification
      - ``slice_fence seq``
      - smtbmc, yices
      - k-induction, depth 3
+   * - Every context bucket's high three bits plus its lap count equal
+       those of the started count. The buckets of a started rs1=x0 fence
+       hold numbers from its own up to the started count. A lookup more than
+       128 and less than half the number range behind the started count,
+       with a covering rs1=x0 fence that started after its number and before
+       its P1 cycle, is retried by the buckets. The P2 lookup fields are
+       assumed to be those of P1, and each start to carry the number after
+       the started count, as ``slice_fence seq`` proves.
+     - ``bsw_l2_fence``, 25-bit numbers
+     - ``slice_fence far``
+     - smtbmc, bitwuzla
+     - k-induction, depth 2
    * - A busy walk engine carries the finished count as its stamp. A result
        loaded into the output register carries the finished count of the
        load cycle and does not change while it is held. A walk that is in
@@ -4570,6 +4672,9 @@ after 30 minutes in its eighteenth step.
    * - ``slice_fence seq``
      - 7 s to 20 s
      - Proved
+   * - ``slice_fence far``
+     - 52 s to 67 s
+     - Proved
    * - ``slice_fence walk``
      - 4 s to 14 s
      - Proved
@@ -4590,10 +4695,18 @@ after 30 minutes in its eighteenth step.
      - No failure in the first 17 cycles after reset (bounded, not a proof)
 
 The times were measured one task at a time on the shared machine, with a load
-average between 8 and 14. The six proved tasks are in ``make formal`` and
-took between 96 s and about 4 minutes in all when run one after another. Task ``l2fence``
+average between 8 and 14. The proved tasks are in ``make formal``. The six
+besides ``far`` took between 96 s and about 4 minutes in all when run one
+after another. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
+
+With the context buckets in the sequencer and 25-bit fence numbers, the tasks
+``seq``, ``far``, ``walk``, ``l2``, ``l2fence``, ``mshr`` and ``slice``
+were run alone and passed, as were ``slice_once l2`` and ``l2_sa match``.
+All but ``seq``, ``far`` and ``l2fence`` ran before the L2's registered miss
+intake was added, and were not run again after it. ``pwc`` was not run
+again, because it does not read the sequencer.
 
 Each task was also run once against a deliberate test bug applied to a copy
 of its unit, at the depth given in the table. These bugs are not in the
@@ -4609,6 +4722,9 @@ design.
    * - The finished count takes the number after the finishing fence
      - ``seq``, 8
      - Counterexample at step 5
+   * - The P1 select swaps the V=0 and V=1 buckets of every ASID
+     - ``far``, 2
+     - Induction fails (``p_far_retry``)
    * - A walk is not restamped at a finish
      - ``walk``, 4
      - Induction fails
@@ -5039,6 +5155,12 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
        ``a_twin_seq_msg_stable`` and ``a_twin_seq_msg_started`` in
        ``bsw_formal_twin_l2_fence``. The finished count is compared with the
        acknowledgments that the twin counts itself.
+   * - Context buckets (``slice_fence far``)
+     - ``a_twin_far_lap`` for every bucket and ``a_twin_far_retry`` in
+       ``bsw_formal_twin_l2_fence``. The retry check keeps the start count of
+       the last rs1=x0 fence of every exact context, which the proof does
+       not, and requires a retry of every lookup more than 128 fences behind
+       that such a fence started after. The slice testbench binds it as well.
    * - Walk stamps and covered walks (``slice_fence walk``)
      - ``a_twin_walk_engine_stamp`` for every engine,
        ``a_twin_walk_load_stamp``, ``a_twin_walk_held_stable``,
