@@ -3032,9 +3032,9 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 39 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 40 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 39, 33 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 40, 34 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
 ``shoot reach`` and ``shoot harts_reach`` are cover tasks. Eight tasks have
 their own limit in the script. ``top ci``, ``top_match match`` and ``l1
@@ -5418,7 +5418,7 @@ wider counts. The earlier results below are those of the 8-bit numbers.
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 39
+runs of the script as the tasks were added, and ``make formal`` with all 40
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two

@@ -342,6 +342,14 @@ cycle. That fill's number is placed against the fence's number in the same
 way, with the neighbours computed from the head of the fence queue, which
 comes from flops.
 
+In the 48-entry L1 synthesized alone and timed at the slow corner (``make
+synth SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 48"``, then ``make sta
+SYN_TOP=bsw_l1``), the unit has 61,924 cells and a worst setup slack of
++237.4 ps in 21 levels. That path runs from the slot bits of ``fill_msg``
+through the slot's request and the fence cover compare into ``fb_r2_cover``.
+No bit of the fill's number starts any of the 20 worst paths that the target
+lists.
+
 An installing fill writes its victim at the end of its compare cycle, so the
 next operation already compares against it. The compare of the fill uses the
 larger of the two page sizes and the fill's own context, with the ASID
