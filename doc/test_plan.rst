@@ -5414,7 +5414,18 @@ fail at the product width. Their base cases passed at the depths below.
      -
 
 The other 29 tasks passed at 25 bits. No lemma has yet been added for the
-wider counts. The earlier results below are those of the 8-bit numbers.
+wider counts.
+
+The tasks of ``formal/l1.sby`` were run again one at a time after the fill
+judgement's number compare was split (L1 TLB and permission check, Number
+placement), on a machine with a load average of 8 to 10 on 8 cores.
+``l1 fence`` (59 s), ``l1 stale`` (36 s), ``l1 fill`` (124 s), ``l1 install``
+(184 s, close to its 240 s limit) and ``l1 bound`` (28 s) passed. ``l1 once``
+(240 s) and ``l1 answer`` (600 s) passed their base cases and timed out in the
+induction step. ``l1 answer`` also timed out at 600 s on the RTL before the
+split. Of the cover tasks, ``l1 reach`` and ``l1 bound_reach`` passed, and
+``l1 answer_reach`` failed at its depth of 12 with its four cover points
+unreached, on the RTL before the split as well as after it. The earlier results below are those of the 8-bit numbers.
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial

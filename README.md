@@ -203,6 +203,7 @@ four RAM macros).
 | The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
+| `l1 answer_reach` reaches none of its cover points with 25-bit fence numbers | Run by hand (`sby -f l1.sby answer_reach` in `formal`), it fails at its depth of 12 with all four cover points of the watched fill unreached, on the L1 before and after the split fence-number compare. It is not in `make formal`, and the cause has not been looked into. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one, and the slice side of that window is not proved. |
 | Two unit proofs state their neighbours' rules in their own words | The slice proofs restate the network rules, and the walk proof the sequencer rules, rather than using the contract text. |
