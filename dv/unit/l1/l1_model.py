@@ -362,3 +362,33 @@ class Fence:
         if self.acked is None or self.applied is None:
             return None
         return max(self.acked, self.applied)
+
+
+# Fill judgement at the L1
+
+# The L1 keeps the filters of its last eight fences and drops a fill stamped further behind its count
+L1_FENCE_HISTORY = 8
+
+# Resends of one miss slot that close the starvation guard
+RETRY_LIMIT = 4
+
+
+def fences_behind(count, seq):
+    """Fences from seq up to count, counted modulo the sequence-number width."""
+    return (count - seq) & SEQ_MASK
+
+
+def fill_dropped(fill_seq, count, fences, hart, describe):
+    """Whether an L1 at applied count drops an entry or fault fill stamped fill_seq and sends its miss again.
+
+    A fill stamped at or ahead of the count is judged by nothing here. One more than eight fences behind is
+    dropped whatever those fences are, and one within eight is dropped when a fence of the L1's scope applied
+    after its stamp covers it. describe holds the covers() arguments of the fill.
+    """
+    behind = fences_behind(count, fill_seq)
+    if behind == 0 or behind > SEQ_MASK >> 1:
+        return False
+    if behind > L1_FENCE_HISTORY:
+        return True
+    return any(fence.in_scope(hart) and 0 < fences_behind(fence.seq, fill_seq) <= behind and fence.covers(*describe)
+               for fence in fences)

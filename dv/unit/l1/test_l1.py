@@ -20,7 +20,7 @@ from bsw_runner import stimulus_seed  # noqa: E402
 from l1_model import (  # noqa: E402
     BARE, CAUSE_PAGE, EXEC, READ, SIZE_CODE, SIZE_ORDER, SIZE_PAGES, SV39, SV48, ATP_CODE, WRITE, U, S, M, D,
     Context, Fence, Leaf, Outcome, Request, VersionedTable, address_check, expected, field_of, first_stage_gpa,
-    SEQ_MASK, pack, walk)
+    L1_FENCE_HISTORY, RETRY_LIMIT, SEQ_MASK, fences_behind, fill_dropped, pack, walk)
 
 L1_INDEX = 5
 HART_INDEX = 2
@@ -1028,14 +1028,22 @@ async def answer(bench, req, limit=200):
     return None
 
 
-def plain_page(bench, space="AS1"):
+def plain_pages(bench, space="AS1"):
     root = V0_SPACES[space][2]
     table = bench.s1_tables[root]
+    found = []
     for base, size in bench.vpn_pool[root]:
         leaf = table.keys[(base, size)][-1][1]
         if size == "4K" and leaf is not None and not leaf.g and base != SHARED_VPN:
-            return root, table, base, leaf
-    raise AssertionError("no plain 4 KiB page in the table")
+            found.append((root, table, base, leaf))
+    return found
+
+
+def plain_page(bench, space="AS1"):
+    found = plain_pages(bench, space)
+    if not found:
+        raise AssertionError("no plain 4 KiB page in the table")
+    return found[0]
 
 
 async def stale_fill_dropped(dut):
@@ -1194,6 +1202,151 @@ async def starvation_guard(dut):
     bench.finish("starvation_guard")
 
 
+def queue_other_fences(bench, count, vpn):
+    """Queue fences of other contexts, none of which covers a V=0 page of ASID 1."""
+    forms = (
+        {"hart": HART_INDEX, "use_asid": 1, "asid": V0_SPACES["AS2"][1]},
+        {"hart": HART_INDEX, "use_addr": 1, "vpn": vpn, "use_asid": 1, "asid": V0_SPACES["AS3"][1]},
+        {"hart": HART_INDEX, "virt": 1, "vmid": G_SPACES["G2"][1]},
+        {"hart": HART_INDEX, "virt": 1, "gstage": 1, "all_vmid": 1},
+        {"hart": OTHER_HART, "bcast": 1, "use_asid": 1, "asid": V0_SPACES["AS2"][1]},
+    )
+    for index in range(count):
+        bench.fence_pending.append(Fence(seq=bench.next_seq, **forms[index % len(forms)]))
+        bench.next_seq += 1
+
+
+def send_held_fill(bench, miss, leaf, seq):
+    """Answer a miss that the model slice holds with its walk, stamped seq, in the next cycle."""
+    bench.slice_misses.remove(miss)
+    fill = walk({"req": miss["req"]}, leaf, None, miss["stage"])
+    fill["SEQ"] = seq
+    fill["NOCACHE"] = 0
+    bench.slice_sends.append({"slot": miss["slot"], "fill": fill, "read_count": bench.slice_count,
+                              "send_at": bench.cycle, "describe": None})
+
+
+async def late_fill_dropped(dut):
+    """A fill more than eight fences behind the L1 count is dropped and resent, up to the starvation guard."""
+    bench = await quiet_bench(dut, 144)
+    bench.slice_hold = True
+    bench.slice_fence_delay = (2, 2)
+    pages = plain_pages(bench)
+    if len(pages) < 3:
+        raise AssertionError("fewer than three plain 4 KiB pages in the table")
+    asid = V0_SPACES["AS1"][1]
+    starve_trace = []
+    seen_at = {}
+    if D["BSW_RETRY_LIMIT"] != RETRY_LIMIT:
+        bench.error(f"BSW_RETRY_LIMIT is {D['BSW_RETRY_LIMIT']}, the specification gives {RETRY_LIMIT}")
+
+    async def tick():
+        await bench.step()
+        starve_trace.append(value_of(dut.starve))
+
+    async def held_miss(rid, vpn, leaf):
+        bench.held_request = Request(rid, (vpn << 12) | 0x58, U if leaf.u else S, READ, 0, 1, 1)
+        for _ in range(20):
+            await tick()
+            if bench.slice_misses:
+                return bench.slice_misses[-1]
+        raise AssertionError(f"request {rid} sent no miss in 20 cycles")
+
+    async def other_fences(count, vpn):
+        queue_other_fences(bench, count, vpn)
+        for _ in range(300):
+            await tick()
+            if not bench.fence_pending and not bench.open_fences():
+                return
+        raise AssertionError(f"{count} fences of other contexts were not done in 300 cycles")
+
+    async def judge(rid, miss, leaf, seq, what):
+        """Send the fill stamped seq and compare what the L1 does with the model; return the resent miss."""
+        count = (bench.next_seq - 1) & SEQ_MASK
+        vpn = miss["req"].va >> 12
+        dropped = fill_dropped(seq, count, bench.fences, HART_INDEX, (0, 0, asid, leaf.g, vpn, "4K", "4K"))
+        want = "resent" if dropped else "answered"
+        misses = bench.stats["misses"]
+        send_held_fill(bench, miss, leaf, seq)
+        seen = None
+        for _ in range(40):
+            await tick()
+            if rid not in bench.outstanding:
+                seen = "answered"
+                break
+            if bench.stats["misses"] > misses:
+                seen = "resent"
+                break
+        seen_at[what] = len(starve_trace) - 1
+        for _ in range(10):
+            await tick()
+        bench.log.info("%s: fill stamped %d at L1 count %d (%d behind), model %s, seen %s", what, seq, count,
+                       fences_behind(count, seq), want, seen)
+        if seen != want:
+            bench.error(f"{what}: fill stamped {seq} at L1 count {count}, expected {want}, seen {seen}")
+            return None
+        if seen == "answered":
+            if bench.stats["misses"] != misses:
+                bench.error(f"{what}: the miss was sent again after its answer")
+            return None
+        if rid not in bench.outstanding or bench.stats["misses"] != misses + 1:
+            bench.error(f"{what}: the dropped fill was answered or the miss sent more than once")
+            return None
+        resent = bench.slice_misses[-1]
+        if resent["seq"] != count or resent["req"].va >> 12 != vpn:
+            bench.error(f"{what}: resent miss of VPN {resent['req'].va >> 12:#x} carries count {resent['seq']}, "
+                        f"expected VPN {vpn:#x} and the L1 count {count}")
+        return resent
+
+    # Control with exactly eight fences between
+    _, _, vpn, leaf = pages[0]
+    miss = await held_miss(1, vpn, leaf)
+    await other_fences(L1_FENCE_HISTORY, vpn)
+    await judge(1, miss, leaf, miss["seq"], "eight fences behind")
+
+    # Nine fences between, then a fresh fill
+    _, _, vpn, leaf = pages[1]
+    miss = await held_miss(2, vpn, leaf)
+    await other_fences(L1_FENCE_HISTORY + 1, vpn)
+    resent = await judge(2, miss, leaf, miss["seq"], "nine fences behind")
+    if resent is not None:
+        await judge(2, resent, leaf, resent["seq"], "fresh fill after the drop")
+    if any(starve_trace):
+        bench.error("starve rose after a single retry")
+
+    # Late fills up to the retry limit
+    _, _, vpn, leaf = pages[2]
+    miss = await held_miss(3, vpn, leaf)
+    for retry in range(1, RETRY_LIMIT + 1):
+        await other_fences(L1_FENCE_HISTORY + 1, vpn)
+        before = len(starve_trace)
+        miss = await judge(3, miss, leaf, miss["seq"], f"late fill {retry}")
+        if miss is None:
+            break
+        if retry < RETRY_LIMIT and any(starve_trace):
+            bench.error(f"starve rose after {retry} retries")
+    if miss is not None:
+        resend = seen_at[f"late fill {RETRY_LIMIT}"]
+        rise = starve_trace.index(1) if 1 in starve_trace else None
+        bench.log.info("starve rose %s cycles after the last late fill, its resend was taken %d cycles after it",
+                       None if rise is None else rise - before, resend - before)
+        if any(starve_trace[:before]) or not all(starve_trace[resend + 1:]):
+            bench.error(f"starve was not low before retry {RETRY_LIMIT} and high from the cycle after its resend")
+
+        # Answer under the guard
+        raised = len(starve_trace)
+        await judge(3, miss, leaf, miss["seq"], "fresh fill under the guard")
+        answer = seen_at.get("fresh fill under the guard", raised)
+        fall = starve_trace.index(0, raised) if 0 in starve_trace[raised:] else None
+        bench.log.info("starve fell %s cycles after the fresh fill, the response was taken %d cycles after it",
+                       None if fall is None else fall - raised, answer - raised)
+        if not all(starve_trace[raised:answer]) or any(starve_trace[answer + 1:]):
+            bench.error("starve did not stay high until the response and stay low from the cycle after it")
+    bench.slice_hold = False
+    await bench.drain()
+    bench.finish("late_fill_dropped")
+
+
 async def random_traffic(dut):
     """Random requests, context writes, remaps with fences, retries and backpressure."""
     bench = await start(dut, 55)
@@ -1324,6 +1477,7 @@ covered_fill_not_installed_test = both_sizes(covered_fill_not_installed)
 gstage_fence_test = both_sizes(gstage_fence)
 retry_waits_for_fence_test = both_sizes(retry_waits_for_fence)
 starvation_guard_test = both_sizes(starvation_guard)
+late_fill_dropped_test = both_sizes(late_fill_dropped)
 random_traffic_test = both_sizes(random_traffic)
 reset_mid_traffic_test = both_sizes(reset_mid_traffic)
 clean_entry_store_test = both_sizes(clean_entry_store)
