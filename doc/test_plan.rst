@@ -348,7 +348,8 @@ Test files
        four busy slots with the replay register, overlapping and global
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
-       the starvation guard, a store that must not use an entry with D clear,
+       the starvation guard, a fill more than eight fences behind the L1
+       count (see `Late fills at the L1`_), a store that must not use an entry with D clear,
        random traffic and reset with misses in flight. The home slice of
        every miss is compared with the testbench's own fold, for two slices
        on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
@@ -791,7 +792,8 @@ Test files
        than eight fences after its count to be dropped and sent again, and
        runs as a strict expected failure, because B's fill trailed at most
        four fence starts of its slice in eight trials (listed under Known
-       issues). The interface specification names 4-bit hashes without
+       issues). The L1 side of that rule is shown on the L1 alone by
+       ``late_fill_dropped`` (see `Late fills at the L1`_). The interface specification names 4-bit hashes without
        their function, which only the microarchitecture document gives, so
        the colliding contexts are chosen to collide under every usual fold.
        It also does not say at which port-visible cycle the retry that
@@ -895,7 +897,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``overlapping_and_global_fills``, ``split_entry_fence``,
        ``stale_fill_dropped``, ``covered_fill_not_installed``,
        ``gstage_fence``, ``retry_waits_for_fence``, ``starvation_guard``,
-       ``random_traffic``, ``reset_mid_traffic``, ``clean_entry_store``
+       ``late_fill_dropped``, ``random_traffic``, ``reset_mid_traffic``,
+       ``clean_entry_store``
    * - ``dv/unit/l1/test_chk.py``
      - ``mxr_sources``, ``random_vectors``
    * - ``dv/unit/slice/test_slice.py``
@@ -1376,7 +1379,82 @@ only by the 120 fences after its number.
 The L1 model of the slice testbench judges only answers stamped before
 their miss's number. An L1 would drop these answers, which arrive more than
 eight fences after their stamp, and send the misses again. That is not part
-of this case.
+of this case, and `Late fills at the L1`_ shows the drop on the L1 alone.
+
+
+Late fills at the L1
+~~~~~~~~~~~~~~~~~~~~
+
+An L1 keeps the filters of its last eight fences, so it drops a fill that
+reaches it more than eight fences after the fill's count and sends the miss
+again, and such a resend counts toward the starvation guard (interface
+specification, Answer bound and Starvation guard). No top-level test
+produces such a fill on the reduced build, so ``late_fill_dropped`` in
+``dv/unit/l1/test_l1.py`` shows the L1 side alone, on both L1 sizes.
+
+The model slice holds each miss while the testbench, in the place of the
+shootdown unit, applies fences of other contexts and waits until every one
+is acknowledged. It then sends the miss's walk stamped with the count that
+the miss carried. The fences repeat five forms, none of which covers the
+V=0 page of ASID 1 that the request reads:
+
+* SFENCE.VMA of ASID 2;
+* SFENCE.VMA of the page's address with ASID 3;
+* HFENCE.VVMA of VMID 6;
+* HFENCE.GVMA of every VMID;
+* a broadcast SFENCE.VMA of ASID 2 from another hart.
+
+The expected action comes from ``fill_dropped`` in the L1 model, which
+drops a fill stamped more than ``L1_FENCE_HISTORY`` (8) fences behind the L1
+count, and a fill within eight only when a fence of the L1's scope applied
+after its stamp covers it. A dropped fill must give no response, and its
+miss must be sent again once, for the same VPN and with the L1's count. An
+answered fill must not be followed by a resend. The scoreboard checks every
+response. Each round uses a page of its own, so no entry from an earlier
+round can answer it.
+
+.. list-table:: Rounds of late_fill_dropped (stimulus seeds 152 and 192)
+   :header-rows: 1
+   :widths: 34 18 24 24
+
+   * - Round
+     - Fences behind
+     - Model
+     - Seen at both sizes
+   * - Control, first page
+     - 8
+     - answered
+     - answered
+   * - Second page
+     - 9
+     - dropped, resent with count 17
+     - dropped, resent with count 17
+   * - Second page, fresh fill
+     - 0
+     - answered
+     - answered
+   * - Third page, late fills 1 to 4
+     - 9 each
+     - dropped, resent with the L1 count
+     - dropped, resent with the L1 count
+   * - Third page, fresh fill
+     - 0
+     - answered
+     - answered
+
+``starve`` must stay low through the first three retries of the third page.
+After the fourth, which brings the slot to ``BSW_RETRY_LIMIT`` (4), it must
+be high from the cycle after the resend is taken until the response, and
+low from the cycle after the response. At both sizes it rose two cycles
+after the fourth late fill was presented, one cycle before its resend was
+taken, and fell in the cycle in which the response was presented, three
+cycles after the fresh fill.
+
+The case does not send a fill that is eight or fewer fences behind the L1
+count but more than eight fences after its request's acceptance, which rule
+2 of the L1 answers without installing. No deliberate test bug in the L1
+RTL has been run against the case. A scratch change of the model that set
+``L1_FENCE_HISTORY`` to 9 made it fail from the control round on.
 
 
 Start judgement of the walk engines

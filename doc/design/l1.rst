@@ -508,6 +508,11 @@ bench and seed.
        with that fence's count, after the fence arrives
    * - ``starvation_guard``
      - Four retries raise ``starve`` until the answer
+   * - ``late_fill_dropped``
+     - Fills more than eight fences behind the L1 count, after fences of
+       other contexts, are dropped and resent with the current count, a
+       fill exactly eight behind is answered, and four such retries raise
+       ``starve`` until the answer
    * - ``random_traffic``
      - 4,000 cycles of random requests, context writes, remaps of first-stage
        and G-stage leaves with their fences, other fences, retries and
@@ -522,8 +527,8 @@ bench and seed.
 
 The two reset tests check ``req_ready`` and ``ctx_ready`` low in the first
 cycle after reset and high in the second, when the request is taken. All
-twelve tests pass at both sizes. From a clean build directory the run
-took 78 seconds on a machine with a load of 12 on 8 cores, of which about 20
+thirteen tests pass at both sizes. From a clean build directory the run of
+the first twelve took 78 seconds on a machine with a load of 12 on 8 cores, of which about 20
 seconds are simulation and the rest the Verilator build. Three fence faults
 in the RTL were checked to make the test fail: entries not invalidated by a fence, a V=1 entry matched under its
 own size instead of its VS size, and HFENCE.GVMA applied only with ALL_VMID.
