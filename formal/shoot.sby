@@ -18,7 +18,11 @@ msg: mode prove
 msg: depth 4
 
 [engines]
-smtbmc yices
+fence: smtbmc yices
+reach: smtbmc yices
+harts: smtbmc bitwuzla
+harts_reach: smtbmc yices
+msg: smtbmc bitwuzla
 
 [script]
 read_verilog -formal bsw_formal_anyconst.v
