@@ -34,11 +34,11 @@ bound_reach: depth 18
 [engines]
 fence: abc pdr
 stale: smtbmc bitwuzla
-once: smtbmc yices
+once: smtbmc bitwuzla
 fill: smtbmc bitwuzla
 install: smtbmc bitwuzla
 bound: abc bmc3
-answer: smtbmc yices
+answer: smtbmc bitwuzla
 reach: smtbmc yices
 answer_reach: smtbmc yices
 bound_reach: smtbmc yices
