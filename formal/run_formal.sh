@@ -33,10 +33,14 @@ proofs=(
   "shoot.sby harts"
   "shoot.sby msg"
   "shoot.sby harts_reach"
+  # The network proofs run with 8-bit fence numbers, because their induction steps did not
+  # finish at 25 bits. The two wide tasks check them at 25 bits to a depth of 5.
   "net.sby once"
   "net.sby aged"
   "net.sby exact"
   "net.sby bound"
+  "net.sby wide"
+  "net.sby bound_wide"
   "slice_once.sby l2"
   "slice_once.sby mshr"
   "slice_once.sby walk"
