@@ -2942,11 +2942,14 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 37 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 39 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 37, 31 are proved by k-induction and ``l1 fence`` by abc
-pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
-``shoot reach`` and ``shoot harts_reach`` are cover tasks. Eight tasks have
+default). Of the 39, 31 are proved by k-induction and ``l1 fence`` by abc
+pdr, ``l1 bound``, ``l2_sa match``, ``top ci``, ``net wide`` and ``net
+bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
+harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
+``net aged``, ``net exact`` and ``net bound``) run with 8-bit fence numbers,
+as described in `Network proof`_. Eight tasks have
 their own limit in the script. ``top ci``, ``top_match match`` and ``l1
 answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
 ``slice_once slice`` and ``slice_fence l2fence`` have 400 s. The model of
@@ -3036,7 +3039,7 @@ other than ``ci``. Each is described with its proof below.
        without a request.
      - ``bsw_l1``, 4 entries
      - ``l1 once``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 4
    * - No request waits 12 cycles for its response, in the restricted
        environment described below.
@@ -3053,7 +3056,7 @@ other than ``ci``. Each is described with its proof below.
        an A/D update resend the miss instead.
      - ``bsw_l1``, 4 entries
      - ``l1 answer``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
@@ -3064,7 +3067,7 @@ other than ``ci``. Each is described with its proof below.
        pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``
-     - smtbmc, yices or bitwuzla as above
+     - smtbmc, bitwuzla
      - k-induction, depth 3 or 4 as above
    * - Every fence is done exactly two cycles after its last acknowledgment
        and never before it, fences are broadcast with consecutive sequence
@@ -3073,7 +3076,7 @@ other than ``ci``. Each is described with its proof below.
        of the count contract holds (see `Count contract`_).
      - ``bsw_shoot``, 1 hart, 2 slices, and 2 harts, 2 slices
      - ``shoot fence``, ``shoot harts``
-     - smtbmc, yices
+     - smtbmc, yices (``shoot fence``) and bitwuzla (``shoot harts``)
      - k-induction, depth 4
    * - Every miss that the network presents to a slice was taken from an L1
        and has not been presented to a slice since, goes to its home slice
@@ -3085,35 +3088,39 @@ other than ``ci``. Each is described with its proof below.
        this task and in the other network tasks. Among them, every miss
        presented to a slice or open at it trails the last fence broadcast by
        at most 71 fences.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net once``
      - smtbmc, bitwuzla
-     - k-induction, depth 3
+     - k-induction, depth 3, and bounded to depth 5 at 25 bits in
+       ``net wide``
    * - ``miss_aged`` is high in the cycle after a miss presented by an L1 or
        held in the network, or a fill held in a fill buffer, is 64 to 127
        fences behind the last number broadcast, and high only in the cycle
        after some such miss or fill is at least 64 fences behind it, modulo
        256.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net aged``
      - smtbmc, bitwuzla
-     - k-induction, depth 3
+     - k-induction, depth 3, and bounded to depth 5 at 25 bits in
+       ``net wide``
    * - ``miss_aged`` is high exactly in the cycle after a miss presented by
        an L1 or held in the network, or a fill held in a fill buffer, is 64
        to 127 fences behind the last number broadcast, and every miss held
        in the network is less than 100 fences behind the last fence
        broadcast.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net exact``
      - smtbmc, bitwuzla
-     - k-induction, depth 4
+     - k-induction, depth 4, and bounded to depth 5 at 25 bits in
+       ``net wide``
    * - A miss is taken by its home slice at most 3 cycles after an L1 hands
        it over, if that slice's ``miss_ready`` is high meanwhile, and a fill
        reaches its L1 at most 4 cycles after a slice hands it over.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net bound``
      - smtbmc, bitwuzla
-     - k-induction, depth 6
+     - k-induction, depth 6, and bounded to depth 5 at 25 bits in
+       ``net bound_wide``
    * - Every miss taken from the network is held in exactly one place in
        the slice until its fill is taken, and a fill is presented only for
        an open ID, so every miss is answered by exactly one fill. The slice
@@ -3151,7 +3158,7 @@ other than ``ci``. Each is described with its proof below.
        accepted from that hart, in every field that its form uses.
      - ``bsw_shoot``, 2 harts, 2 slices
      - ``shoot msg``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 4
 
 In an L1, the fence invariant of the requirements follows from the four
@@ -4020,6 +4027,26 @@ taken and on the age of the watched fill: one cycle in the second entry,
 two at a head that has not lost, three at a head that has, and four at the
 L1's fill register. The bound task needs depth 6 because a miss that meets a
 full buffer and a lost round robin stays in the network for three cycles.
+
+The four network proofs read the network and the checkers with
+``BSW_SEQ_NARROW``, so fence numbers are 8 bits wide and the aged limit is
+64 fences. This is a reduction of the proof, like the formal size of two L1s
+and two slices. At 25 bits the induction steps of the network tasks did not
+finish within their limits with bitwuzla, and that of ``net aged`` did not
+finish with yices, boolector or abc pdr either.
+Without the fill buffer lemma the step of ``net once`` fails within seconds
+on the L1's fill window, so the solver time goes into the 25-bit window
+arithmetic of the fill buffers. A form of that lemma stated against the
+fence at which each fill entered the network did not finish either. The
+network logic depends on the width only through the stamp comparisons, whose
+limits are derived from ``BSW_AGE_LIMIT`` at both widths.
+
+Two bounded tasks run the same checkers at 25 bits from reset to depth 5.
+``net wide`` asserts the properties of ``net once``, ``net aged`` and ``net
+exact`` with the lemmas, and ``net bound_wide`` those of ``net bound`` under
+its own assumption. In five steps a miss reaches its slice buffer and a fill
+reaches its L1, so they check the 25-bit message fields and the delivery
+paths end to end. No cover shows which aged cases they reach.
 
 The network and slice contract ``rtl/sva/bsw_contract_slice.sv`` covers the
 boundary between the network and one slice. It keeps a monitor of every ID
@@ -5244,45 +5271,90 @@ Results
 
 The tasks were run again, one at a time, after the fence numbers were
 widened to 25 bits, on a machine with a load average of 9 to 15 on 8 cores.
-Eight induction steps did not finish within the task's limit, so these tasks
-fail at the product width. Their base cases passed at the depths below.
+Eight induction steps did not finish within the task's limit (``l1 once``,
+``l1 answer``, ``shoot harts``, ``shoot msg`` and the four network proofs).
+The table gives these tasks as they run now, with the two bounded network
+tasks that were added. Each was run alone with ``sby`` under a load of about
+7 to 9 on 8 cores. A full ``make formal`` was not run.
 
-.. list-table:: Undecided tasks at 25 bits
+.. list-table:: Tasks changed for 25-bit fence numbers
    :header-rows: 1
-   :widths: 30 15 15 40
+   :widths: 22 14 14 12 12 26
 
    * - Task
+     - Engine
      - Depth
-     - Limit (s)
-     - Note
-   * - ``l1 answer``
-     - 3
-     - 600
-     - Run before the depth was raised to 12, and not run since
+     - Fence bits
+     - Time
+     - Result
    * - ``l1 once``
+     - bitwuzla
      - 4
-     - 240
-     -
-   * - ``net once``, ``net aged``
+     - 25
+     - 32 s
+     - Pass
+   * - ``l1 answer``
+     - bitwuzla
+     - 12
+     - 25
+     - 77 s
+     - Pass
+   * - ``shoot harts``
+     - bitwuzla
+     - 4
+     - 25
+     - 54 s
+     - Pass
+   * - ``shoot msg``
+     - bitwuzla
+     - 4
+     - 25
+     - 55 s
+     - Pass
+   * - ``net once``
+     - bitwuzla
      - 3
-     - 240
-     - ``net aged`` passes in 36 s with ``BSW_SEQ_NARROW``, and times out
-       with the yices engine as well
+     - 8
+     - 27 s
+     - Pass at the narrow width
+   * - ``net aged``
+     - bitwuzla
+     - 3
+     - 8
+     - 36 s
+     - Pass at the narrow width
    * - ``net exact``
+     - bitwuzla
      - 4
-     - 240
-     -
+     - 8
+     - 49 s
+     - Pass at the narrow width
    * - ``net bound``
+     - bitwuzla
      - 6
-     - 240
-     -
-   * - ``shoot harts``, ``shoot msg``
-     - 4
-     - 240
-     -
+     - 8
+     - 56 s
+     - Pass at the narrow width
+   * - ``net wide``
+     - bitwuzla
+     - 5, bounded
+     - 25
+     - 16 s
+     - Pass
+   * - ``net bound_wide``
+     - bitwuzla
+     - 5, bounded
+     - 25
+     - 15 s
+     - Pass
 
-The other 29 tasks passed at 25 bits. No lemma has yet been added for the
-wider counts. The earlier results below are those of the 8-bit numbers.
+The four L1 and shootdown tasks passed once the engine was changed from
+yices to bitwuzla, with no change to their lemmas or depths. At 25 bits,
+``net aged`` did not finish with boolector in 150 s or with abc pdr in 240 s,
+besides bitwuzla and yices in the earlier run, so the four network proofs run
+at the narrow width (see `Network proof`_). The other 29 tasks passed at 25 bits in the
+earlier run and were not run again. The earlier results below are those of
+the 8-bit numbers.
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
