@@ -3032,9 +3032,9 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 39 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 40 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 39, 31 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 40, 32 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match``, ``top ci``, ``net wide`` and ``net
 bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
 harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
@@ -5413,61 +5413,61 @@ tasks that were added. Each was run alone with ``sby`` under a load of about
      - bitwuzla
      - 4
      - 25
-     - 32 s
+     - 38 s
      - Pass
    * - ``l1 answer``
      - bitwuzla
      - 12
      - 25
-     - 77 s
+     - 78 s
      - Pass
    * - ``shoot harts``
      - bitwuzla
      - 4
      - 25
-     - 54 s
+     - 47 s
      - Pass
    * - ``shoot msg``
      - bitwuzla
      - 4
      - 25
-     - 55 s
+     - 56 s
      - Pass
    * - ``net once``
      - bitwuzla
      - 3
      - 8
-     - 27 s
+     - 32 s
      - Pass at the narrow width
    * - ``net aged``
      - bitwuzla
      - 3
      - 8
-     - 36 s
+     - 40 s
      - Pass at the narrow width
    * - ``net exact``
      - bitwuzla
      - 4
      - 8
-     - 49 s
+     - 41 s
      - Pass at the narrow width
    * - ``net bound``
      - bitwuzla
      - 6
      - 8
-     - 56 s
+     - 51 s
      - Pass at the narrow width
    * - ``net wide``
      - bitwuzla
      - 5, bounded
      - 25
-     - 16 s
+     - 11 s
      - Pass
    * - ``net bound_wide``
      - bitwuzla
      - 5, bounded
      - 25
-     - 15 s
+     - 12 s
      - Pass
 
 The four L1 and shootdown tasks passed once the engine was changed from

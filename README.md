@@ -127,7 +127,7 @@ cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
-| Formal proofs of the three invariants | proved | 39 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. Each task passed at 25 bits when run alone, and the whole target has not been run since the widening. | `make formal` |
+| Formal proofs of the three invariants | proved | 40 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run since the widening. | `make formal` |
 | Worst slack after layout, finished units | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner) | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps, `bsw_net` -11.4 ps (before the home slice was carried from the L1), `bsw_l1` and `bsw_pwc` +1.4 ps | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
@@ -201,7 +201,7 @@ four RAM macros).
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
-| The network proofs run at 8-bit fence numbers | `net once`, `net aged`, `net exact` and `net bound` are proved with `BSW_SEQ_NARROW`, because their induction steps did not finish at 25 bits with any engine tried. At 25 bits the same checks run bounded to depth 5 (`net wide`, `net bound_wide` in `make formal`). |
+| The network proofs run at 8-bit fence numbers | `net once`, `net aged`, `net exact` and `net bound` are proved with `BSW_SEQ_NARROW`, because their induction steps did not finish at 25 bits (bitwuzla on all four, and yices, boolector and abc pdr on `net aged`). At 25 bits the same checks run bounded to depth 5 (`net wide`, `net bound_wide` in `make formal`). |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
