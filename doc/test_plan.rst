@@ -50,11 +50,22 @@ threads and the make jobs of every build, and it defaults to 2. Each test
 file has a pytest function that builds its testbench and runs its cocotb
 tests. A model that several files share, such as the reduced top, is built
 once: the first worker builds it under a lock on its build folder, and the
-others then find it up to date. At most one build for every four jobs runs
-at a time, because each compile job of the full-size model takes about 1 GB.
-The simulations are started first, longest
-first, so that the full-size build does not wait behind short tests. Builds
-compile through ccache when it is installed. Set ``BSW_BUILD_DIR`` to a
+others then find it up to date. One build for every four jobs, and at least
+two, can run at a time, but no more than one for every 8 GB of memory,
+because the two compile jobs of the full-size model held about 4.6 GB
+together. Builds compile through ccache when it is installed.
+
+``dv/conftest.py`` orders the simulations longest first, by the times in its
+table, which were measured with ``pytest --durations=0`` on one file at a
+time. The longest full-size item, ``test_top_perf_warm``, starts first and
+builds the full-size model while the other worker builds the reduced top and
+runs its longest files. The other full-size items are queued after about the
+full-size build's time of reduced-top items, so that they find the model
+built. Each simulation is followed by a quick Python test, because a
+pytest-xdist worker holds one test in hand besides the one it runs, and a
+second simulation there would wait while the other worker is idle. The two
+cases of ``dv/top/test_top_perf.py`` are pytest items of their own, so that
+they run on both workers. Set ``BSW_BUILD_DIR`` to a
 folder outside the repository, because every build and run folder is placed
 under it.
 
@@ -149,6 +160,21 @@ seed and initial state is appended to ``sweep/results.tsv`` with the
 verdict, the run time, the number of cases and the first failing case or
 error line. A run that leaves no case results fails. Runs already in that
 table are skipped, so you can stop a sweep and start it again.
+
+``RandomAdue`` of ``dv/top/test_top_ad.py`` sends 200 requests on each of its
+four ports in ``make test`` and 400 when ``BSW_SEED`` is set, so a sweep runs
+the longer stream, and ``BSW_SEED=1`` runs it at the seed of CI. On the
+shared machine its pytest item took 54 s instead of 90 s. Run alone with
+coverage at seed 1 on the current tree, the shorter stream hit all 74
+test-plan bins and every SVA cover property and line that the longer one
+hit, and every branch but two. These are the ``else`` arm of
+``ad_read_ready`` in the AD_REQ state of ``bsw_walk_ad.v`` and the ``else``
+arm of ``eng_glookup_grant`` in the ST_GREQ state of ``bsw_walk_step.v``.
+``test_top_ad`` hits both, and the Sv48 cases of ``test_top_gvma.py`` hit the
+second. On the tree before the L2 intake buffer the shorter stream missed
+the first of them and ``c_rsp_load_abandon``, which
+``dv/top/test_top_protocol.py`` and ``dv/top/test_top_walk_result.py`` hit.
+No mutant row runs ``RandomAdue``.
 
 .. code-block:: sh
 
@@ -537,8 +563,10 @@ Test files
        HFENCE.GVMA that write-protects a guest table page while updates are
        in flight, a fence storm against waiting updates, reset with an
        AtomicCompare outstanding, and random traffic with ADUE on in either
-       or both stages mixed with fences and context switches. The AC_ISSUED
-       and AC_LOST counters are checked against the memory model.
+       or both stages mixed with fences and context switches
+       (``RandomAdue``, 200 requests on each of four ports in ``make test``
+       and 400 in a sweep). The AC_ISSUED and AC_LOST counters are checked
+       against the memory model.
    * - ``dv/top/test_top_cover.py``
      - Directed cases for cover-point bins that the other files leave unhit.
        Bare addresses above 56 bits in M-mode, S-mode and V 1, PMA/PMP
@@ -844,9 +872,9 @@ Test cases
 The unit and top-level files hold cocotb cases (pyuvm tests at the top
 level), and one pytest function of each file builds its testbench and runs
 them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
-``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py`` and ``test_slice_napot.py`` have a
-pytest item for each case, except that ``test_top_ad`` runs every case of its file but
-``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
+``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py``, ``test_top_perf.py`` and
+``test_slice_napot.py`` have a pytest item for each case, except that ``test_top_ad`` runs every case of its
+file but ``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
 ``test_top_targets`` runs every case of its file but ``FenceStreamLatency``,
 which ``test_top_targets_fence_stream`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
@@ -854,7 +882,7 @@ seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 233 pytest items.
+``make test`` collects 235 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -2711,19 +2739,44 @@ park buffer were removed, which took its line, and row 33 was drawn in its
 place the same way with seed 4. The faults are applied to copies of the
 committed tree, never to the product.
 
-``make mutants`` runs ``dv/mutants/runner.py`` on every row, ``BSW_JOBS``
-rows at a time. The runner exports the committed tree once, and for each row
-it locates the line, applies the new text to a copy, checks that the copy
-still builds with a Verilator lint pass, and runs the row's test in its own
-build folder with a wall-clock limit of ``MUTANT_TIMEOUT`` (1,200 s). A row
-finds its line by the old text. The drawn line number is used while it still
-holds that text, otherwise the line that now holds it, or the nearest one if
-several do. Rows of the units
-that have their own testbench name a unit test file. Rows of ``bsw_walk``,
-``bsw_pwc``, ``bsw_mem`` and ``bsw_shoot`` name one case of a top-level file
-as ``file::Case`` and run on the reduced top build. The runner also runs every row's test on the unmutated
-tree, and a failure there turns a kill into ``baseline-failed``. Set
-``MUTANT_IDS`` to run only some rows.
+``make mutants`` runs ``dv/mutants/runner.py`` on every row. The runner
+exports the committed tree once and groups the rows by the folder of their
+test (``dv/unit/slice``, ``dv/unit/l1``, ``dv/unit/mem`` and ``dv/top``).
+Each group gets one copy of the tree and one build folder, and the groups and
+the eqy rows run ``BSW_JOBS`` at a time, largest first by the times of the
+last results. In a group, the rows' cases first run on the unmutated copy.
+This run builds every testbench of the group once and is the baseline, and a
+failure there turns a kill into ``baseline-failed``. Each row then writes its
+new text into its line, runs its test with a wall-clock limit of
+``MUTANT_TIMEOUT`` (1,200 s) and puts the line back before the next row. A
+row finds its line by the old text. The drawn line number is used while it
+still holds that text, otherwise the line that now holds it, or the nearest
+one if several do. Set ``MUTANT_IDS`` to run only some rows.
+
+The mutant runs compile every generated C++ file on its own
+(``--output-groups 0``, set by ``BSW_SPLIT_BUILD=1``), so that ccache, which
+``.ci/run`` installs, compiles again only the files that the mutated module
+changes. Because the group's copy keeps its path, the rest hit the cache. A
+one-line change in ``bsw_shoot.v`` rebuilt the reduced top in about 30 s,
+against about 65 s for a cold build, with one of 44 compiles missing the
+cache. A run that leaves no case results is checked with a Verilator lint
+pass of the mutated tree, and a failed pass makes the row ``build-error``.
+Every mutated line is in a file that the row's testbench compiles, so a fault
+that does not compile also fails the test's build. An eqy row gets a copy of
+its own, and its lint pass runs only when the proof fails.
+
+Each row names the quickest test found to kill it: one case, or a short list
+of cases, of a unit file where a unit testbench catches the fault, and one
+case of a top-level file otherwise. The walk unit rows 21, 25 and 27 are
+caught by ``test_vs_lookup_meets_fence_start`` of
+``dv/unit/slice/test_slice_pwc.py``, which runs the whole ``bsw_slice``, and
+the memory port row 11 by ``dv/unit/mem/test_mem.py``. Rows 5 and 14 survive
+that file and keep their top-level cases, and the shootdown unit rows have no
+unit testbench. Cases that the earlier runs of the whole ``dv/unit/slice``
+folder named as failing did not always fail alone. Rows 2, 3 and 32 survived
+``test_cam_superpages``, row 33 ``test_row_overlap_race``, and row 2 also
+``test_fence_storm``. Each row's test was therefore taken from a run of that
+row alone on the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -2807,26 +2860,67 @@ note of ``dv/mutants/results.tsv``.
 carries a waiver in the table's last column, and at most two rows may be
 waived, each with its reason. The runner writes every row's outcome,
 line and time to ``dv/mutants/results.tsv``, which is generated and is
-committed after a full run.
+committed after a run. Rows that a run leaves out keep their earlier
+outcome there.
 
-``dv/mutants/results.tsv`` holds the outcome of every row from the last full
-``make mutants`` (the last ``.ci/run``, 8 rows at a time, 710 s). 24 rows
-were killed by their tests, rows 17, 18, 23 and 30 were proved equivalent by
-eqy, and rows 1 and 26 survived with a waiver. Row 1 (``park_counted``) and
-row 26 (the G-stage R bit of a walk engine) are waived as equivalent, each with
-its reason in the table. Row 26 was shown equivalent at the top level by
-reading the RTL: the bit is written by every walk that ends in an entry, and
-no unit reads the G-stage permissions of a fault or retry result. eqy cannot
-prove it at the walk engine, whose result message carries the bit.
+``dv/mutants/results.tsv`` holds the last outcome of every row, from runs of
+the grouped runner on one row at a time (``--jobs 1``) on a machine shared
+with other builds. 24 rows were killed by their tests, rows 17, 18, 23 and 30
+were proved equivalent by eqy, and rows 1 and 26 survived with their waivers.
+The rows of the ``dv/unit/slice``, ``dv/unit/l1`` and ``dv/top`` groups were
+run on the current tree. Row 11 and the four eqy rows were run on the tree
+before the L2 intake buffer and the home slice carried from the L1, which
+left ``bsw_mem``, ``bsw_shoot`` and ``bsw_walk_engine`` unchanged. The times
+in the results file are each row's own rebuild and test, without the
+baseline of its group.
 
-That run came before the boundary registers of ``bsw_walk`` and ``bsw_mshr``
-and the MSHR's fill register. Their changes moved the lines of rows 2 and 6
-in ``bsw_l2.v`` to 669 and 663 and of row 21 in ``bsw_walk.v`` to 135, where
-the runner finds them by their old text, and ``make mutants`` has not been
-run since.
+Row 1 (``park_counted``) and row 26 (the G-stage R bit of a walk engine) are
+waived as equivalent, each with its reason in the table. Row 1 runs the two
+park cases of ``test_slice.py``. Row 26 was shown equivalent at the top level
+by reading the RTL: the bit is written by every walk that ends in an entry,
+and no unit reads the G-stage permissions of a fault or retry result. eqy
+cannot prove it at the walk engine, whose result message carries the bit.
 
-Four rows were caught only after cases were added for them, and their test
-column names the case.
+.. list-table:: Grouped runs, one row at a time on a shared machine
+   :header-rows: 1
+   :widths: 22 10 26 42
+
+   * - Group or row
+     - Rows
+     - Baseline
+     - Rows' own times
+   * - ``dv/top``
+     - 8
+     - 166 s, three cases of ``test_top_corners.py``, ``EveryFenceForm``
+       and ``GStageOnly``
+     - 26 to 99 s each, 345 s in all
+   * - ``dv/unit/slice``
+     - 13
+     - 52 s with ccache warm, 141 s after an RTL change and 158 s cold, for
+       both slice testbenches
+     - 10 to 27 s each, 192 s in all
+   * - ``dv/unit/l1``
+     - 4
+     - 33 s
+     - 9 to 11 s each
+   * - ``dv/unit/mem``
+     - 1
+     - 11 s
+     - 5 s
+   * - eqy rows 17, 18, 23 and 30
+     - 4
+     - none
+     - 63, 131, 45 and 54 s
+
+In the former runner every row built its model from scratch in its own copy
+of the tree, after a lint pass of the full design, and the baseline ran each
+row's test file again. Scheduled two at a time, largest first, the groups
+above add up to about 640 s on the shared machine. This is an estimate from
+the times above, because ``make mutants`` was not run whole.
+
+Four rows were caught only after cases were added for them. The test column
+of rows 5, 14 and 28 names the added case, and row 21 is now caught sooner by
+``test_vs_lookup_meets_fence_start`` of the slice walk testbench.
 
 .. list-table::
    :header-rows: 1
@@ -2877,44 +2971,74 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-The last ``.ci/run`` ran on commit 41d27b1, on an 8-core machine with
-``BSW_JOBS=8`` and nothing else running. It passed every target in 2,815 s,
-with 218 tests passed and 4 expected failures (the known QEMU deviations).
-Later commits change only documents. An earlier run
-with ``BSW_JOBS=4``, while layout runs and syntheses shared the machine, took
-4,878 s on a tree with 177 tests.
+CI has two cores, so the times below are for ``taskset -c 0,1`` with
+``BSW_JOBS=2``. The last such run of the whole ``.ci/run`` took 3,181 s on a
+fast machine, on a tree before the grouped mutant runner, the second build
+slot and the test order of ``dv/conftest.py``. Machines differ in speed by up
+to two times, so a slow machine would come near CI's limit of 120 minutes.
+The aim is under 60 minutes on two cores.
+
+The new parts were timed one file or one mutant row at a time, on a shared
+8-core machine whose load average stayed between 7 and 13, where ``make
+lint`` took 79 s against 54 s in that run. ``make test`` was then estimated
+by replaying pytest-xdist's load scheduling with two workers over the
+measured items, builds and build slots. ``FenceStreamLatency`` (310 s) and
+``CollidingAnswers`` (up to 190 s), which came with the last merge, were not
+run here, and their times come from earlier runs on the same machine.
+``make mutants`` was estimated from the grouped runs. Lint, elab, coverage
+and formal were not changed and keep the times of the two-core run, although
+the formal tasks have changed since. The integrator's run of the whole
+``.ci/run`` on two cores replaces these estimates.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 54
+   :widths: 16 20 20 44
 
    * - Target
-     - Time (8 cores, 8 jobs)
+     - Two-core run
+     - Estimate, current tree
      - Note
    * - ``lint``
-     - 105 s
-     -
+     - 54 s
+     - 54 s
+     - Not changed
    * - ``test``
-     - 1,232 s
-     - The full-size build and the serial full-size run of
-       ``dv/top/test_top_perf.py`` set the length
+     - 1,218 s
+     - about 1,210 s
+     - The current tree adds the Sv48 guest fence cases, the hashed-history
+       cases, the narrow age builds and two full-size cases. The same items
+       in the former order, with one build slot, one item for both
+       performance cases and the longer ``RandomAdue``, come to about
+       1,470 s. In the replay the two workers finish within a few seconds of
+       each other, and one build slot instead of two adds about 200 s
    * - ``elab``
-     - 160 s
-     -
+     - 72 s
+     - 72 s
+     - Not changed
    * - ``coverage``
-     - 4 s
-     -
+     - 1 s
+     - 1 s
+     - Not changed
    * - ``formal``
-     - 322 s
-     - 37 tasks
+     - 428 s
+     - 428 s
+     - Not changed. The order of ``formal/run_formal.sh`` was not measured
+       again
    * - ``mutants``
-     - 989 s
-     - 30 rows, 8 at a time
+     - 1,407 s
+     - about 440 s
+     - The reduced-top group (510 s on the shared machine) and the L1 group
+       run on one worker while the other runs the slice and memory port
+       groups and the four eqy proofs
+   * - Total
+     - 3,181 s
+     - about 2,210 s
+     - About 37 minutes at the speed of the two-core run, and about 54
+       minutes at the 1.46 times slower speed of the shared machine
 
-The run misses the half-hour aim. On two cores (``taskset -c 0,1`` with
-``BSW_JOBS=2``, the other six cores busy) ``.ci/run`` took 4,338 s, on the
-tree before the stamp age tests, the NAPOT slice cases and the formal tasks
-on the formal top were added. The current tree has not been run on two cores.
+The estimates convert the shared machine's times by the ratio of the lint
+times (1.46). Part of that ratio is the load of the shared machine, so the
+conversion is rough.
 
 Measured targets
 ----------------
@@ -3032,17 +3156,17 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 40 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 41 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 40, 32 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 41, 33 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match``, ``top ci``, ``net wide`` and ``net
 bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
 harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
 ``net aged``, ``net exact`` and ``net bound``) run with 8-bit fence numbers,
-as described in `Network proof`_. Eight tasks have
-their own limit in the script. ``top ci``, ``top_match match`` and ``l1
-answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
-``slice_once slice`` and ``slice_fence l2fence`` have 400 s. The model of
+as described in `Network proof`_. Nine tasks have their own limit in the
+script. ``top ci``, ``top_match match``, ``l1 answer`` and ``slice_once
+count`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
+``slice_once contracts`` and ``slice_fence l2fence`` have 400 s. The model of
 ``top ci`` alone takes up to three minutes to build on a loaded machine, and
 its last steps take about a minute each. The target fails if any task fails,
 is undecided or runs out of time. Each task runs in
@@ -3052,7 +3176,7 @@ folder.
 The other tasks of ``formal/*.sby`` are run by hand and are not in ``make
 formal``: ``l1 reach``, ``l1 answer_reach`` and ``l1 bound_reach``, ``l2_sa
 ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
-``slice_once contracts``, ``slice_fence slice``, ``top_match sa``,
+``slice_once slice``, ``slice_fence slice``, ``top_match sa``,
 ``top_match sa_full`` and ``top_match sa_reach``, and the ``top`` tasks
 other than ``ci``. Each is described with its proof below.
 
@@ -3214,11 +3338,24 @@ other than ``ci``. Each is described with its proof below.
    * - Every miss taken from the network is held in exactly one place in
        the slice until its fill is taken, and a fill is presented only for
        an open ID, so every miss is answered by exactly one fill. The slice
-       also keeps the target side of the fence contract.
+       keeps its side of the slice contract (``p_fill_stable``,
+       ``p_fill_open`` and ``p_fill_count``) under the network side of the
+       same contract, and the target side of the fence contract. Every miss
+       waiting in the intake buffer, the park buffer or P1 to P3 keeps the
+       stamp that the network sent.
      - ``bsw_slice``, formal size
-     - ``slice_once slice``
-     - smtbmc, yices
+     - ``slice_once contracts``
+     - smtbmc, bitwuzla
      - k-induction, depth 3
+   * - Every fence number that the slice holds for an answer (walk engine,
+       walk output register, MSHR result and answer register, L2 pipeline,
+       response queue and fill output register) lies between two fences
+       ahead of the finished count and ``BSW_AGE_LIMIT`` + 9 fences behind
+       the last broadcast (see `Slice exactly-once proofs`_).
+     - ``bsw_slice``, formal size
+     - ``slice_once count``
+     - smtbmc, bitwuzla
+     - k-induction, depth 2
    * - The same through the L2 pipeline, park buffer, response queue and
        output register, with the MSHR ports free.
      - ``bsw_l2``, 16 rows, 2 ways, 2 CAM entries
@@ -3303,7 +3440,7 @@ from the fill to the response, is proved by ``l1 answer`` (see `L1 proof`_).
 Composition of the invariants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit proofs meet at five contracts, one per boundary that the invariants
+The unit proofs meet at six contracts, one per boundary that the invariants
 cross. Each contract is one checker in ``rtl/sva`` that both neighbours read.
 A parameter per side turns that side's rules into assertions or assumptions,
 so the unit that drives the signals proves its side and its neighbour assumes
@@ -3352,6 +3489,13 @@ case that only a unit testbench reaches is checked against the same text (see
        memory and checker, so its side is always assumed and is a rule of
        the interface specification
      - Every top-level test, and the memory port testbench
+   * - ``bsw_contract_seq``
+     - SEQ only
+     - The slice fence sequencer and the walk unit and MSHR inside the slice:
+       the start and finish events, ``sf_msg`` and the finished count
+       ``sf_seq``. Its one parameter (``SEQ_ASSERT``) asserts or assumes
+       the rules, and the monitor state is exported for the walk proof
+     - Every top-level test, on the sequencer of every slice
 
 Each invariant follows from the proved guarantees below. A step marked open
 is not proved and is not counted.
@@ -3376,12 +3520,11 @@ is not proved and is not counted.
        ``p_fill_index`` of the L1 contract. The network proves both, and
        delivers every miss to its home slice and every fill to its L1
        exactly once (``net once``), if the slice keeps ``p_fill_open`` and
-       ``p_fill_stable`` of the slice contract. ``slice_once slice`` proves
-       that the slice holds every taken miss in exactly one place until its
-       fill is taken and fills only open IDs, stated in the checker's own
-       words for the watched ID. The contract instance itself is proved
-       only in ``slice_once contracts``, outside CI, which fails on
-       ``p_fill_count`` (open). That answers come at all, and within the
+       ``p_fill_stable`` of the slice contract. ``slice_once contracts``
+       proves both on the whole slice, through the contract text, with the
+       network side of the same contract assumed, and also that the slice
+       holds every taken miss in exactly one place until its fill is taken.
+       That answers come at all, and within the
        bound, is not proved as a whole (open): the proofs are safety
        properties, and the bound rests on ``a_answer_bound`` and the cluster
        twins in simulation. The parts where a unit's own wait is fixed are
@@ -3401,7 +3544,9 @@ is not proved and is not counted.
        ``l1 install``). This rests on the count of every fill, which the L1
        takes from ``p_fill_window`` and ``p_fill_age`` of the L1 contract.
        The network proves those from ``p_fill_count`` of the slice contract
-       (``net once``). In the slice, ``slice_fence`` proves unit by unit
+       (``net once``), which ``slice_once contracts`` proves on the whole
+       slice with the number lemmas of ``slice_once count``. In the slice,
+       ``slice_fence`` proves unit by unit
        that the fence sequencer counts and orders fences (``seq``), that a
        walk running at a covering start is abandoned or carries the number
        before it and writes nothing into the walk caches (``walk``), that
@@ -3410,10 +3555,9 @@ is not proved and is not counted.
        removes covered CAM entries and whole-space bank entries and refuses
        a covered fill by rule 2 for every form (``l2fence``), and that the
        MSHR answers with the stamp of the walk result it took (``mshr``).
-       Open: ``p_fill_count`` on the whole slice, the by-address forms for
-       walks and bank entries, the ASID and single-VMID forms for bank
-       entries, the numbers in the fill queue, response queue and park
-       buffer, and the MSHR's held-result mark. These rest on the simulation
+       Open: the by-address forms for walks and bank entries, the ASID and
+       single-VMID forms for bank entries, the numbers in the fill queue,
+       and the MSHR's held-result mark. These rest on the simulation
        checkers and the scoreboard.
 
 .. list-table:: Assumptions and the proofs that assert them
@@ -3434,29 +3578,27 @@ is not proved and is not counted.
      - every ``net`` task
    * - Slice contract, NET: ``p_miss_stable``, ``p_miss_home``,
        ``p_miss_l1``, ``p_miss_fresh``, ``p_miss_age``, ``p_open_age``
-     - ``slice_once contracts`` (outside CI). ``slice_once slice``
-       assumes the stability and freshness rules in its checker's own
-       words, and ``slice_fence slice`` these and the age limit
+     - ``slice_once contracts``, which also asserts the stability and
+       freshness rules of its checkers as they follow from the contract.
+       ``slice_once slice`` (by hand) assumes those rules in its checkers'
+       own words, and ``slice_fence slice`` these and the age limit
      - every ``net`` task
-   * - Slice contract, SLICE: ``p_fill_stable``, ``p_fill_open``
+   * - Slice contract, SLICE: ``p_fill_stable``, ``p_fill_open``,
+       ``p_fill_count``
      - every ``net`` task
-     - ``slice_once slice``, in the checker's own words for the watched ID
-   * - Slice contract, SLICE: ``p_fill_count``
-     - every ``net`` task
-     - Open. ``slice_once contracts`` fails by induction, and
-       ``slice_fence slice`` checks it bounded to 17 cycles only. In
-       simulation it is asserted in every top-level test and in the slice
-       pipeline testbench, whose ``test_join_waiting_result`` makes fills
-       that trail their miss's stamp
+     - ``slice_once contracts``. Its number lemmas are assumed there and
+       proved by ``slice_once count``, under the shootdown side of the
+       fence contract only, which ``slice_once contracts`` also assumes
    * - Fence contract, SHOOT: ``p_seq_next``, ``p_open_limit``,
        ``p_aged_stop``, and for a slice ``p_hold_bcast``, ``p_hold_idle``
-     - every ``l1`` task, ``slice_once slice``, ``slice_fence`` ``seq``,
-       ``l2``, ``l2fence``
+     - every ``l1`` task, ``slice_once contracts``, ``slice_once count``
+       (without the hold rules), ``slice_fence`` ``seq``, ``l2``,
+       ``l2fence``
      - ``shoot fence``, ``shoot harts``
    * - Fence contract, TARGET: ``p_ack_open``, and for a slice
        ``p_issue_hold``, ``p_issue_wait``
      - ``shoot fence``, ``shoot harts``
-     - every ``l1`` task (L1), ``slice_once slice`` (slice)
+     - every ``l1`` task (L1), ``slice_once contracts`` (slice)
    * - Count contract, SHOOT: ``p_fence_step``, ``p_next_seq``,
        ``p_aged_hold``
      - every ``net`` task
@@ -3466,16 +3608,18 @@ is not proved and is not counted.
      - every ``net`` task
    * - Memory contract, SLICE: every rule
      - Nothing (the memory is a testbench model)
-     - ``slice_once slice``
+     - ``slice_once contracts``
    * - Memory contract, MEM: ``p_r_open``, ``p_b_open``,
        ``p_pmp_rsp_open``
-     - ``slice_once slice``, ``slice_fence slice``
+     - ``slice_once contracts``, ``slice_fence slice``
      - Not proved. These are rules of the interface specification for the
        memory and checker outside the block (AXI5 manager, PMA/PMP check
        port), and the testbench models keep them with the contract bound
-   * - Sequencer rules of the slice (counts, message held while busy)
-     - ``slice_fence walk``, in its checker's own words
-     - ``slice_fence seq``
+   * - Sequencer contract: ``p_seq_count``, ``p_seq_apart``,
+       ``p_seq_start``, ``p_seq_finish``, ``p_seq_msg``
+     - ``slice_fence walk``
+     - ``slice_fence seq``, and ``slice_fence l2``, ``l2fence`` and
+       ``slice``, which bind the same sequencer checker
    * - Bank port rules (read follows, bubble, fill size, row interlock)
      - ``l2_sa row``, ``l2_sa lemmas``
      - ``top_match match``
@@ -3928,7 +4072,11 @@ interface specification. When that hart's n-th broadcast is sent, its type,
 hart, ``BCAST``, ``NOP``, V, G-stage and filter fields must match wherever
 the form uses them (``a_msg_operands``). Two lemmas carry the recorded
 fields through the hart's queue. The task is proved by k-induction at depth
-4 in 68 s, and two covers in ``shoot harts_reach`` show a broadcast
+4. At 8-bit fence numbers it took 68 s on yices. At 25 bits its induction
+step on yices was stopped unfinished after 10 minutes, and on bitwuzla it
+proved in 58 s, so it runs on bitwuzla. The watched acceptance number is
+drawn from a free constant of its own, because a 25-bit number no longer fits
+beside the hart in one 32-bit constant. Two covers in ``shoot harts_reach`` show a broadcast
 HFENCE.VVMA with an address and an ASID from hart 1 at step 5 and an
 HFENCE.GVMA of one VMID at step 6. Without this task, ``shoot harts`` passes
 with ``BCAST`` forced to 0 in every broadcast, although the L1s of every
@@ -3956,10 +4104,12 @@ count. There is one concurrent property for each property of the task.
      - ``a_msg_recorded``: the hart's queue holds exactly the fences that
        were accepted and not yet broadcast
    * - ``a_lemma_cmd_entry``
-     - ``a_msg_queue_head``: the head of a non-empty queue matches its fence
-       under the mask. Only the head is compared, because the bind sees only
-       the head of each queue. Every entry reaches the head before it is
-       broadcast.
+     - ``a_msg_queue_entry``: every occupied entry of a hart's queue matches
+       its fence under the mask. The entry at offset *k* from the read
+       pointer is compared with the fence accepted *k* places after the
+       oldest one not yet broadcast. The queue memory has no port, so the
+       twin reads it and the read pointer through the hierarchy of
+       ``bsw_shoot``.
 
 The proof instance leaves ``CHECK_OPERANDS`` at 0, because no lemma ties the
 twin's record to the queues. A Yosys elaboration of the ``shoot msg``
@@ -3970,10 +4120,14 @@ new ports of the twin are not connected in the proof instance, and
 ``bsw_shoot_sva`` also compares every broadcast message with a decode of
 its own, as immediate assertions in procedural code.
 
-The twin was checked with two deliberate test bugs, each applied to a copy of
-the RTL and not in the design. In each copy ``bsw_shoot_sva`` was left out of
-the file list, so only the twin could see the messages, and
-``dv/top/test_top_fences.py`` was run (reduced build, seed 1).
+The twin was checked with three deliberate test bugs, each applied to a copy
+of the RTL and not in the design. In each copy ``bsw_shoot_sva`` was left out
+of the file list, so only the twin could see the messages, and
+``dv/top/test_top_fences.py`` was run (reduced build, seed 1). The first two
+were run when the twin compared the queue head only, which is why they fail
+on ``a_msg_queue_head``. The third was run with the check of every entry and
+again with the head-only twin, on the tree before the fence numbers were
+widened.
 
 .. list-table::
    :header-rows: 1
@@ -3989,6 +4143,12 @@ the file list, so only the twin could see the messages, and
      - Failed at 2,010 ns in ``FenceSweepAcrossWalk`` on ``a_msg_operands``
        of hart 1, at the first broadcast of a fence accepted with its
        ``BCAST_EN`` bit set
+   * - A fence accepted while its hart's queue holds two or more is stored
+       with ``BCAST`` inverted, so the bad entry is written behind another
+     - Failed at 39,948 ns in ``AsidReuseOtherVmid`` on
+       ``a_msg_queue_entry`` of hart 1, queue entry 3. With the head-only
+       twin on the same copy, ``a_msg_queue_head`` failed one cycle later,
+       at 39,950 ns, when the entry reached the head
 
 The TARGET side that the shootdown proofs assume is asserted by the L1 tasks
 for the L1s and by the slice proofs for the slices, with the same contract
@@ -4030,6 +4190,44 @@ broadcasts of its port checks.
    * - ``p_aged_reset``
      - NET
      - ``miss_aged`` is low in the first cycle after reset.
+
+Sequencer contract
+~~~~~~~~~~~~~~~~~~
+
+The sequencer contract ``rtl/sva/bsw_contract_seq.sv`` covers the fence
+events that ``bsw_l2_fence`` hands to the rest of its slice. Task
+``slice_fence seq`` asserts it (``SEQ_ASSERT`` 1) in
+``bsw_formal_l2_fence``, and ``slice_fence walk`` assumes it (``SEQ_ASSERT``
+0) and reads the contract's monitor of the fence in progress, its message
+and the last finished number. In simulation
+``rtl/sva/bsw_bind_contract_seq.sv`` binds it, asserted, to the sequencer
+of every slice.
+
+.. list-table:: Sequencer contract
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Rule
+   * - ``p_seq_count``
+     - ``sf_seq`` is the number of the last fence finished, and 0 after
+       reset.
+   * - ``p_seq_apart``
+     - A start and a finish never share a cycle.
+   * - ``p_seq_start``
+     - A fence starts only while none is in progress, with the number one
+       past ``sf_seq``.
+   * - ``p_seq_finish``
+     - A fence finishes only while one is in progress, and not in the cycle
+       after its start.
+   * - ``p_seq_msg``
+     - ``sf_msg`` keeps the message of the fence in progress until it
+       finishes.
+
+To tie the contract's monitor to the unit, ``bsw_formal_l2_fence`` adds
+lemmas that its fence in progress, its start flag and its message equal the
+sequencer's own state. With them ``slice_fence seq`` closes at depth 3 as
+before.
 
 Network proof
 ~~~~~~~~~~~~~
@@ -4364,9 +4562,8 @@ network is constrained only by two rules, which are written in the slice
 checker with the same expressions as ``p_miss_stable`` and ``p_miss_fresh``
 of ``bsw_contract_slice``: a miss is held stable until it is accepted, and an
 open ID is not presented again. The memory is constrained by the MEM side of
-``bsw_contract_mem``. The slice side of ``bsw_contract_slice`` is
-instantiated in task ``slice_once contracts``, which is not in ``make
-formal`` (see below).
+``bsw_contract_mem``. Task ``slice_once contracts`` replaces the two
+network rules with the contract text (see below).
 
 .. list-table:: Assumptions and guarantees of task ``slice``
    :header-rows: 1
@@ -4437,29 +4634,31 @@ Task ``slice_once reach`` (cover mode, not in ``make formal``) shows that the
 watched miss can be answered after a walk. It reaches such an answer at step
 9. On this machine, under a load average of 8 to 12 on 8 cores, ``slice``
 took 47 s to 151 s, ``l2`` 27 s, ``mem`` 6 s, ``walk`` 3 s and ``mshr`` 2 s,
-each run by itself. ``make formal`` gives ``slice`` a limit of 400 s.
+each run by itself, with 8-bit fence numbers. ``slice`` is now run by hand,
+because ``slice_once contracts`` proves everything it proves.
 
 The proofs show that no miss is lost or answered twice. They do not show
 that a miss is answered within a bound, because a fence stream or repeated
 retries can hold a miss for longer than any induction depth reaches. The
 answer bound is checked in simulation by ``a_answer_bound``.
 
-Task ``slice_once contracts`` adds the slice side of ``bsw_contract_slice``
-(NET assumed, SLICE asserted) to task ``slice``. Because the contract checks
-the fill of every ID, the slice checker adds lemmas over every ID at this
-task: an ID is open exactly when one of the 19 places of the table above
-holds it (the L2's flag of a miss in the MSHR is replaced by the two MSHR
-entries and its output register), and no two places hold one ID. The base
-case passes at depth 3, but the induction step fails at ``p_fill_count``, so
-the task is not in ``make formal`` and proves nothing yet. On a copy of the
-tree without ``p_fill_count``, the task proved in 152 s, so ``p_fill_stable``
-and ``p_fill_open`` of the contract hold with these lemmas. With the same
-lemmas written as counts per ID instead of pairs, it took 768 s. You run the
-task with ``sby -f slice_once.sby contracts`` in ``formal``.
+Task ``slice_once contracts`` proves the slice side of
+``bsw_contract_slice`` (``p_fill_stable``, ``p_fill_open`` and
+``p_fill_count``) on the whole slice, with the network side of the same
+contract assumed. It reads everything that task ``slice`` reads. The two
+network rules that ``slice`` assumes in its checkers' words are asserted
+here instead, so they follow from the contract text and are not assumed.
+Because the contract checks the fill of every ID, the slice checker adds
+lemmas over every ID at this task: an ID is open exactly when one of the 19
+places of the table above holds it (the L2's flag of a miss in the MSHR is
+replaced by the two MSHR entries and its output register), and no two
+places hold one ID. With the same lemmas written as counts per ID instead of
+pairs, an earlier run took 768 s.
 
-``p_fill_count`` asks that the number of a fill be at most 77 fences behind
-the stamp of its miss and at most four fences past the last broadcast, and
-that the stamp be less than 122 fences behind the last broadcast. The
+``p_fill_count`` asks that the number of a fill be at most ``BSW_AGE_FILL``
+fences behind the stamp of its miss and at most four past the last
+broadcast, and that the stamp be less than ``BSW_AGE_MISS_LIMIT`` fences
+behind the last broadcast, both lowered by the network's cycles. The
 contracts give it two rules that the slice cannot see for itself.
 
 * A miss can wait in an MSHR entry (HOLD or WALK) for as long as the memory
@@ -4470,26 +4669,104 @@ contracts give it two rules that the slice cannot see for itself.
   of the L1 contract states it for every miss that the L1 has handed over,
   and the network carries it to ``p_miss_age`` and ``p_open_age`` of the
   slice contract, which this task assumes. They also exclude a miss stamped
-  ahead of the last broadcast, which an earlier cover run on the slice had
-  found 128 fences ahead and answered with a RETRY numbered below its stamp.
+  ahead of the last broadcast.
 * By the protocol, misses may join a walk result held in the walk unit's
   output register until a fence of its context finishes. Fences of another
   context can finish first, and a miss stamped with them is then answered
   with the held number, below its stamp. The case
   ``test_join_waiting_result`` of ``dv/unit/slice/test_slice.py`` makes such
-  fills, one to nine fences below the stamp. The window of 77 fences below
-  the stamp admits them.
+  fills, one to nine fences below the stamp.
 
-With both in place the age part of ``p_fill_count`` follows from
-``p_open_age`` for the filled ID. The induction step still fails, in its
-first step (35 s, smtbmc with yices): the counterexample presents a fill
-numbered 19 for a miss stamped 7 while the last broadcast is 14, so the fill
-leads the broadcast by five. The checker has no lemma that bounds the
-numbers held in the slice against the slice's finished count and the
-broadcast, so induction starts from states that hold a number ahead of
-every fence sent. Such lemmas are needed for the L2 pipeline, the fill and
-response queues, the MSHR entries and output register, the walk engines and
-the walk unit's output register before the task can close.
+The rest comes from the number lemmas of ``bsw_formal_slice_count``, which
+bound every number that the slice holds for an answer. They need no stamp of
+any ID. Every such number is at most two fences ahead of the finished count
+(a RETRY carries the started count), and once it is ``BSW_AGE_LIMIT``
+fences behind the finished count its place reports it on ``aged``. From
+then on the shootdown unit can broadcast only while the report travels
+through the slice's flag and the two flops of ``p_aged_stop``. The lemma
+counts those broadcasts as the allowance, one for each of ``aged``,
+``cf_aged_q`` and ``cf_aged_qq`` that is still low, and holds the distance
+from the number to the last broadcast plus the allowance to
+``BSW_AGE_LIMIT`` + 9. A broadcast uses up one unit of allowance, so the sum
+never grows. With the stamp of an open miss at or behind the last
+broadcast, every fill is then at most ``BSW_AGE_LIMIT`` + 9 fences behind
+its miss's stamp, inside the window of ``BSW_AGE_FILL``.
+
+.. list-table:: Number lemmas of ``slice_once count``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Lemma
+   * - Fence sequencer
+     - The last broadcast leads the finished count by the queued fences plus
+       the one in progress, the started count is the finished count plus
+       one while a fence is in progress, and the queued fences carry the
+       numbers after it in order. The queue pointers and state are in
+       range and agree with the contract's open count.
+   * - Walk engine and walk output register
+     - A busy engine's result carries the finished count. The output
+       register is in the window and, once aged, within the budget.
+   * - MSHR result and answer register
+     - In the window and, once aged, within the budget.
+   * - L2 P2 and P3
+     - From the second cycle after reset, the P2 stamp is at most one fence
+       behind the finished count, the P3 stamp one behind the P2 stamp, and
+       the started count in P3 at most two ahead of the P3 stamp.
+   * - L2 response queue
+     - A ghost copy keeps the P3 stamp of each answer as it is pushed. The
+       answer is at most two ahead of its stamp, the stamps do not
+       decrease from head to tail, the P3 stamp is not behind the tail's,
+       and the head is in the window and, once aged, within the budget by
+       its stamp. The queue pointers and the room kept for lookups in
+       flight are those of the exactly-once checker.
+   * - Fill output register
+     - In the window and, once aged, within the budget.
+
+Task ``slice_once contracts`` adds one more lemma, ``l_stamp_held``, in the
+slice checker. Every miss waiting in the L2's intake buffer, the park buffer
+or a lookup in P1 to P3 carries the stamp that the network sent with its ID,
+which the contract records. The age rules ``p_miss_age`` and ``p_open_age``
+then bound the stamp of every waiting miss, so these places need no lemma of
+their own against the finished count.
+
+A RETRY pushed while a fence is in progress carries the started count, one
+ahead of the finished count, and an answer pushed behind it in the next
+cycle can carry the finished count. The queue is then one fence out of
+order, so the budget of the head is taken from the P3 stamp of the answer,
+which never decreases, and not from its number.
+
+Task ``slice_once count`` proves the number lemmas on the whole slice with
+only the shootdown side of the fence contract assumed, without its A/D hold
+rules, and with the memory and network inputs free. Task
+``slice_once contracts`` assumes them (``BSW_SLICE_COUNT_PROVED``). This is
+sound because its environment is a restriction of that of ``count``, which
+assumes less. Both tasks have their own copy of the fence contract, and
+``l_net_seq`` ties the last broadcast of the network contract to it.
+
+Both tasks are in ``make formal``. At 25-bit fence numbers with the L2's
+intake buffer, each run alone under a load average of about 12 on 8 cores,
+``count`` proved by k-induction at depth 2 in 290 s to 339 s and
+``contracts`` at depth 3 in 104 s to 123 s, both on bitwuzla. Before the intake buffer they took 370 s
+and 96 s to 106 s, and at 8-bit numbers 70 s and 76 s. On
+yices, ``count`` at depth 2 was stopped unfinished after 10 minutes in its
+induction step, and so was a version of ``contracts`` that asserted the
+number lemmas itself instead of assuming them, after 15 minutes at depth 3.
+
+To check that the lemmas can fail, ``count`` was run once on a copy of the
+tree with a deliberate test bug, which is not in the design.
+
+.. list-table:: Deliberate test bugs of ``slice_once count``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault
+     - Result
+   * - The L2 response path reports an aged answer at the queue head only,
+       not in the fill output register (``rsp_aged`` without ``out_aged``)
+     - The base case passes at depth 2, and the induction step fails at
+       ``l_fill_budget`` in 8 s. From reset the bug shows only after
+       ``BSW_AGE_LIMIT`` fences, which no bounded run reaches.
 
 Slice fence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -4621,25 +4898,22 @@ state and stored context.
      - ``slice``
      - ``bsw_contract_fence``, shootdown side
    * - The network side of the slice contract (``p_miss_stable``,
-       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``).
+       ``p_miss_home``, ``p_miss_l1``, ``p_miss_fresh``, and the age
+       limits ``p_miss_age`` and ``p_open_age``).
      - ``slice``
      - ``bsw_contract_slice``, network side
    * - The memory side of the memory contract.
      - ``slice``
      - ``bsw_contract_mem``, memory side
-   * - A miss carries a count at most 70 fences behind the last fence
-       broadcast.
-     - ``slice``
-     - The slice checker, since no contract states it
    * - The fence events inside the slice follow the sequencer rules of the
-       first row.
+       first row (``bsw_contract_seq``).
      - ``walk``
-     - Proved by ``seq``
+     - ``bsw_contract_seq``, asserted by ``seq``
 
 The tasks that read the fence contract assert its target side
 (``p_ack_open``). Task ``slice`` also asserts the slice sides of the slice and
-memory contracts, bounded only, so ``p_fill_count`` can pass there although
-the slice does not keep it (see below).
+memory contracts, bounded only. ``slice_once contracts`` proves
+``p_fill_count`` without a bound (see `Slice exactly-once proofs`_).
 
 The ``pwc`` and ``mshr`` tasks take no assumption. Every other input of every
 task is free, which includes page-table data, walk-cache hits and memory
@@ -4668,16 +4942,21 @@ for every fence form.
 
 The proofs leave out by-address fences for walks and bank entries, fences with
 an ASID for bank entries, bank entries of one VMID (the bank flops keep only
-hashes of the VMID and ASID), the transit of stamps through the response
-queue, the fill queue and the park buffer, the MSHR's mark on a held result,
-and the bound of 77 fences on the age of a stamp. These are checked in
-simulation only.
+hashes of the VMID and ASID), the transit of stamps through the fill queue,
+and the MSHR's mark on a held result. These are checked in simulation only.
+The numbers in the response queue and on their way to it, the bound on the
+age of a fill's number against its miss's stamp, and the stamps of misses in
+the intake buffer, park buffer and pipeline are proved by ``slice_once
+count`` and ``slice_once contracts``.
 
 Task ``slice`` runs on the whole slice outside ``make formal``. You run it
 with ``cd formal && sby -f slice_fence.sby slice``. It checks, bounded, that
-no fill is ahead of the started count or 96 fences or more behind it, with
-the sequencer checker bound in, to depth 17. A run at depth 20 was stopped
-after 30 minutes in its eighteenth step.
+no fill is ahead of the started count or ``BSW_AGE_WINDOW`` fences or more
+behind it, with the sequencer checker and its contract bound in, to depth 17.
+It takes the age of a miss from the network side of the slice contract. At
+8-bit fence numbers, with an age limit of its own in place of the contract's
+rules, a run at depth 20 was stopped after 30 minutes in its eighteenth
+step.
 
 .. list-table:: Slice fence results
    :header-rows: 1
@@ -4708,13 +4987,17 @@ after 30 minutes in its eighteenth step.
      - 1 s
      - Proved
    * - ``slice_fence slice``
-     - 11 minutes
-     - No failure in the first 17 cycles after reset (bounded, not a proof)
+     - 970 s
+     - No failure in the first 17 cycles after reset (bounded, not a proof),
+       at 25-bit fence numbers with the L2's intake buffer
 
 The times were measured one task at a time on the shared machine, with a load
 average between 8 and 14. The proved tasks are in ``make formal``. The six
 besides ``far`` took between 96 s and about 4 minutes in all when run one
-after another. Task ``l2fence``
+after another. With the sequencer contract added and 25-bit fence numbers,
+before the L2's intake buffer, ``seq`` proved in 13 s, ``walk`` in 5 s,
+``l2`` in 31 s and ``l2fence`` in 112 s. ``pwc``, ``mshr`` and ``far`` were
+not run again. Task ``l2fence``
 has its own limit of 400 s in the script, because it took up to 163 s while
 another proof ran beside it.
 
@@ -5123,7 +5406,7 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
      - The same properties in ``bsw_formal_twin_shoot``, which the proof
        instantiates and simulation binds
    * - Shootdown broadcast operands
-     - ``a_msg_operands``, ``a_msg_recorded`` and ``a_msg_queue_head`` in
+     - ``a_msg_operands``, ``a_msg_recorded`` and ``a_msg_queue_entry`` in
        ``bsw_formal_twin_shoot``, for every fence of every hart (see
        `Shootdown proof`_)
    * - Fence contract
@@ -5425,13 +5708,13 @@ tasks that were added. Each was run alone with ``sby`` under a load of about
      - bitwuzla
      - 4
      - 25
-     - 47 s
+     - 46 s
      - Pass
    * - ``shoot msg``
      - bitwuzla
      - 4
      - 25
-     - 56 s
+     - 52 s
      - Pass
    * - ``net once``
      - bitwuzla
@@ -5474,13 +5757,15 @@ The four L1 and shootdown tasks passed once the engine was changed from
 yices to bitwuzla, with no change to their lemmas or depths. At 25 bits,
 ``net aged`` did not finish with boolector in 150 s or with abc pdr in 240 s,
 besides bitwuzla and yices in the earlier run, so the four network proofs run
-at the narrow width (see `Network proof`_). The other 29 tasks passed at 25 bits in the
-earlier run and were not run again. The earlier results below are those of
-the 8-bit numbers.
+at the narrow width (see `Network proof`_). The other 29 tasks passed at 25
+bits in the earlier run and were not run again. In that run ``slice_once
+slice`` stood where ``slice_once count`` and ``slice_once contracts`` now
+are, and both of these passed at 25 bits (see `Slice exactly-once proofs`_).
+The earlier results below are those of the 8-bit numbers.
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 37
+runs of the script as the tasks were added, and ``make formal`` with all 41
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
@@ -6110,12 +6395,16 @@ Limitations
 * The formal top has one hart with APB idle, so the broadcast scope, other
   harts' L1s and the SPACE register are not in the cluster checks. The
   shootdown proofs run at one and two harts.
-* The slice side of the fill count window (``p_fill_count``) is not proved,
-  and the slice fence proofs leave out the by-address forms for walks and
-  bank entries, the ASID and single-VMID forms for bank entries, the numbers
-  in the fill queue, response queue and park buffer, and the MSHR's
-  held-result mark. The open steps are listed in `Composition of the
-  invariants`_.
+* The slice fence proofs leave out the by-address forms for walks and bank
+  entries, the ASID and single-VMID forms for bank entries, the numbers in
+  the fill queue, and the MSHR's held-result mark. The open steps are listed
+  in `Composition of the invariants`_.
+* The slice side of the fill count window (``p_fill_count``) is proved at
+  the formal size (one walk engine, two MSHR entries). The number lemmas
+  name the places of that size, so a slice with more engines or MSHR
+  entries needs a lemma for each added place.
+* The bounded ``slice_fence slice`` states the miss age limit in its
+  checker's own words, not through the slice contract.
 * That every request is answered, and within the bound, is proved only for
   the fixed waits of the L1, the network and the shootdown unit. The whole
   bound is checked in simulation by ``a_answer_bound`` and the cluster

@@ -127,7 +127,7 @@ cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
-| Formal proofs of the three invariants | proved | 40 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run since the widening. | `make formal` |
+| Formal proofs of the three invariants | proved | 41 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run at 25 bits. | `make formal` |
 | Worst slack after layout, finished units | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner) | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps, `bsw_net` -11.4 ps (before the home slice was carried from the L1), `bsw_l1` and `bsw_pwc` +1.4 ps | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
@@ -158,7 +158,7 @@ make lint test elab coverage formal mutants
 | `make elab` | Yosys elaboration of each build, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | Line and branch coverage of the last `make test` against 90%, with the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | The SymbiYosys proofs |
-| `make mutants` | Every row of the mutant table `dv/mutants/table.tsv`, results in `dv/mutants/results.tsv` |
+| `make mutants` | Every row of the mutant table `dv/mutants/table.tsv` against its quickest killing case, the rows of one test folder in one shared tree and build, results in `dv/mutants/results.tsv` |
 | `make model` | The Murphi models with rumur (outside CI) |
 | `make sweep` | The random tests over a range of seeds and initial states (outside CI) |
 | `make synth`, `make sta`, `make pnr`, `make pnr-report` | Synthesis, OpenSTA timing and layout of one unit, and the layout figures from the flow's reports (outside CI, needs `FLOW_HOME`) |
@@ -166,8 +166,9 @@ make lint test elab coverage formal mutants
 | `make gate` | Synthesis of the reduced top and its gate-level checks in Icarus (outside CI, needs `FLOW_HOME`) |
 
 Builds go to `build/` unless you set `BUILD_DIR`. `BSW_JOBS` (2 by default)
-sets the pytest workers, the Verilator and C++ build jobs and the mutant rows
-run at a time.
+sets the pytest workers, the Verilator and C++ build jobs, and the mutant
+groups and proofs run at a time. Two models can build at once on a machine
+with 16 GB or more, and ccache is used where it is installed.
 
 Synthesis and layout run unit by unit from the one configuration in `syn/`,
 because the full block is well past 40,000 cells. Choose the unit and its
@@ -200,15 +201,14 @@ four RAM macros).
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
-| The fence and exactly-once invariants are proved unit by unit with open steps | The slice side of the fill count window and several slice fence forms are not proved, and progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
+| The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, and the MSHR's held-result mark are not proved. Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | The network proofs run at 8-bit fence numbers | `net once`, `net aged`, `net exact` and `net bound` are proved with `BSW_SEQ_NARROW`, because their induction steps did not finish at 25 bits (bitwuzla on all four, and yices, boolector and abc pdr on `net aged`). At 25 bits the same checks run bounded to depth 5 (`net wide`, `net bound_wide` in `make formal`). |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
 | The L1's fill-to-response bound is proved only relative to other fills | `l1 answer` does not bound the fills of other slots that take the compare port first. |
-| No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one, and the slice side of that window is not proved. |
-| Two unit proofs state their neighbours' rules in their own words | The slice proofs restate the network rules, and the walk proof the sequencer rules, rather than using the contract text. |
+| No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| CI misses the half-hour aim | `.ci/run` took 2,815 s on 8 cores with `BSW_JOBS=8`. Its time on two cores has not been measured on the current tree. |
+| CI misses the half-hour aim | On two cores (`taskset -c 0,1`, `BSW_JOBS=2`) `.ci/run` took 3,181 s before the grouped mutant runner and the new test order, and `<two-core total>` s on the current tree (lint `<s>`, test `<s>`, elab `<s>`, coverage `<s>`, formal `<s>`, mutants `<s>`). |
