@@ -151,7 +151,7 @@ cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
-| Formal proofs of the three invariants | proved | 39 tasks, all by k-induction or pdr except three bounded checks and two cover tasks, with the open steps listed under Known issues. At 25-bit fence numbers, run task by task, the induction steps of `l1 answer`, `l1 once`, the four `net` tasks and `shoot harts` did not finish within their limits. The whole target has not been run at 25 bits. | `make formal` |
+| Formal proofs of the three invariants | proved | 41 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run at 25 bits. | `make formal` |
 | Worst slack after layout, units that met | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner), `bsw_regs` and `bsw_mem` on the current RTL, `bsw_shoot`, `bsw_mshr` and `bsw_walk` before the 25-bit fence numbers | `make pnr`, `make pnr-report` |
 | Worst setup slack after layout, `bsw_pwc` (`PWC_ENTRIES 16`) | 0 or more | -3.1 ps (slow corner), hold +8.2 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes), `bsw_l1` +1.4 ps (before the 25-bit fence numbers) | `make pnr` |
@@ -228,7 +228,7 @@ four RAM macros).
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
 | The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for walks and bank entries, the ASID and single-VMID forms for bank entries, the numbers in the fill queue, and the MSHR's held-result mark are not proved. Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
-| Seven formal tasks are undecided at 25-bit fence numbers | Run task by task, `l1 answer`, `l1 once`, `net once`, `net aged`, `net exact`, `net bound` and `shoot harts` did not finish their induction steps within their limits in `make formal`, so the target fails at the product width. `net aged` passes with 8-bit numbers (`BSW_SEQ_NARROW`). |
+| The network proofs run at 8-bit fence numbers | `net once`, `net aged`, `net exact` and `net bound` are proved with `BSW_SEQ_NARROW`, because their induction steps did not finish at 25 bits (bitwuzla on all four, and yices, boolector and abc pdr on `net aged`). At 25 bits the same checks run bounded to depth 5 (`net wide`, `net bound_wide` in `make formal`). |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | A stream of by-address HFENCE.GVMA over live guest pages keeps the issuing hart's fence port closed most of the time | In `FenceStreamLatency` the starvation guard held hart 0's port closed for 17,762 of the stream's 18,110 cycles, because each such fence abandons the guest walks of its VMID that started from the walk cache, and the retried requests reach the retry limit. The fence targets, counted from acceptance, are met. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
