@@ -349,8 +349,8 @@ Test files
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
        the starvation guard, a fill more than eight fences behind the L1
-       count (see `Late fills at the L1`_), a store that must not use an entry with D clear,
-       random traffic and reset with misses in flight. The home slice of
+       count (see `Late fills at the L1`_), a store that must not use an
+       entry with D clear, random traffic and reset with misses in flight. The home slice of
        every miss is compared with the testbench's own fold, for two slices
        on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
@@ -793,8 +793,8 @@ Test files
        runs as a strict expected failure, because B's fill trailed at most
        four fence starts of its slice in eight trials (listed under Known
        issues). The L1 side of that rule is shown on the L1 alone by
-       ``late_fill_dropped`` (see `Late fills at the L1`_). The interface specification names 4-bit hashes without
-       their function, which only the microarchitecture document gives, so
+       ``late_fill_dropped`` (see `Late fills at the L1`_). The interface
+       specification names 4-bit hashes without their function, which only the microarchitecture document gives, so
        the colliding contexts are chosen to collide under every usual fold.
        It also does not say at which port-visible cycle the retry that
        closes the guard falls. At seed 1 ``fence_ready`` fell on every hart
