@@ -5861,7 +5861,8 @@ placement), on a machine with a load average of 8 to 10 on 8 cores, before
 step, and ``l1 answer`` timed out in the same way on the RTL before the split.
 Of the cover tasks, ``l1 reach`` and ``l1 bound_reach`` passed, and ``l1
 answer_reach`` failed at its depth of 12 with its four cover points
-unreached, on the RTL before the split as well as after it.
+unreached, on the RTL before the split as well as after it. With bitwuzla,
+``l1 once`` (38 s) and ``l1 answer`` (65 s) passed on the split compare.
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial

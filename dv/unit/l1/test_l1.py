@@ -1463,7 +1463,8 @@ async def clean_entry_store(dut):
 def sources():
     rtl = REPO / "rtl"
     return [rtl / "common" / "bsw_fifo.v", rtl / "chk" / "bsw_chk.v", rtl / "l1" / "bsw_l1_cover.v",
-            rtl / "l1" / "bsw_l1_seq_place.v", rtl / "l1" / "bsw_l1_array.v", rtl / "l1" / "bsw_l1_slots.v", rtl / "l1" / "bsw_l1_fence.v",
+            rtl / "l1" / "bsw_l1_seq_place.v", rtl / "l1" / "bsw_l1_array.v", rtl / "l1" / "bsw_l1_slots.v",
+            rtl / "l1" / "bsw_l1_fence.v",
             rtl / "l1" / "bsw_l1.v", rtl / "sva" / "bsw_l1_sva.sv", rtl / "sva" / "bsw_bind_l1.sv",
             rtl / "sva" / "bsw_contract_l1.sv", rtl / "sva" / "bsw_bind_contract_l1.sv", HERE / "bsw_l1_tb.sv"]
 
