@@ -3234,9 +3234,9 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 41 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 43 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 41, 33 are proved by k-induction and ``l1 fence`` by abc
+default). Of the 43, 35 are proved by k-induction and ``l1 fence`` by abc
 pdr, ``l1 bound``, ``l2_sa match``, ``top ci``, ``net wide`` and ``net
 bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
 harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
@@ -3275,6 +3275,16 @@ other than ``ci``. Each is described with its proof below.
      - ``l1_array match``
      - smtbmc, yices
      - k-induction, depth 4
+   * - The placement of a fence number against a count (``bsw_l1_seq_place``)
+       gives the same retry hold, the same older flag and the same result
+       of every distance compare up to ``BSW_FENCE_HIST`` as a subtract of
+       the whole numbers, for every count and every number from 16 fences
+       ahead of it to 2\ :sup:`24` - 1 behind. The neighbours of the count
+       are derived from it as the L1 keeps them.
+     - ``bsw_l1_seq_place``, 25-bit and 8-bit numbers
+     - ``l1_seq place``, ``l1_seq place_narrow``
+     - smtbmc, bitwuzla
+     - k-induction, depth 1 (combinational)
    * - No two valid entries can match one lookup, and no lookup hits two
        entries.
      - ``bsw_l2_cam``, 4 entries
@@ -5841,9 +5851,22 @@ slice`` stood where ``slice_once count`` and ``slice_once contracts`` now
 are, and both of these passed at 25 bits (see `Slice exactly-once proofs`_).
 The earlier results below are those of the 8-bit numbers.
 
+The tasks of ``formal/l1.sby`` were run again one at a time after the fill
+judgement's number compare was split (L1 TLB and permission check, Number
+placement), on a machine with a load average of 8 to 10 on 8 cores, before
+``l1 once`` and ``l1 answer`` were moved to bitwuzla. ``l1 fence`` (59 s),
+``l1 stale`` (36 s), ``l1 fill`` (124 s), ``l1 install`` (184 s, close to its
+240 s limit) and ``l1 bound`` (28 s) passed. On yices, ``l1 once`` (240 s) and
+``l1 answer`` (600 s) passed their base cases and timed out in the induction
+step, and ``l1 answer`` timed out in the same way on the RTL before the split.
+Of the cover tasks, ``l1 reach`` and ``l1 bound_reach`` passed, and ``l1
+answer_reach`` failed at its depth of 12 with its four cover points
+unreached, on the RTL before the split as well as after it. With bitwuzla,
+``l1 once`` (38 s) and ``l1 answer`` (65 s) passed on the split compare.
+
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 41
+runs of the script as the tasks were added, and ``make formal`` with all 43
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
@@ -5859,6 +5882,8 @@ same target took 4 minutes 32 seconds before the install task was added.
      - Time
    * - ``l1_array match``
      - 6 s
+   * - ``l1_seq place``, ``l1_seq place_narrow``
+     - 1 s each, run alone
    * - ``l2_cam match``
      - 10 s
    * - ``l2_sa row``
