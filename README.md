@@ -151,7 +151,7 @@ cycles.
 | Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
 | Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
-| Formal proofs of the three invariants | proved | 41 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run at 25 bits. | `make formal` |
+| Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run at 25 bits. | `make formal` |
 | Worst slack after layout, units that met | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner), `bsw_regs` and `bsw_mem` on the current RTL, `bsw_shoot`, `bsw_mshr` and `bsw_walk` before the 25-bit fence numbers | `make pnr`, `make pnr-report` |
 | Worst setup slack after layout, `bsw_pwc` (`PWC_ENTRIES 16`) | 0 or more | -3.1 ps (slow corner), hold +8.2 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes), `bsw_l1` +1.4 ps (before the 25-bit fence numbers) | `make pnr` |
