@@ -27,7 +27,9 @@ bound: depth 18
 reach: mode cover
 reach: depth 16
 answer_reach: mode cover
-answer_reach: depth 12
+# No fill comes within 6 cycles of its miss, so the watched fill arrives at step 12 at the
+# earliest and six fills taken first are reached at step 22.
+answer_reach: depth 24
 bound_reach: mode cover
 bound_reach: depth 18
 
