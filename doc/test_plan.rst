@@ -3872,7 +3872,11 @@ the fastest path in the interface specification (Answer bound). Without the
 assumption a slot
 can be resent and filled again within four cycles, and the count has no
 bound. The task runs at depth 12, longer than the longest watch of nine
-cycles, and passed in 174 s with smtbmc and yices. The twin
+cycles, and passed in 174 s with smtbmc and yices. Note that its base case
+reaches no watched fill, because under the fill gap the earliest fill of a
+watched request arrives at step 12. The check therefore rests on the
+induction step, and ``answer_reach`` shows that the same environment reaches
+the watch (see the cover points below). The twin
 ``a_fill_taken_first`` drops its count when a fill comes within 6 cycles of
 its miss, as the L1 unit testbench allows.
 
@@ -3909,8 +3913,10 @@ Three cover tasks show that the environment of the L1 tasks leaves the
 guarded behaviours reachable. They are run by hand, for example with ``sby
 -f l1.sby reach`` in ``formal``, and are not in ``make formal``. ``reach``
 has the environment of the k-induction tasks, ``answer_reach`` adds the
-assumptions of ``l1 answer`` and ``bound_reach`` those of ``l1 bound``. Each
-took 13 s to 19 s.
+assumptions of ``l1 answer`` and ``bound_reach`` those of ``l1 bound``.
+``reach`` and ``bound_reach`` took 13 s to 19 s each, and ``answer_reach``
+took 44 s at its depth of 24 (smtbmc with yices, run alone). The step given
+for each cover point is the first at which it is reached.
 
 .. list-table:: Cover points of the L1 tasks
    :header-rows: 1
@@ -3946,11 +3952,15 @@ took 13 s to 19 s.
      - 11
    * - The slot of the watched fill is resent
      - ``answer_reach``
-     - 8
+     - 13
    * - The watched fill is in the second stage at delay 2, and is presented
        at delay 3
      - ``answer_reach``
-     - 9, 10
+     - 14, 15
+   * - Six fills of lower-numbered slots take the compare port before the
+       watched fill
+     - ``answer_reach``
+     - 22
    * - The watched request is answered 6, 8 and 9 cycles after it is
        accepted
      - ``bound_reach``
@@ -3959,6 +3969,19 @@ took 13 s to 19 s.
 An answer 10 cycles after acceptance is not reached within the 18 steps of
 ``bound_reach``, so ``l1 bound`` holds with two cycles to spare for the
 requests that it covers.
+
+``answer_reach`` needs a depth of 24 because of the fill gap of ``l1
+answer``. The miss of a watched request is handed over at step 6 at the
+earliest, so its fill arrives at step 12 and its watch starts at step 13.
+Six fills taken first also need three lower-numbered slots that each fill
+and then answer themselves. At its earlier depth of 12 the task reached none
+of its four cover points, at 25-bit and at 8-bit (``BSW_SEQ_NARROW``) fence
+numbers alike, and each point run alone was unreached as well. With the fill
+gap assumption removed from a copy of the checker, the first three points
+were reached at steps 8, 9 and 10 within depth 12, which are the steps that
+the task reached before the gap was added. The failure therefore came from
+the depth and not from an over-constrained environment, and ``l1 answer`` is
+not vacuous on that account.
 
 .. list-table:: Where the assumptions of the L1 tasks are proved
    :header-rows: 1
@@ -5863,6 +5886,9 @@ Of the cover tasks, ``l1 reach`` and ``l1 bound_reach`` passed, and ``l1
 answer_reach`` failed at its depth of 12 with its four cover points
 unreached, on the RTL before the split as well as after it. With bitwuzla,
 ``l1 once`` (38 s) and ``l1 answer`` (65 s) passed on the split compare.
+``l1 answer_reach`` was then run to depth 24 and passed in 44 s, and ``l1
+answer`` passed again in 83 s (bitwuzla, depth 12, run alone with ``sby``
+under a load of about 5).
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial

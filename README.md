@@ -232,7 +232,7 @@ four RAM macros).
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
 | A stream of by-address HFENCE.GVMA over live guest pages keeps the issuing hart's fence port closed most of the time | In `FenceStreamLatency` the starvation guard held hart 0's port closed for 17,762 of the stream's 18,110 cycles, because each such fence abandons the guest walks of its VMID that started from the walk cache, and the retried requests reach the retry limit. The fence targets, counted from acceptance, are met. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
-| `l1 answer_reach` reaches none of its cover points with 25-bit fence numbers | Run by hand (`sby -f l1.sby answer_reach` in `formal`), it fails at its depth of 12 with all four cover points of the watched fill unreached, on the L1 before and after the split fence-number compare. It is not in `make formal`, and the cause has not been looked into. |
+| The L1 cover tasks are run by hand | `l1 reach`, `l1 answer_reach` and `l1 bound_reach` are not in `make formal`, so a change of an assumption that puts a cover point out of reach is not caught. `l1 answer_reach` reached none of its four points at its depth of 12 after the fill gap of `l1 answer` was added, and reaches all of them at depth 24 (`sby -f l1.sby answer_reach` in `formal`). |
 | The L1's bound on fills that take the compare port first rests on an assumption | `l1 answer` proves at most two such fills per lower-numbered slot (six in all, which the attempt constant adds), assuming that no fill arrives within six cycles of its miss. No proof asserts that minimum. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
