@@ -348,8 +348,9 @@ Test files
        four busy slots with the replay register, overlapping and global
        fills, a split 2 MiB guest entry fenced by its base, stale and covered
        fills, HFENCE.GVMA by VMID, a retry held until its fence is applied,
-       the starvation guard, a store that must not use an entry with D clear,
-       random traffic and reset with misses in flight. The home slice of
+       the starvation guard, a fill more than eight fences behind the L1
+       count (see `Late fills at the L1`_), a store that must not use an
+       entry with D clear, random traffic and reset with misses in flight. The home slice of
        every miss is compared with the testbench's own fold, for two slices
        on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
@@ -791,8 +792,9 @@ Test files
        than eight fences after its count to be dropped and sent again, and
        runs as a strict expected failure, because B's fill trailed at most
        four fence starts of its slice in eight trials (listed under Known
-       issues). The interface specification names 4-bit hashes without
-       their function, which only the microarchitecture document gives, so
+       issues). The L1 side of that rule is shown on the L1 alone by
+       ``late_fill_dropped`` (see `Late fills at the L1`_). The interface
+       specification names 4-bit hashes without their function, which only the microarchitecture document gives, so
        the colliding contexts are chosen to collide under every usual fold.
        It also does not say at which port-visible cycle the retry that
        closes the guard falls. At seed 1 ``fence_ready`` fell on every hart
@@ -895,7 +897,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``overlapping_and_global_fills``, ``split_entry_fence``,
        ``stale_fill_dropped``, ``covered_fill_not_installed``,
        ``gstage_fence``, ``retry_waits_for_fence``, ``starvation_guard``,
-       ``random_traffic``, ``reset_mid_traffic``, ``clean_entry_store``
+       ``late_fill_dropped``, ``random_traffic``, ``reset_mid_traffic``,
+       ``clean_entry_store``
    * - ``dv/unit/l1/test_chk.py``
      - ``mxr_sources``, ``random_vectors``
    * - ``dv/unit/slice/test_slice.py``
@@ -1376,7 +1379,82 @@ only by the 120 fences after its number.
 The L1 model of the slice testbench judges only answers stamped before
 their miss's number. An L1 would drop these answers, which arrive more than
 eight fences after their stamp, and send the misses again. That is not part
-of this case.
+of this case, and `Late fills at the L1`_ shows the drop on the L1 alone.
+
+
+Late fills at the L1
+~~~~~~~~~~~~~~~~~~~~
+
+An L1 keeps the filters of its last eight fences, so it drops a fill that
+reaches it more than eight fences after the fill's count and sends the miss
+again, and such a resend counts toward the starvation guard (interface
+specification, Answer bound and Starvation guard). No top-level test
+produces such a fill on the reduced build, so ``late_fill_dropped`` in
+``dv/unit/l1/test_l1.py`` shows the L1 side alone, on both L1 sizes.
+
+The model slice holds each miss while the testbench, in the place of the
+shootdown unit, applies fences of other contexts and waits until every one
+is acknowledged. It then sends the miss's walk stamped with the count that
+the miss carried. The fences repeat five forms, none of which covers the
+V=0 page of ASID 1 that the request reads:
+
+* SFENCE.VMA of ASID 2;
+* SFENCE.VMA of the page's address with ASID 3;
+* HFENCE.VVMA of VMID 6;
+* HFENCE.GVMA of every VMID;
+* a broadcast SFENCE.VMA of ASID 2 from another hart.
+
+The expected action comes from ``fill_dropped`` in the L1 model, which
+drops a fill stamped more than ``L1_FENCE_HISTORY`` (8) fences behind the L1
+count, and a fill within eight only when a fence of the L1's scope applied
+after its stamp covers it. A dropped fill must give no response, and its
+miss must be sent again once, for the same VPN and with the L1's count. An
+answered fill must not be followed by a resend. The scoreboard checks every
+response. Each round uses a page of its own, so no entry from an earlier
+round can answer it.
+
+.. list-table:: Rounds of late_fill_dropped (stimulus seeds 152 and 192)
+   :header-rows: 1
+   :widths: 34 18 24 24
+
+   * - Round
+     - Fences behind
+     - Model
+     - Seen at both sizes
+   * - Control, first page
+     - 8
+     - answered
+     - answered
+   * - Second page
+     - 9
+     - dropped, resent with count 17
+     - dropped, resent with count 17
+   * - Second page, fresh fill
+     - 0
+     - answered
+     - answered
+   * - Third page, late fills 1 to 4
+     - 9 each
+     - dropped, resent with the L1 count
+     - dropped, resent with the L1 count
+   * - Third page, fresh fill
+     - 0
+     - answered
+     - answered
+
+``starve`` must stay low through the first three retries of the third page.
+After the fourth, which brings the slot to ``BSW_RETRY_LIMIT`` (4), it must
+be high from the cycle after the resend is taken until the response, and
+low from the cycle after the response. At both sizes it rose two cycles
+after the fourth late fill was presented, one cycle before its resend was
+taken, and fell in the cycle in which the response was presented, three
+cycles after the fresh fill.
+
+The case does not send a fill that is eight or fewer fences behind the L1
+count but more than eight fences after its request's acceptance, which rule
+2 of the L1 answers without installing. No deliberate test bug in the L1
+RTL has been run against the case. A scratch change of the model that set
+``L1_FENCE_HISTORY`` to 9 made it fail from the control round on.
 
 
 Start judgement of the walk engines
@@ -3156,15 +3234,17 @@ proof covers every ID and every fence. ``rst_n`` is low in the first cycle
 and free afterwards, so every proof also covers a reset at any time.
 
 You run the proofs with ``make formal``. It calls ``formal/run_formal.sh``,
-which runs the 39 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
+which runs the 43 SymbiYosys tasks that the script lists, ``BSW_JOBS`` at a
 time (2 by default), with a limit of ``FORMAL_TIMEOUT`` seconds each (240 by
-default). Of the 39, 33 are proved by k-induction and ``l1 fence`` by abc
-pdr, ``l1 bound``, ``l2_sa match`` and ``top ci`` are bounded checks, and
-``shoot reach`` and ``shoot harts_reach`` are cover tasks. Nine tasks have
-their own limit in the script. ``top ci``, ``top_match match``, ``l1
-answer`` and ``slice_once count`` have 600 s, and ``l2_sa match``, ``l2_sa
-lemmas``, ``l2_sa row``, ``slice_once contracts`` and ``slice_fence
-l2fence`` have 400 s. The model of
+default). Of the 43, 35 are proved by k-induction and ``l1 fence`` by abc
+pdr, ``l1 bound``, ``l2_sa match``, ``top ci``, ``net wide`` and ``net
+bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
+harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
+``net aged``, ``net exact`` and ``net bound``) run with 8-bit fence numbers,
+as described in `Network proof`_. Nine tasks have their own limit in the
+script. ``top ci``, ``top_match match``, ``l1 answer`` and ``slice_once
+count`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
+``slice_once contracts`` and ``slice_fence l2fence`` have 400 s. The model of
 ``top ci`` alone takes up to three minutes to build on a loaded machine, and
 its last steps take about a minute each. The target fails if any task fails,
 is undecided or runs out of time. Each task runs in
@@ -3195,6 +3275,16 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
      - ``l1_array match``
      - smtbmc, yices
      - k-induction, depth 4
+   * - The placement of a fence number against a count (``bsw_l1_seq_place``)
+       gives the same retry hold, the same older flag and the same result
+       of every distance compare up to ``BSW_FENCE_HIST`` as a subtract of
+       the whole numbers, for every count and every number from 16 fences
+       ahead of it to 2\ :sup:`24` - 1 behind. The neighbours of the count
+       are derived from it as the L1 keeps them.
+     - ``bsw_l1_seq_place``, 25-bit and 8-bit numbers
+     - ``l1_seq place``, ``l1_seq place_narrow``
+     - smtbmc, bitwuzla
+     - k-induction, depth 1 (combinational)
    * - No two valid entries can match one lookup, and no lookup hits two
        entries.
      - ``bsw_l2_cam``, 4 entries
@@ -3251,7 +3341,7 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
        without a request.
      - ``bsw_l1``, 4 entries
      - ``l1 once``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 4
    * - No request waits 12 cycles for its response, in the restricted
        environment described below.
@@ -3268,7 +3358,7 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
        an A/D update resend the miss instead.
      - ``bsw_l1``, 4 entries
      - ``l1 answer``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 12
    * - The L1 keeps its side of the L1 contract and the TARGET side of the
        fence contract (see `L1 proof`_). A presented miss is held unchanged
@@ -3279,7 +3369,7 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
        pulses only while a fence is unacknowledged.
      - ``bsw_l1``, 4 entries
      - ``l1 stale``, ``l1 once``, ``l1 fill``, ``l1 install``
-     - smtbmc, yices or bitwuzla as above
+     - smtbmc, bitwuzla
      - k-induction, depth 3 or 4 as above
    * - Every fence is done exactly two cycles after its last acknowledgment
        and never before it, fences are broadcast with consecutive sequence
@@ -3288,7 +3378,7 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
        of the count contract holds (see `Count contract`_).
      - ``bsw_shoot``, 1 hart, 2 slices, and 2 harts, 2 slices
      - ``shoot fence``, ``shoot harts``
-     - smtbmc, yices
+     - smtbmc, yices (``shoot fence``) and bitwuzla (``shoot harts``)
      - k-induction, depth 4
    * - Every miss that the network presents to a slice was taken from an L1
        and has not been presented to a slice since, goes to its home slice
@@ -3300,35 +3390,39 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
        this task and in the other network tasks. Among them, every miss
        presented to a slice or open at it trails the last fence broadcast by
        at most 71 fences.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net once``
      - smtbmc, bitwuzla
-     - k-induction, depth 3
+     - k-induction, depth 3, and bounded to depth 5 at 25 bits in
+       ``net wide``
    * - ``miss_aged`` is high in the cycle after a miss presented by an L1 or
        held in the network, or a fill held in a fill buffer, is 64 to 127
        fences behind the last number broadcast, and high only in the cycle
        after some such miss or fill is at least 64 fences behind it, modulo
        256.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net aged``
      - smtbmc, bitwuzla
-     - k-induction, depth 3
+     - k-induction, depth 3, and bounded to depth 5 at 25 bits in
+       ``net wide``
    * - ``miss_aged`` is high exactly in the cycle after a miss presented by
        an L1 or held in the network, or a fill held in a fill buffer, is 64
        to 127 fences behind the last number broadcast, and every miss held
        in the network is less than 100 fences behind the last fence
        broadcast.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net exact``
      - smtbmc, bitwuzla
-     - k-induction, depth 4
+     - k-induction, depth 4, and bounded to depth 5 at 25 bits in
+       ``net wide``
    * - A miss is taken by its home slice at most 3 cycles after an L1 hands
        it over, if that slice's ``miss_ready`` is high meanwhile, and a fill
        reaches its L1 at most 4 cycles after a slice hands it over.
-     - ``bsw_net``, 2 L1s, 2 slices
+     - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net bound``
      - smtbmc, bitwuzla
-     - k-induction, depth 6
+     - k-induction, depth 6, and bounded to depth 5 at 25 bits in
+       ``net bound_wide``
    * - Every miss taken from the network is held in exactly one place in
        the slice until its fill is taken, and a fill is presented only for
        an open ID, so every miss is answered by exactly one fill. The slice
@@ -3782,7 +3876,11 @@ the fastest path in the interface specification (Answer bound). Without the
 assumption a slot
 can be resent and filled again within four cycles, and the count has no
 bound. The task runs at depth 12, longer than the longest watch of nine
-cycles, and passed in 174 s with smtbmc and yices. The twin
+cycles, and passed in 174 s with smtbmc and yices. Note that its base case
+reaches no watched fill, because under the fill gap the earliest fill of a
+watched request arrives at step 12. The check therefore rests on the
+induction step, and ``answer_reach`` shows that the same environment reaches
+the watch (see the cover points below). The twin
 ``a_fill_taken_first`` drops its count when a fill comes within 6 cycles of
 its miss, as the L1 unit testbench allows.
 
@@ -3819,8 +3917,10 @@ Three cover tasks show that the environment of the L1 tasks leaves the
 guarded behaviours reachable. They are run by hand, for example with ``sby
 -f l1.sby reach`` in ``formal``, and are not in ``make formal``. ``reach``
 has the environment of the k-induction tasks, ``answer_reach`` adds the
-assumptions of ``l1 answer`` and ``bound_reach`` those of ``l1 bound``. Each
-took 13 s to 19 s.
+assumptions of ``l1 answer`` and ``bound_reach`` those of ``l1 bound``.
+``reach`` and ``bound_reach`` took 13 s to 19 s each, and ``answer_reach``
+took 44 s at its depth of 24 (smtbmc with yices, run alone). The step given
+for each cover point is the first at which it is reached.
 
 .. list-table:: Cover points of the L1 tasks
    :header-rows: 1
@@ -3856,11 +3956,15 @@ took 13 s to 19 s.
      - 11
    * - The slot of the watched fill is resent
      - ``answer_reach``
-     - 8
+     - 13
    * - The watched fill is in the second stage at delay 2, and is presented
        at delay 3
      - ``answer_reach``
-     - 9, 10
+     - 14, 15
+   * - Six fills of lower-numbered slots take the compare port before the
+       watched fill
+     - ``answer_reach``
+     - 22
    * - The watched request is answered 6, 8 and 9 cycles after it is
        accepted
      - ``bound_reach``
@@ -3869,6 +3973,19 @@ took 13 s to 19 s.
 An answer 10 cycles after acceptance is not reached within the 18 steps of
 ``bound_reach``, so ``l1 bound`` holds with two cycles to spare for the
 requests that it covers.
+
+``answer_reach`` needs a depth of 24 because of the fill gap of ``l1
+answer``. The miss of a watched request is handed over at step 6 at the
+earliest, so its fill arrives at step 12 and its watch starts at step 13.
+Six fills taken first also need three lower-numbered slots that each fill
+and then answer themselves. At its earlier depth of 12 the task reached none
+of its four cover points, at 25-bit and at 8-bit (``BSW_SEQ_NARROW``) fence
+numbers alike, and each point run alone was unreached as well. With the fill
+gap assumption removed from a copy of the checker, the first three points
+were reached at steps 8, 9 and 10 within depth 12, which are the steps that
+the task reached before the gap was added. The failure therefore came from
+the depth and not from an over-constrained environment, and ``l1 answer`` is
+not vacuous on that account.
 
 .. list-table:: Where the assumptions of the L1 tasks are proved
    :header-rows: 1
@@ -4313,6 +4430,26 @@ taken and on the age of the watched fill: one cycle in the second entry,
 two at a head that has not lost, three at a head that has, and four at the
 L1's fill register. The bound task needs depth 6 because a miss that meets a
 full buffer and a lost round robin stays in the network for three cycles.
+
+The four network proofs read the network and the checkers with
+``BSW_SEQ_NARROW``, so fence numbers are 8 bits wide and the aged limit is
+64 fences. This is a reduction of the proof, like the formal size of two L1s
+and two slices. At 25 bits the induction steps of the network tasks did not
+finish within their limits with bitwuzla, and that of ``net aged`` did not
+finish with yices, boolector or abc pdr either.
+Without the fill buffer lemma the step of ``net once`` fails within seconds
+on the L1's fill window, so the solver time goes into the 25-bit window
+arithmetic of the fill buffers. A form of that lemma stated against the
+fence at which each fill entered the network did not finish either. The
+network logic depends on the width only through the stamp comparisons, whose
+limits are derived from ``BSW_AGE_LIMIT`` at both widths.
+
+Two bounded tasks run the same checkers at 25 bits from reset to depth 5.
+``net wide`` asserts the properties of ``net once``, ``net aged`` and ``net
+exact`` with the lemmas, and ``net bound_wide`` those of ``net bound`` under
+its own assumption. In five steps a miss reaches its slice buffer and a fill
+reaches its L1, so they check the 25-bit message fields and the delivery
+paths end to end. No cover shows which aged cases they reach.
 
 The network and slice contract ``rtl/sva/bsw_contract_slice.sv`` covers the
 boundary between the network and one slice. It keeps a monitor of every ID
@@ -5718,53 +5855,112 @@ Results
 
 The tasks were run again, one at a time, after the fence numbers were
 widened to 25 bits, on a machine with a load average of 9 to 15 on 8 cores.
-Eight induction steps did not finish within the task's limit, so these tasks
-fail at the product width. Their base cases passed at the depths below.
+Eight induction steps did not finish within the task's limit (``l1 once``,
+``l1 answer``, ``shoot harts``, ``shoot msg`` and the four network proofs).
+The table gives these tasks as they run now, with the two bounded network
+tasks that were added. Each was run alone with ``sby`` under a load of about
+7 to 9 on 8 cores. A full ``make formal`` was not run.
 
-.. list-table:: Undecided tasks at 25 bits
+.. list-table:: Tasks changed for 25-bit fence numbers
    :header-rows: 1
-   :widths: 30 15 15 40
+   :widths: 22 14 14 12 12 26
 
    * - Task
+     - Engine
      - Depth
-     - Limit (s)
-     - Note
-   * - ``l1 answer``
-     - 3
-     - 600
-     - Run before the depth was raised to 12, and not run since
+     - Fence bits
+     - Time
+     - Result
    * - ``l1 once``
+     - bitwuzla
      - 4
-     - 240
-     -
-   * - ``net once``, ``net aged``
-     - 3
-     - 240
-     - ``net aged`` passes in 36 s with ``BSW_SEQ_NARROW``, and times out
-       with the yices engine as well
-   * - ``net exact``
-     - 4
-     - 240
-     -
-   * - ``net bound``
-     - 6
-     - 240
-     -
+     - 25
+     - 38 s
+     - Pass
+   * - ``l1 answer``
+     - bitwuzla
+     - 12
+     - 25
+     - 78 s
+     - Pass
    * - ``shoot harts``
+     - bitwuzla
      - 4
-     - 240
-     -
+     - 25
+     - 46 s
+     - Pass
+   * - ``shoot msg``
+     - bitwuzla
+     - 4
+     - 25
+     - 52 s
+     - Pass
+   * - ``net once``
+     - bitwuzla
+     - 3
+     - 8
+     - 32 s
+     - Pass at the narrow width
+   * - ``net aged``
+     - bitwuzla
+     - 3
+     - 8
+     - 40 s
+     - Pass at the narrow width
+   * - ``net exact``
+     - bitwuzla
+     - 4
+     - 8
+     - 41 s
+     - Pass at the narrow width
+   * - ``net bound``
+     - bitwuzla
+     - 6
+     - 8
+     - 51 s
+     - Pass at the narrow width
+   * - ``net wide``
+     - bitwuzla
+     - 5, bounded
+     - 25
+     - 11 s
+     - Pass
+   * - ``net bound_wide``
+     - bitwuzla
+     - 5, bounded
+     - 25
+     - 12 s
+     - Pass
 
-The other 29 tasks passed at 25 bits. ``shoot msg`` was undecided in the same
-run on yices, and now runs on bitwuzla, where it proved in 58 s. In that run
-``slice_once slice`` stood where ``slice_once count`` and ``slice_once
-contracts`` now are, and both of these passed at 25 bits (see `Slice
-exactly-once proofs`_). No lemma has yet been added for the
-wider counts. The earlier results below are those of the 8-bit numbers.
+The four L1 and shootdown tasks passed once the engine was changed from
+yices to bitwuzla, with no change to their lemmas or depths. At 25 bits,
+``net aged`` did not finish with boolector in 150 s or with abc pdr in 240 s,
+besides bitwuzla and yices in the earlier run, so the four network proofs run
+at the narrow width (see `Network proof`_). The other 29 tasks passed at 25
+bits in the earlier run and were not run again. In that run ``slice_once
+slice`` stood where ``slice_once count`` and ``slice_once contracts`` now
+are, and both of these passed at 25 bits (see `Slice exactly-once proofs`_).
+The earlier results below are those of the 8-bit numbers.
+
+The tasks of ``formal/l1.sby`` were run again one at a time after the fill
+judgement's number compare was split (L1 TLB and permission check, Number
+placement), on a machine with a load average of 8 to 10 on 8 cores, before
+``l1 once`` and ``l1 answer`` were moved to bitwuzla. ``l1 fence`` (59 s),
+``l1 stale`` (36 s), ``l1 fill`` (124 s), ``l1 install`` (184 s, close to its
+240 s limit) and ``l1 bound`` (28 s) passed. On yices, ``l1 once`` (240 s) and
+``l1 answer`` (600 s) passed their base cases and timed out in the induction
+step, and ``l1 answer`` timed out in the same way on the RTL before the split.
+Of the cover tasks, ``l1 reach`` and ``l1 bound_reach`` passed, and ``l1
+answer_reach`` failed at its depth of 12 with its four cover points
+unreached, on the RTL before the split as well as after it. With bitwuzla,
+``l1 once`` (38 s) and ``l1 answer`` (65 s) passed on the split compare.
+``l1 answer_reach`` was then run to depth 24 and passed in 44 s, and ``l1
+answer`` passed again in 83 s (bitwuzla, depth 12, run alone with ``sby``
+under a load of about 5).
 
 Every task of ``make formal`` passed in the runs recorded here and in the
 section of its proof, but those runs were made task by task or in partial
-runs of the script as the tasks were added, and ``make formal`` with all 39
+runs of the script as the tasks were added, and ``make formal`` with all 43
 tasks has not been run. The last full run of the target, in the last
 ``.ci/run``, had 15 tasks. The run times below,
 except those of the L1 tasks, were measured by ``make formal`` with two
@@ -5780,6 +5976,8 @@ same target took 4 minutes 32 seconds before the install task was added.
      - Time
    * - ``l1_array match``
      - 6 s
+   * - ``l1_seq place``, ``l1_seq place_narrow``
+     - 1 s each, run alone
    * - ``l2_cam match``
      - 10 s
    * - ``l2_sa row``

@@ -27,18 +27,20 @@ bound: depth 18
 reach: mode cover
 reach: depth 16
 answer_reach: mode cover
-answer_reach: depth 12
+# No fill comes within 6 cycles of its miss, so the watched fill arrives at step 12 at the
+# earliest and six fills taken first are reached at step 22.
+answer_reach: depth 24
 bound_reach: mode cover
 bound_reach: depth 18
 
 [engines]
 fence: abc pdr
 stale: smtbmc bitwuzla
-once: smtbmc yices
+once: smtbmc bitwuzla
 fill: smtbmc bitwuzla
 install: smtbmc bitwuzla
 bound: abc bmc3
-answer: smtbmc yices
+answer: smtbmc bitwuzla
 reach: smtbmc yices
 answer_reach: smtbmc yices
 bound_reach: smtbmc yices
@@ -55,7 +57,7 @@ stale: read_slang -D BSW_CHECK_MISS_LEMMA -D BSW_CHECK_STALE -D BSW_CHECK_LEMMA 
 reach: read_slang -D BSW_COVER_L1 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
 answer_reach: read_slang -D BSW_CHECK_ANSWER -D BSW_COVER_ANSWER --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
 bound_reach: read_slang -D BSW_CHECK_BOUND -D BSW_COVER_BOUND -D BSW_FORMAL_ANSWER_BOUND=12 -D BSW_FORMAL_STALL_LIMIT=0 --allow-use-before-declare -I . -G ENTRIES=4 -G NUM_SLICES=2 --top bsw_l1 \
-  bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
+  bsw_fifo.v bsw_chk.v bsw_l1_cover.v bsw_l1_seq_place.v bsw_l1_array.v bsw_l1_fence.v bsw_l1_slots.v bsw_l1.v \
   bsw_contract_l1.sv bsw_contract_fence.sv bsw_formal_l1.sv bsw_formal_bind_l1.sv
 prep -top bsw_l1
 memory_map
@@ -67,6 +69,7 @@ opt -fast
 ../rtl/common/bsw_fifo.v
 ../rtl/chk/bsw_chk.v
 ../rtl/l1/bsw_l1_cover.v
+../rtl/l1/bsw_l1_seq_place.v
 ../rtl/l1/bsw_l1_array.v
 ../rtl/l1/bsw_l1_fence.v
 ../rtl/l1/bsw_l1_slots.v

@@ -19,6 +19,8 @@ proofs=(
   "slice_once.sby contracts 400"
   "l1.sby answer 600"
   "l1_array.sby match"
+  "l1_seq.sby place"
+  "l1_seq.sby place_narrow"
   "l2_cam.sby match"
   "pwc.sby node"
   "pwc.sby gnode"
@@ -34,10 +36,14 @@ proofs=(
   "shoot.sby harts"
   "shoot.sby msg"
   "shoot.sby harts_reach"
+  # The network proofs run with 8-bit fence numbers, because their induction steps did not
+  # finish at 25 bits. The two wide tasks check them at 25 bits to a depth of 5.
   "net.sby once"
   "net.sby aged"
   "net.sby exact"
   "net.sby bound"
+  "net.sby wide"
+  "net.sby bound_wide"
   "slice_once.sby l2"
   "slice_once.sby mshr"
   "slice_once.sby walk"

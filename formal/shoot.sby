@@ -20,7 +20,7 @@ msg: depth 4
 [engines]
 fence: smtbmc yices
 reach: smtbmc yices
-harts: smtbmc yices
+harts: smtbmc bitwuzla
 harts_reach: smtbmc yices
 msg: smtbmc bitwuzla
 
