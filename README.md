@@ -56,8 +56,8 @@ named.
 - NAPOT pages are installed in one L2 pipeline slot with no scrub, and a
   4 KiB fill inside a NAPOT range is never dropped
   (`dv/unit/slice/test_slice_range.py`, `dv/unit/slice/test_slice_napot.py`).
-  Under steady NAPOT traffic a slice looks up 0.882 misses per cycle against
-  0.867 on 4 KiB pages (`NapotLookupRate`, full configuration).
+  Under steady NAPOT traffic a slice looks up 0.887 misses per cycle against
+  0.900 on 4 KiB pages (`NapotLookupRate`, full configuration).
 - Hardware A/D update (Svadu) in every stage by AtomicCompare, following
   henvcfg.ADUE for VS-stage leaves and menvcfg.ADUE otherwise. A lost compare
   restarts the walk from its root (`dv/top/test_top_ad.py`).
@@ -145,11 +145,11 @@ cycles.
 | L1 miss, L2 hit, idle cluster | 12 cycles | 12 cycles | `make test` |
 | Broadcast by-address fence, acceptance to done | 96 cycles | 23 cycles (mean 14.9) | `make test` |
 | Full flush, acceptance to done | 128 cycles | 14 cycles (mean 9.4) | `make test` |
-| Broadcast by-address fence in a stream of 320 under mostly nested traffic, acceptance to done | 96 cycles | 33 cycles (mean 25.7), aged hold never raised | `make test` |
-| Full flush during that stream, acceptance to done | 128 cycles | 19 cycles (mean 11.4) | `make test` |
+| Broadcast by-address fence in a stream of 320 under mostly nested traffic, acceptance to done | 96 cycles | 33 cycles (mean 24.9), aged hold never raised | `make test` |
+| Full flush during that stream, acceptance to done | 128 cycles | 17 cycles (mean 10.1) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads per miss | 2.5 | 2.06 | `make test` |
-| Line and branch coverage | 90% | 98.6% of lines, 98.7% of branches | `make coverage` |
-| Cover points | all | 23 of 23 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Line and branch coverage | 90% | 98.6% of lines, 98.6% of branches | `make coverage` |
+| Cover points | all | 25 of 25 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run at 25 bits. | `make formal` |
 | Worst slack after layout, units that met | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner), `bsw_regs` and `bsw_mem` on the current RTL, `bsw_shoot`, `bsw_mshr` and `bsw_walk` before the 25-bit fence numbers | `make pnr`, `make pnr-report` |
@@ -230,7 +230,7 @@ four RAM macros).
 | The fence and exactly-once invariants are proved unit by unit with open steps | In the slice, the by-address forms for bank entries, HFENCE.GVMA with an address and faults for walks, the numbers in the fill queue, and the MSHR's held-result mark are not proved. The by-address bank forms are checked only to 13 cycles after reset (`slice_fence l2addr`, by hand). Progress is proved only for the fixed waits of the L1, the network and the shootdown unit. The bounded cluster checks reach 14 cycles (`make formal`), short of a fence with a nested walk. |
 | The network proofs run at 8-bit fence numbers | `net once`, `net aged`, `net exact` and `net bound` are proved with `BSW_SEQ_NARROW`, because their induction steps did not finish at 25 bits (bitwuzla on all four, and yices, boolector and abc pdr on `net aged`). At 25 bits the same checks run bounded to depth 5 (`net wide`, `net bound_wide` in `make formal`). |
 | Single match in the L2 banks is proved at the formal size only | `l2_sa row` proves it at 16 rows of 2 ways. At 64 rows and 8 ways its induction step did not finish in 13 minutes. |
-| A stream of by-address HFENCE.GVMA over live guest pages keeps the issuing hart's fence port closed most of the time | In `FenceStreamLatency` the starvation guard held hart 0's port closed for 17,762 of the stream's 18,110 cycles, because each such fence abandons the guest walks of its VMID that started from the walk cache, and the retried requests reach the retry limit. The fence targets, counted from acceptance, are met. |
+| A stream of by-address HFENCE.GVMA over live guest pages keeps the issuing hart's fence port closed most of the time | In `FenceStreamLatency` the starvation guard held hart 0's port closed for 25,721 of the stream's 26,253 cycles (`make test`), because each such fence abandons the guest walks of its VMID that started from the walk cache, and the retried requests reach the retry limit. The fence targets, counted from acceptance, are met. |
 | The answer part of one attempt's bound is not shown to be tight | The interface specification (Answer bound) counts every answer that can pass the head of a fill buffer, at `NUM_SLICES` cycles each, with an attempt constant of 386. `CollidingAnswers` in `dv/top/test_top_answer.py` measures 44 cycles against the 307 that the row allows, and no test builds the worst case that the row counts. |
 | The L1 cover tasks are run by hand | `l1 reach`, `l1 answer_reach` and `l1 bound_reach` are not in `make formal`, so a change of an assumption that puts a cover point out of reach is not caught. `l1 answer_reach` reached none of its four points at its depth of 12 after the fill gap of `l1 answer` was added, and reaches all of them at depth 24 (`sby -f l1.sby answer_reach` in `formal`). |
 | The L1's bound on fills that take the compare port first rests on an assumption | `l1 answer` proves at most two such fills per lower-numbered slot (six in all, which the attempt constant adds), assuming that no fill arrives within six cycles of its miss. No proof asserts that minimum. |
