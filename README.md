@@ -236,6 +236,7 @@ four RAM macros).
 | The L1's bound on fills that take the compare port first rests on an assumption | `l1 answer` proves at most two such fills per lower-numbered slot (six in all, which the attempt constant adds), assuming that no fill arrives within six cycles of its miss. No proof asserts that minimum. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
+| A walk result that faults at a VS-stage non-leaf level carries the VS-stage leaf size of an earlier walk | The field is not cleared when a walk starts. Faults are never cached, and whether any unit reads the field of a fault was not checked. This was found while writing the slice fence proofs. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
