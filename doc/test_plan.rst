@@ -3056,67 +3056,55 @@ slot and the test order of ``dv/conftest.py``. Machines differ in speed by up
 to two times, so a slow machine would come near CI's limit of 120 minutes.
 The aim is under 60 minutes on two cores.
 
-The new parts were timed one file or one mutant row at a time, on a shared
-8-core machine whose load average stayed between 7 and 13, where ``make
-lint`` took 79 s against 54 s in that run. ``make test`` was then estimated
-by replaying pytest-xdist's load scheduling with two workers over the
-measured items, builds and build slots. ``FenceStreamLatency`` (310 s) and
-``CollidingAnswers`` (up to 190 s), which came with the last merge, were not
-run here, and their times come from earlier runs on the same machine.
-``make mutants`` was estimated from the grouped runs. Lint, elab, coverage
-and formal were not changed and keep the times of the two-core run, although
-the formal tasks have changed since. The integrator's run of the whole
-``.ci/run`` on two cores replaces these estimates.
+The table gives the measured two-core times of the current tree. Each target
+ran on cores 0 and 1 with ``BSW_JOBS=2``, while other work was held to the
+other six cores of the same machine. Lint, test, elab, coverage and mutants
+ran in one build folder on one clean clone, and formal on a later clone that
+has the current proofs. This machine took 73 s for ``make lint`` against 54 s
+in the earlier run, so it is about 1.35 times slower.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 20 20 44
 
    * - Target
-     - Two-core run
-     - Estimate, current tree
+     - Earlier two-core run
+     - Current tree, measured
      - Note
    * - ``lint``
      - 54 s
-     - 54 s
-     - Not changed
+     - 73 s
+     -
    * - ``test``
      - 1,218 s
-     - about 1,210 s
-     - The current tree adds the Sv48 guest fence cases, the hashed-history
-       cases, the narrow age builds and two full-size cases. The same items
-       in the former order, with one build slot, one item for both
-       performance cases and the longer ``RandomAdue``, come to about
-       1,470 s. In the replay the two workers finish within a few seconds of
-       each other, and one build slot instead of two adds about 200 s
+     - 1,833 s
+     - 230 passed, 5 expected failures. The current tree adds the fence
+       stream and colliding-answer cases at full size, the Sv48 guest fence
+       cases, the hashed-history cases and the narrow age builds
    * - ``elab``
      - 72 s
-     - 72 s
-     - Not changed
+     - 118 s
+     -
    * - ``coverage``
      - 1 s
-     - 1 s
-     - Not changed
+     - 3 s
+     -
    * - ``formal``
      - 428 s
-     - 428 s
-     - Not changed. The order of ``formal/run_formal.sh`` was not measured
-       again
+     - 1,130 s
+     - 43 tasks. The slice count lemmas, the slice contract proof, the
+       proved slice fence forms and the L1 number-placement proofs are new
    * - ``mutants``
      - 1,407 s
-     - about 440 s
-     - The reduced-top group (510 s on the shared machine) and the L1 group
-       run on one worker while the other runs the slice and memory port
-       groups and the four eqy proofs
+     - 858 s
+     - 24 killed, 4 proved equivalent, 2 waived
    * - Total
      - 3,181 s
-     - about 2,210 s
-     - About 37 minutes at the speed of the two-core run, and about 54
-       minutes at the 1.46 times slower speed of the shared machine
+     - 4,015 s
+     - About 67 minutes, over the 60-minute aim
 
-The estimates convert the shared machine's times by the ratio of the lint
-times (1.46). Part of that ratio is the load of the shared machine, so the
-conversion is rough.
+The grouped mutant runner saved about 550 s, and the new full-size cases and
+proofs cost about 1,300 s.
 
 Measured targets
 ----------------

@@ -240,4 +240,4 @@ four RAM macros).
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| `.ci/run` takes about 67 minutes on two cores, over the 60-minute aim | Measured target by target on two cores of this machine (`taskset -c 0,1`, `BSW_JOBS=2`) with other work held to the other six: lint 73 s, test 1,833 s, elab 118 s, coverage 3 s, mutants 858 s and formal 1,130 s, 4,015 s in all. The grouped mutant runner saves about 550 s, while the new full-size cases (fence stream, colliding answers) add about 600 s to `make test` and the new slice and L1 proofs about 700 s to `make formal`. On eight cores `.ci/run` stays well inside CI's limit. |
+| `.ci/run` takes about 67 minutes on two cores, over the 60-minute aim | Measured target by target on two cores of this machine (`taskset -c 0,1`, `BSW_JOBS=2`) with other work held to the other six: lint 73 s, test 1,833 s, elab 118 s, coverage 3 s, mutants 858 s and formal 1,130 s, 4,015 s in all. The grouped mutant runner saves about 550 s, while the new full-size cases (fence stream, colliding answers) add about 600 s to `make test` and the new slice and L1 proofs about 700 s to `make formal`. With five workers `make test` took 950 s. |
