@@ -220,6 +220,59 @@ the constraints also charge to hold, and the worst case is a flop straight
 into a macro input with its 50 ps hold time, so hold is left to the repair in
 layout.
 
+The units changed by the 25-bit fence numbers, the L2's miss intake and the
+carried home slice were synthesized and timed alone again on the current RTL
+(``make synth`` and ``make sta``, slow corner). Every one meets setup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 16 10 30
+
+   * - Unit (``SYN_PARAMS``)
+     - Cells
+     - Worst setup slack (ps)
+     - Levels
+     - Worst path
+   * - ``bsw_l1`` (``ENTRIES 48``)
+     - 61,924
+     - +237.4
+     - 21
+     - ``fill_msg`` slot bits to ``u_slots.fb_r2_cover``
+   * - ``bsw_net`` (``NUM_L1 8``)
+     - 30,972
+     - +494.4
+     - 12
+     - ``l1_miss_valid`` to a skid register's load enable
+   * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
+     - 81,961
+     - +220.0
+     - 14
+     - ``p3_miss`` to ``mshr_alloc_valid``
+   * - ``bsw_mshr``
+     - 35,560
+     - +453.4
+     - 14
+     - ``walk_rsp_msg`` to ``free_ptr``
+   * - ``bsw_walk``
+     - 29,659
+     - +454.0
+     - 13
+     - ``sf_msg_q`` to ``mem_req_abandon``
+   * - ``bsw_shoot``
+     - 20,073
+     - +700.1
+     - 7
+     - ``starve`` to ``fence_ready``
+
+No path from an input of ``bsw_l2`` reaches ``miss_ready``. Its remaining
+paths from an input to an output are ``mshr_rsp_valid`` to ``mshr_rsp_ready``
+(+392.7 ps) and ``mshr_alloc_ready`` to ``mshr_alloc_valid`` (+585.2 ps). In
+``bsw_net`` no path runs from ``l1_miss_msg`` through the home fold, and the
+miss side has no path from an input to an output. The ``bsw_net`` figure was
+taken before the 25-bit fence numbers, and the ``bsw_mshr``, ``bsw_walk`` and
+``bsw_shoot`` figures before the L2's miss intake, which does not change
+them.
+
 Full-size top
 -------------
 
