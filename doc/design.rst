@@ -239,10 +239,11 @@ carried home slice were synthesized and timed alone again on the current RTL
      - 21
      - ``fill_msg`` slot bits to ``u_slots.fb_r2_cover``
    * - ``bsw_net`` (``NUM_L1 8``)
-     - 30,972
-     - +494.4
-     - 12
-     - ``l1_miss_valid`` to a skid register's load enable
+     - 39,232
+     - +54.1
+     - 20
+     - ``fence_next_seq`` through the age compares of every buffer entry to
+       ``miss_aged``
    * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
      - 81,961
      - +220.0
@@ -268,10 +269,14 @@ No path from an input of ``bsw_l2`` reaches ``miss_ready``. Its remaining
 paths from an input to an output are ``mshr_rsp_valid`` to ``mshr_rsp_ready``
 (+392.7 ps) and ``mshr_alloc_ready`` to ``mshr_alloc_valid`` (+585.2 ps). In
 ``bsw_net`` no path runs from ``l1_miss_msg`` through the home fold, and the
-miss side has no path from an input to an output. The ``bsw_net`` figure was
-taken before the 25-bit fence numbers, and the ``bsw_mshr``, ``bsw_walk`` and
-``bsw_shoot`` figures before the L2's miss intake, which does not change
-them.
+miss side has no path from an input to an output, and its worst miss path
+(``l1_miss_valid`` into a skid register) has +269.8 ps. The 25-bit compares
+of the aged report took the network's worst path from +494.4 ps to +54.1 ps,
+which layout is not likely to keep. Registering ``fence_next_seq`` or the
+per-entry aged flags at the boundary would fix it, at one more cycle in the
+aged report's bound, and has not been made. The ``bsw_mshr``, ``bsw_walk`` and
+``bsw_shoot`` figures were taken before the L2's miss intake, which does not
+change them.
 
 Full-size top
 -------------
