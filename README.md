@@ -143,7 +143,7 @@ cycles.
 |---|---|---|---|
 | L1 hit latency | 2 cycles | 2 cycles | `make test` |
 | L1 miss, L2 hit, idle cluster | 12 cycles | 12 cycles | `make test` |
-| Broadcast by-address fence, acceptance to done | 96 cycles | 23 cycles (mean 14.9) | `make test` |
+| Broadcast by-address fence, acceptance to done | 96 cycles | 23 cycles (mean 14.8) | `make test` |
 | Full flush, acceptance to done | 128 cycles | 14 cycles (mean 9.4) | `make test` |
 | Broadcast by-address fence in a stream of 320 under mostly nested traffic, acceptance to done | 96 cycles | 33 cycles (mean 24.9), aged hold never raised | `make test` |
 | Full flush during that stream, acceptance to done | 128 cycles | 17 cycles (mean 10.1) | `make test` |
