@@ -153,7 +153,7 @@ pnr:
 	$(SYN_MAKE)
 
 # Print the layout figures of each unit in PNR_DIRS, failing on a missing or unreadable report
-PNR_UNITS ?= bsw_regs bsw_mem bsw_shoot bsw_pwc bsw_mshr bsw_walk bsw_l1 bsw_net bsw_l2_sa
+PNR_UNITS ?= bsw_regs bsw_mem bsw_shoot bsw_pwc bsw_mshr bsw_walk bsw_l1 bsw_net bsw_l2
 PNR_DIRS ?= $(addprefix $(BUILD)/syn/,$(PNR_UNITS))
 
 .PHONY: pnr-report

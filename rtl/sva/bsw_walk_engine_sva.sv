@@ -37,7 +37,7 @@ module bsw_walk_engine_sva (
   wire hlvx = miss_q[BSW_MISS_HLVX_BIT] && !implicit;
   wire virt = miss_q[BSW_MISS_VIRT_BIT];
   wire sum = virt ? miss_q[BSW_MISS_VSUM_BIT] : miss_q[BSW_MISS_SUM_BIT];
-  wire mxr = miss_q[BSW_MISS_MXR_BIT] || (!eng_phase_g && virt && miss_q[BSW_MISS_VMXR_BIT]);
+  wire mxr = !implicit && (miss_q[BSW_MISS_MXR_BIT] || (!eng_phase_g && virt && miss_q[BSW_MISS_VMXR_BIT]));
 
   // Recompute the permission of the compared PTE
   wire r = eng_read_pte[BSW_PTE_R_BIT];

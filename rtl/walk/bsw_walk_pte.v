@@ -90,12 +90,13 @@ module bsw_walk_pte (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An implicit G-stage access reads a VS-stage PTE, or writes it for an A/D update, as a user access.
+  // MXR applies to explicit loads only, so the implicit read of a VS-stage PTE needs R.
   bsw_chk u_chk (
       .chk_acc         (pte_check_acc),
       .chk_priv        (pte_implicit ? BSW_PRIV_U : pte_priv),
       .chk_virt        (pte_virt),
       .chk_sum         (pte_sum),
-      .chk_mxr         (pte_mxr),
+      .chk_mxr         (pte_mxr && !pte_implicit),
       .chk_vsum        (pte_vsum),
       .chk_vmxr        (pte_vmxr),
       .chk_hlvx        (pte_hlvx && !pte_implicit),

@@ -148,7 +148,6 @@ module bsw_walk_step #(
 
   // Walk progress
   reg [3:0] eng_state;
-  reg eng_mxr_used;
   reg [BSW_PPN_W-1:0] eng_vs_table;
   reg [BSW_PPN_W-1:0] eng_g_table;
   reg [BSW_PPN_W-1:0] eng_target_page;
@@ -220,7 +219,6 @@ module bsw_walk_step #(
     if (!rst_n) begin
       eng_state <= ST_IDLE;
       eng_used_pwc <= 1'b0;
-      eng_mxr_used <= 1'b0;
       eng_global <= 1'b0;
       eng_phase_g <= 1'b0;
       eng_g_final <= 1'b0;
@@ -282,8 +280,7 @@ module bsw_walk_step #(
             eng_g_write <= 1'b0;
             eng_gl_valid <= 1'b0;
             eng_used_pwc <= 1'b0;
-            eng_mxr_used <= 1'b0;
-            eng_global <= 1'b0;
+                  eng_global <= 1'b0;
             eng_phase_g <= !start_s1_on;
             eng_g_final <= 1'b1;
             eng_vs_done <= 1'b0;
@@ -420,7 +417,7 @@ module bsw_walk_step #(
             eng_vs_level <= eng_vs_level - 2'd1;
             eng_vs_table <= pte_ppn;
             eng_global <= eng_global || eng_pte[BSW_PTE_G_BIT];
-            eng_inst_valid <= !eng_taint && !eng_mxr_used && !sf_start_valid;
+            eng_inst_valid <= !eng_taint && !sf_start_valid;
             eng_inst_kind <= BSW_PWC_KIND_VS_NODE;
             eng_inst_level <= eng_vs_level - 2'd1;
             eng_inst_ppn <= pte_ppn;
@@ -501,11 +498,7 @@ module bsw_walk_step #(
               eng_gl_pte   <= eng_pte;
               eng_gl_addr  <= eng_pte_addr;
               eng_gl_level <= eng_g_level;
-              // A table page readable only through MXR must not be skipped later under MXR clear
-              if (!eng_pte[BSW_PTE_R_BIT]) begin
-                eng_mxr_used <= 1'b1;
-              end
-              eng_inst_valid <= !eng_taint && eng_pte[BSW_PTE_R_BIT] && !sf_start_valid;
+              eng_inst_valid <= !eng_taint && !sf_start_valid;
               eng_inst_kind <= BSW_PWC_KIND_G_LEAF;
               eng_inst_size <= pte_size;
               eng_inst_ppn <= pte_ppn & ~pte_mask;
@@ -558,8 +551,7 @@ module bsw_walk_step #(
             eng_g_looked <= 1'b0;
             eng_g_rec_valid <= {G_RECORDS{1'b0}};
             eng_global <= 1'b0;
-            eng_mxr_used <= 1'b0;
-            eng_state <= ST_ADDR;
+                  eng_state <= ST_ADDR;
           end
         end
 
