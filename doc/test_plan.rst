@@ -789,10 +789,14 @@ Test files
        answers walk A, joined by misses of every port, and walk C of the
        other slice meets A's answers at the L1s, with both harts streaming
        fences of a neutral ASID. It requires a fill that reaches its L1 more
-       than eight fences after its count to be dropped and sent again, and
-       runs as a strict expected failure, because B's fill trailed at most
-       four fence starts of its slice in eight trials (listed under Known
-       issues). The L1 side of that rule is shown on the L1 alone by
+       than eight fences after its count to be dropped and sent again. When
+       no fill was dropped, the case raises ``NoLateFillDropped``, and only
+       after the drain and every other check of the run have passed.
+       ``test_top_hashed_late_fill`` is a strict expected failure for that
+       exception alone, because B's fill trailed at most four fence starts
+       of its slice in eight trials (listed under Known issues). A
+       scoreboard error, a time-out, a bound checker that stops the
+       simulation or a crash fails the test. The L1 side of that rule is shown on the L1 alone by
        ``late_fill_dropped`` (see `Late fills at the L1`_). The interface
        specification names 4-bit hashes without their function, which only the microarchitecture document gives, so
        the colliding contexts are chosen to collide under every usual fold.

@@ -19,6 +19,9 @@ INCLUDE = RTL / "include"
 # and user coverage counts the SVA cover properties
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
+# Run folders prepared in this process, oldest first
+run_folders = []
+
 
 def build_root():
     """Return the folder that holds every build."""
@@ -137,6 +140,7 @@ def prepare_run(test_dir, cover_points=False):
     """
     test_dir = Path(test_dir)
     test_dir.mkdir(parents=True, exist_ok=True)
+    run_folders.append(test_dir)
     for stale in [test_dir / "coverage.dat"] + list(test_dir.glob("coverage_*.xml")):
         stale.unlink(missing_ok=True)
     if not coverage_on():
@@ -149,10 +153,10 @@ def prepare_run(test_dir, cover_points=False):
 
 
 def results_file(test_dir):
-    """Return where cocotb writes its results, in BSW_RESULTS_DIR when that is set."""
+    """Return where cocotb writes its results, in BSW_RESULTS_DIR when that is set and in the run folder otherwise."""
     folder = os.environ.get("BSW_RESULTS_DIR")
     if not folder:
-        return None
+        return str(Path(test_dir).resolve() / "results.xml")
     Path(folder).mkdir(parents=True, exist_ok=True)
     return str(Path(folder).resolve() / f"{Path(test_dir).name}.result.xml")
 
@@ -190,12 +194,54 @@ def selected_case(testcase):
     return testcase or os.environ.get("BSW_TESTCASE") or None
 
 
+def case_outcomes(results):
+    """Return the exception type and message of every case in a results file, with None for a passed case.
+
+    cocotb writes the type only for a case that ended on an exception, so a case stopped in
+    another way has None as its type.
+    """
+    outcomes = []
+    for case in ElementTree.parse(results).iter("testcase"):
+        failure = case.find("failure")
+        if failure is None:
+            failure = case.find("error")
+        outcomes.append(None if failure is None else (failure.get("type"), failure.get("message", "")))
+    return outcomes
+
+
 def check_results(name, results):
     """Fail unless the results file holds at least one case and no failure."""
-    cases = list(ElementTree.parse(results).iter("testcase"))
-    failures = [case for case in cases if case.find("failure") is not None or case.find("error") is not None]
-    assert cases, f"{name}: no test case ran"
-    assert not failures, f"{name}: {len(failures)} of {len(cases)} test cases failed"
+    outcomes = case_outcomes(results)
+    failures = [outcome for outcome in outcomes if outcome is not None]
+    assert outcomes, f"{name}: no test case ran"
+    assert not failures, f"{name}: {len(failures)} of {len(outcomes)} test cases failed"
+
+
+@contextlib.contextmanager
+def known_failure(kind):
+    """Raise kind in place of a failed run when every case that failed in the block ended on kind.
+
+    A run with any other failure, such as a scoreboard error, a time-out, a checker that stopped
+    the simulation, a crash or a missing results file, keeps its own exception, so an xfail mark
+    with raises=kind never takes it for the known issue.
+    """
+    first = len(run_folders)
+    try:
+        yield
+    except (AssertionError, SystemExit) as failure:
+        # Read the results again, because under pytest cocotb's runner exits with code 1 on a failed case
+        # before check_results runs. Any other code is not a case failure.
+        if isinstance(failure, SystemExit) and failure.code != 1:
+            raise
+        outcomes = []
+        for folder in run_folders[first:]:
+            results = Path(results_file(folder))
+            outcomes += case_outcomes(results) if results.is_file() else [("no results file", str(results))]
+        failures = [outcome for outcome in outcomes if outcome is not None]
+        if not failures or any(found != kind.__name__ for found, _ in failures):
+            raise
+        messages = "; ".join(message for _, message in failures)
+        raise kind(f"{len(failures)} of {len(outcomes)} test cases failed on {kind.__name__}: {messages}") from failure
 
 
 def run(name, toplevel, sources, test_module, parameters=None, defines=None,

@@ -5,6 +5,7 @@ import pytest
 import pyuvm
 
 from top_build import run_top
+from bsw_runner import known_failure
 from test_top_age import CORE_STALL, LAT_PMP, LAT_READ, WALK_READS
 from model.pagetable import MODE_SV39, SIZE_4K
 from env.bsw_config import ACC_READ, FENCE_HFENCE_GVMA, FENCE_SFENCE_VMA, PRIV_S
@@ -33,6 +34,10 @@ RETRY_LIMIT = 4
 FENCE_RUN = 10
 LATENCY = (10, 30)
 KIND_RETRY = 2
+
+
+class NoLateFillDropped(AssertionError):
+    """No fill reached its L1 more than eight fences after its count, so none was dropped."""
 
 
 def hash_readings(value):
@@ -404,8 +409,8 @@ class WaitingResultBehindFences(HashedTest):
         self.loads = []
         self.last_port = (0, 0)
         self.env.pins.edge_hooks.append(self.watch_result_port)
-        drops = []
-        worst = 0
+        self.drops = []
+        self.worst = 0
         for trial, offset in enumerate((0, 1, 2, 3, 4, 6, 8, 10)):
             trial_start = self.edge
             pages, self.request_base = self.page_in_slice(self.request_table, self.request_base, 2)
@@ -445,21 +450,28 @@ class WaitingResultBehindFences(HashedTest):
             for port in range(self.cfg.num_l1):
                 for edge, page, kinds in self.resends(port, late + joined, trial_start, self.edge):
                     if kinds and KIND_RETRY not in kinds:
-                        drops.append((trial, port, edge, page << 12, [KIND_NAMES[kind] for kind in kinds]))
+                        self.drops.append((trial, port, edge, page << 12, [KIND_NAMES[kind] for kind in kinds]))
             fills = self.fills_of(late[0])
             if fills:
                 load = max((edge for edge in self.loads if edge < fills[0][0]), default=fills[0][0])
                 gap = self.starts_between(load, fills[0][0])
-                worst = max(worst, gap)
+                self.worst = max(self.worst, gap)
                 self.logger.info(f"trial {trial} (B released {offset} cycles after A): B shown at the result port at "
                                  f"edge {load}, its fill reached the L1 at edge {fills[0][0]} after {gap} fence "
                                  f"starts, sent {len(self.sends_of(late[0]))} times")
             await self.edges(40)
-        self.logger.info(f"fills dropped and sent again (trial, port, edge, page, fills) {drops}, at most {worst} "
-                         f"fence starts between B shown and its fill")
-        self.expect(drops, f"no fill was dropped for trailing the L1 by more than eight fences (at most {worst} "
-                           f"fence starts at slice {SLICE} between walk B shown and its fill at the L1)")
+        self.logger.info(f"fills dropped and sent again (trial, port, edge, page, fills) {self.drops}, at most "
+                         f"{self.worst} fence starts between B shown and its fill")
         await self.drain()
+
+    def check(self):
+        super().check()
+
+        # Raise the missing drop only once every other check has passed, because the pytest case expects this type alone
+        if not self.drops:
+            raise NoLateFillDropped(f"no fill was dropped for trailing the L1 by more than eight fences (at most "
+                                    f"{self.worst} fence starts at slice {SLICE} between walk B shown and its fill "
+                                    f"at the L1)")
 
     def watch_result_port(self, edge):
         if self.env.pins.in_reset:
@@ -480,8 +492,9 @@ def test_top_hashed_guard():
     run_top(__file__, testcase="HashedRetriesCloseGuard", run_name="test_top_hashed_guard")
 
 
-@pytest.mark.xfail(strict=True, reason="On the reduced build a walk result waits in the walk unit's output register "
-                                      "across at most four fence starts, so no fill reaches its L1 more than eight "
-                                      "fences after its count")
+@pytest.mark.xfail(strict=True, raises=NoLateFillDropped,
+                   reason="On the reduced build a walk result waits in the walk unit's output register across at "
+                          "most four fence starts, so no fill reaches its L1 more than eight fences after its count")
 def test_top_hashed_late_fill():
-    run_top(__file__, testcase="WaitingResultBehindFences", run_name="test_top_hashed_late_fill")
+    with known_failure(NoLateFillDropped):
+        run_top(__file__, testcase="WaitingResultBehindFences", run_name="test_top_hashed_late_fill")

@@ -224,7 +224,7 @@ four RAM macros).
 | One AtomicCompare at a time per slice | The next one is decided after both W beats of the last are taken, which costs latency only when updates meet. |
 | Fence acceptance waits for outstanding AtomicCompares | This takes up to twice the memory latency. The fence targets count from acceptance, as the interface specification states. |
 | Fence done can exceed the latency targets while the aged hold is raised | The hold rises only when an entry waits across 2^23 fences, for example behind a stalled memory port, and accepted fences then wait in their queues. On the narrow test build (limit 64) fences that met the hold reached done up to 4,056 cycles after acceptance in `dv/top/test_top_age.py` (`make test`), and without the cycles of the hold every fence was done within 33 cycles of presentation. |
-| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes, and a V=1 miss more than 128 fences behind even by one fence of its VMID hash and another of its ASID hash. An L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py` and by `test_old_parked_miss` in `dv/unit/slice/test_slice.py` (no case sends the V=1 pair of fences), and the second is shown on the L1 alone by `late_fill_dropped` in `dv/unit/l1/test_l1.py` but is not produced at the top level on the reduced build, so `WaitingResultBehindFences` is a strict expected failure. |
+| Fences of other contexts can still retry a request in two cases | A slice judges fences older than its last eight by 4-bit hashes, and a V=1 miss more than 128 fences behind even by one fence of its VMID hash and another of its ASID hash. An L1 drops a fill that arrives more than eight fences after its count, so a fence stream can retry a request that it does not cover and close the starvation guard. The first is shown by `dv/top/test_top_hashed.py` and by `test_old_parked_miss` in `dv/unit/slice/test_slice.py` (no case sends the V=1 pair of fences), and the second is shown on the L1 alone by `late_fill_dropped` in `dv/unit/l1/test_l1.py` but is not produced at the top level on the reduced build, where a walk result waited across at most four fence starts. `test_top_hashed_late_fill` in `dv/top/test_top_hashed.py` is therefore a strict expected failure on `NoLateFillDropped` alone, and any other failure of its run fails `make test`. |
 | A walk-cache hit on a removed entry in a fence's start cycle is caught by the slice cases only | The top-level fence tests make no such lookup, and at the ports the stale hit shows only as a PMA/PMP check of a walk that is abandoned. |
 | Global VS-stage pages run in the broad guest fence cases on Sv48 only, at one seed | Sv39 with global pages and Sv48 without them are not run in `dv/top/test_top_gvma.py`, and no run has shown a global entry made under one ASID serving the other. |
 | Answers can take a few thousand cycles under nested-walk traffic on the reduced build | The slowest was 4,245 cycles (`GuestRewriteAdue` in `dv/top/test_top_hyper.py` with `BSW_SEED=7`, and 4,006 at seed 1 in `make test`), all queueing for the two walk engines of a reduced slice and memory latency, far inside the answer bound. |
