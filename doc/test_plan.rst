@@ -460,6 +460,12 @@ Test files
      - Every fault cause. PTE rule faults, G-stage guest-page faults with
        their GPA, access faults from PMA/PMP denials and from SLVERR and
        DECERR at every level, and non-canonical addresses.
+       ``MxrImplicitPteRead`` walks through a VS-stage table page whose
+       G-stage leaf is execute-only, with ``treq_mxr`` 1, and expects the
+       guest-page fault of the implicit PTE read (cause 21, GPA 0x40001480,
+       implicit 1). ``MxrExplicitLoads`` sends the same read with
+       ``treq_mxr`` 0, and explicit reads of an execute-only G-stage data
+       page with and without MXR.
    * - ``dv/top/test_top_fences.py``
      - Every fence type in local and broadcast scope. SFENCE.VMA,
        HFENCE.VVMA and HFENCE.GVMA run with every operand form, and the
@@ -868,7 +874,7 @@ Test files
      - The model against a second reference over the same page-table
        images. Spike runs the 16 single-stage images, and QEMU runs the 26
        images with V 1 (G-stage only, nested, HLV and HLVX). A missing tool
-       fails ``test_tools_present`` and every image case. The four known QEMU
+       fails ``test_tools_present`` and every image case. The five known QEMU
        10.0 deviations run as strict expected failures. QEMU reports only the
        first 16-bit parcel of a fetch, so a fetch checks PA bits 15:0 only.
 
@@ -969,7 +975,7 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``IdleReset``
    * - ``dv/top/test_top_faults.py``
      - ``PteRuleFaults``, ``GuestPageFaults``, ``AccessFaults``,
-       ``NonCanonical``
+       ``NonCanonical``, ``MxrImplicitPteRead``, ``MxrExplicitLoads``
    * - ``dv/top/test_top_fence_timing.py``
      - ``FenceStartAcrossFill``
    * - ``dv/top/test_top_fences.py``
@@ -1055,7 +1061,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``test_access_fault_on_pte_read``, ``test_nested_translation``,
        ``test_gstage_only``, ``test_gstage_user_bit_and_implicit_fault``,
        ``test_implicit_write_fault``, ``test_final_gstage_fault_and_pbmt``,
-       ``test_mxr_per_stage``, ``test_outcome_normalization``,
+       ``test_mxr_per_stage``, ``test_mxr_not_for_implicit_pte_read``,
+       ``test_outcome_normalization``,
        ``test_builder_single_stage``, ``test_builder_fault_kinds``,
        ``test_builder_nested``, ``test_memory_versions_and_pattern``,
        ``test_fence_removes_forms``, ``test_acceptance_window``,

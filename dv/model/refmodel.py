@@ -426,10 +426,11 @@ class Translator:
         table = (self._root(STAGE_G, context.hgatp) & PTE_PPN_MASK & ~3) << 12
         pbmte = context.pbmte(STAGE_G, True)
         adue = context.adue(STAGE_G, True)
+        # Leave MXR out of implicit accesses, because it makes execute-only pages readable by explicit loads only
         if implicit:
-            acc, hlvx = (ACC_WRITE if implicit_write else ACC_READ), False
+            acc, hlvx, mxr = (ACC_WRITE if implicit_write else ACC_READ), False, 0
         else:
-            acc, hlvx = original_acc, request.hlvx
+            acc, hlvx, mxr = original_acc, request.hlvx, request.mxr
 
         for level in range(levels - 1, -1, -1):
             bits = 11 if level == levels - 1 else 9
@@ -451,7 +452,7 @@ class Translator:
 
             # Check the leaf
             self._mark_terminal()
-            if not (pte & PTE_U) or not self._type_permits(pte, acc, request.mxr, hlvx):
+            if not (pte & PTE_U) or not self._type_permits(pte, acc, mxr, hlvx):
                 raise _Fault(guest_fault)
             ppn = pte_ppn(pte)
             if level and ppn & ((1 << (9 * level)) - 1):

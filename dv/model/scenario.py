@@ -13,7 +13,7 @@ from .pagetable import (
     SIZE_64K, SIZE_512G, GuestSpace, PageAllocator, PageTable, PhysicalSpace, make_envcfg, make_pte,
     pte_ppn,
 )
-from .refmodel import ACC_EXEC, ACC_READ, ACC_WRITE, PRIV_S, PRIV_U, Context, Request, predict
+from .refmodel import ACC_EXEC, ACC_READ, ACC_WRITE, PRIV_S, PRIV_U, STAGE_G, Context, Request, Translator, predict
 
 # Physical layout inside the 128 MiB of RAM of QEMU's virt machine
 RAM_BASE = 0x8000_0000
@@ -574,6 +574,13 @@ def random_nested_scenario(vs_mode=MODE_SV39, g_mode=MODE_SV39, seed=1, count=12
     scenario.labels = [scenario.labels[i] for i in keep]
     scenario.expected = [scenario.expected[i] for i in keep]
 
+    # Fill the pages a load would reach if MXR applied to implicit reads, so a QEMU difference there is readable
+    if scenario.status.get("mxr"):
+        for request in scenario.accesses:
+            walk = Translator(_readable_exec_reader(memory), scenario.deny).translate(request, context)
+            if not walk.outcome.fault and DATA_BASE <= walk.outcome.pa < DATA_TOP:
+                scenario.extra_pages.add(walk.outcome.pa >> 12)
+
     # Fill the pages an HLV would reach under menvcfg alone, so a QEMU difference there is readable
     if access != "load":
         swapped = replace(context, henvcfg=context.menvcfg)
@@ -582,3 +589,13 @@ def random_nested_scenario(vs_mode=MODE_SV39, g_mode=MODE_SV39, seed=1, count=12
             if not outcome.fault and DATA_BASE <= outcome.pa < DATA_TOP:
                 scenario.extra_pages.add(outcome.pa >> 12)
     return scenario
+
+
+def _readable_exec_reader(memory):
+    """Return a walk reader that shows every execute-only G-stage leaf as readable."""
+    def reader(pa, stage):
+        pte = memory.read(pa)
+        if stage == STAGE_G and pte & (PTE_R | PTE_W | PTE_X) == PTE_X:
+            pte |= PTE_R
+        return pte, BEFORE_TIME, None
+    return reader

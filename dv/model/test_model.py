@@ -293,6 +293,18 @@ def test_mxr_per_stage():
     assert predict(hlvx, context, memory) == Outcome.ok(0x3_0034_5ABC)
 
 
+def test_mxr_not_for_implicit_pte_read():
+    # Make the guest gigapage that holds the VS-stage tables execute-only
+    memory, context = nested_image(dict(r=0, w=0, x=1))
+    expected = Outcome.failed(CAUSE_LOAD_GUEST, 0x1000_0008, implicit=1)
+    for mxr, vmxr in ((0, 0), (1, 0), (0, 1), (1, 1)):
+        request = Request(0x4020_3ABC, virt=1, priv=PRIV_U, mxr=mxr, vmxr=vmxr)
+        walk = translate(request, context, memory.read)
+        log.info("implicit read with MXR %d, VMXR %d: %s", mxr, vmxr, walk.outcome)
+        assert walk.outcome == expected
+        assert [use.address for use in walk.uses] == [0xA000_0000]
+
+
 def test_outcome_normalization():
     assert Outcome.from_response(0x1234, 1, False, 13, 0x55, 1, 1) == Outcome.ok(0x1234, 1)
     assert Outcome.from_response(0x1234, 1, True, 13, 0x55, 1, 1) == Outcome.failed(13)

@@ -12,9 +12,9 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent))
 
 from bsw_runner import build_root  # noqa: E402
-from model.memory import pattern_word  # noqa: E402
-from model.pagetable import PTE_A, PTE_D, PTE_N, pte_ppn  # noqa: E402
-from model.refmodel import ACC_EXEC, ACC_WRITE, GUEST_CAUSES, predict, translate  # noqa: E402
+from model.memory import BEFORE_TIME, pattern_word  # noqa: E402
+from model.pagetable import PTE_A, PTE_D, PTE_N, PTE_R, PTE_W, PTE_X, pte_ppn  # noqa: E402
+from model.refmodel import ACC_EXEC, ACC_WRITE, GUEST_CAUSES, STAGE_G, Translator, predict, translate  # noqa: E402
 
 log = logging.getLogger("reference_runner")
 
@@ -185,7 +185,7 @@ def matches(request, outcome, result):
             and (tinst == IMPLICIT_WRITE) == bool(outcome.implicit_write))
 
 
-def final_tables(scenario, context=None):
+def final_tables(scenario, context=None, implicit_mxr=False):
     """Replay the loads in order.
 
     Return {pa: value} after every A/D update, {pa: index of the first load that read it}, and
@@ -197,8 +197,11 @@ def final_tables(scenario, context=None):
     refused = set()
     implicit_writes = set()
     for index, request in enumerate(scenario.accesses):
-        walk = translate(request, context or scenario.context,
-                         lambda pa: words.get(pa, scenario.memory.read(pa)), scenario.deny)
+        read = lambda pa: words.get(pa, scenario.memory.read(pa))  # noqa: E731
+        if implicit_mxr and request.mxr:
+            walk = Translator(mxr_reader(read), scenario.deny).translate(request, context or scenario.context)
+        else:
+            walk = translate(request, context or scenario.context, read, scenario.deny)
         for pa, old, new in walk.updates:
             if words.get(pa, old) == old:
                 words[pa] = new
@@ -215,6 +218,17 @@ DEVIATION_IMPLICIT_WRITE = "QEMU sets A/D in a VS-stage PTE without the G-stage 
 DEVIATION_NAPOT_UPDATE = "QEMU sets A/D in a NAPOT PTE whose PPN encoding is reserved, then faults"
 DEVIATION_HLVX_CAUSE = "QEMU checks HLVX as an instruction fetch (exception codes and SUM)"
 DEVIATION_HLV_ENVCFG = "QEMU applies menvcfg instead of henvcfg to the VS stage of HLV and HLVX"
+DEVIATION_IMPLICIT_MXR = "QEMU applies mstatus.MXR to the G-stage check of an implicit VS-stage PTE read"
+
+
+def mxr_reader(read):
+    """Return a walk reader that shows every execute-only G-stage leaf as readable, as QEMU sees it under MXR."""
+    def reader(pa, stage):
+        pte = read(pa)
+        if stage == STAGE_G and pte & (PTE_R | PTE_W | PTE_X) == PTE_X:
+            pte |= PTE_R
+        return pte, BEFORE_TIME, None
+    return reader
 
 
 @dataclass
@@ -236,6 +250,10 @@ def load_deviation(scenario, request, outcome, result):
         alternative = predict(request, hlv_context(scenario), scenario.memory, deny=scenario.deny)
         if matches(request, alternative, result):
             return DEVIATION_HLV_ENVCFG
+    if request.mxr and outcome.implicit:
+        alternative = Translator(mxr_reader(scenario.memory.read), scenario.deny).translate(request, scenario.context)
+        if matches(request, alternative.outcome, result):
+            return DEVIATION_IMPLICIT_MXR
     return None
 
 
@@ -270,6 +288,7 @@ def compare(scenario, folder=None, reference=None):
     expected, owners, refused = final_tables(scenario)
     hlv = any(request.hlv for request in scenario.accesses)
     alternative = final_tables(scenario, hlv_context(scenario))[0] if hlv else {}
+    mxr_tables = final_tables(scenario, implicit_mxr=True)[0] if any(request.mxr for request in scenario.accesses) else {}
     for pa in sorted(expected):
         if words.get(pa) == expected[pa]:
             continue
@@ -284,6 +303,8 @@ def compare(scenario, folder=None, reference=None):
                 deviation = DEVIATION_IMPLICIT_WRITE
             elif alternative.get(pa) == words[pa]:
                 deviation = DEVIATION_HLV_ENVCFG
+            elif mxr_tables.get(pa) == words[pa]:
+                deviation = DEVIATION_IMPLICIT_MXR
         mismatches.append(Mismatch(f"{label} pte {pa:#x}: model {expected[pa]:#x}, {reference} {seen}",
                                    deviation))
     return mismatches

@@ -15,7 +15,8 @@ from model.scenario import (  # noqa: E402
     nested_scenarios, random_nested_scenario, random_single_stage_scenario, secondref_scenarios,
 )
 from reference_runner import (  # noqa: E402
-    DEVIATION_HLV_ENVCFG, DEVIATION_HLVX_CAUSE, DEVIATION_IMPLICIT_WRITE, DEVIATION_NAPOT_UPDATE, compare,
+    DEVIATION_HLV_ENVCFG, DEVIATION_HLVX_CAUSE, DEVIATION_IMPLICIT_MXR, DEVIATION_IMPLICIT_WRITE, DEVIATION_NAPOT_UPDATE,
+    compare,
     missing_tools, reference_of,
 )
 
@@ -31,7 +32,8 @@ SCENARIOS.update({scenario.name: scenario for scenario in
                   (random_nested_scenario(vs_mode, g_mode, seed, access=access)
                    for access in ("hlv", "hlvx") for seed in RANDOM_SEEDS[:2]
                    for vs_mode, g_mode in ((MODE_SV39, MODE_SV48), (MODE_SV48, MODE_SV48)))})
-DEVIATIONS = (DEVIATION_IMPLICIT_WRITE, DEVIATION_NAPOT_UPDATE, DEVIATION_HLVX_CAUSE, DEVIATION_HLV_ENVCFG)
+DEVIATIONS = (DEVIATION_IMPLICIT_WRITE, DEVIATION_NAPOT_UPDATE, DEVIATION_HLVX_CAUSE, DEVIATION_HLV_ENVCFG,
+              DEVIATION_IMPLICIT_MXR)
 
 
 @functools.lru_cache(maxsize=None)
@@ -69,9 +71,10 @@ def deviations(reason):
     return [mismatch for name in sorted(SCENARIOS) for mismatch in mismatches_of(name) if mismatch.deviation == reason]
 
 
-@pytest.mark.parametrize("reason", [pytest.param(reason, marks=pytest.mark.xfail(strict=True, reason=reason), id=name)
+@pytest.mark.parametrize("reason", [pytest.param(reason, marks=pytest.mark.xfail(strict=True, raises=AssertionError, reason=reason),
+                                                 id=name)
                                     for reason, name in zip(DEVIATIONS, ("implicit_write", "napot_update",
-                                                                         "hlvx_fetch", "hlv_envcfg"))])
+                                                                         "hlvx_fetch", "hlv_envcfg", "implicit_mxr"))])
 def test_secondref_known_deviation(reason):
     seen = deviations(reason)
     log.info("%d loads or table words show: %s", len(seen), reason)

@@ -13,8 +13,10 @@ from model.pagetable import (
     SIZE_2M,
     SIZE_4K,
     SIZE_512G,
+    PageAllocator,
     make_envcfg,
 )
+from model.refmodel import Context, Outcome, Request, predict
 from env.bsw_config import ACC_EXEC, ACC_READ, ACC_WRITE, CAUSE_NAMES, PRIV_S, PRIV_U
 from env.bsw_core import CoreRequest
 from env.bsw_memory import RESP_DECERR, RESP_SLVERR
@@ -22,6 +24,22 @@ from env.bsw_tests import TopTest
 
 MODE_NAMES = {MODE_SV39: "Sv39", MODE_SV48: "Sv48"}
 ACCESSES = (ACC_READ, ACC_WRITE, ACC_EXEC)
+
+# Guest whose VS-stage table page at guest physical 0x4000_1000 is execute-only at the G-stage
+MXR_VSATP = 0x8000_4000_0004_0000
+MXR_HGATP = 0x8000_3000_0008_0000
+MXR_VMID = 3
+MXR_ASID = 4
+MXR_TABLE_GPPNS = (0x40000, 0x4FFFF)
+MXR_TABLE_GPA = 0x4000_1000
+MXR_VA = 0x1200_0040
+MXR_PTE_GPA = 0x4000_1480
+MXR_DATA_GPA = 0x6000_0000
+MXR_DATA_PA = 0x7_0000_0000
+EXECUTE_ONLY_VA = 0x5200_0040
+EXECUTE_ONLY_GPA = 0x6000_1000
+EXECUTE_ONLY_PA = 0x7_0000_1000
+CAUSE_LOAD_GUEST = 21
 
 
 class FaultTest(TopTest):
@@ -174,6 +192,82 @@ class NonCanonical(FaultTest):
             self.expect(latencies == [2], f"{label}: non-canonical latency {latencies}, expected 2")
         reads = sum(slice_agent.memory.reads for slice_agent in self.env.slices) - reads_before
         self.expect(reads == 0, f"{reads} PTE reads for addresses that need no walk")
+
+
+class MxrTest(FaultTest):
+    async def build_mxr_guest(self):
+        gstage = self.gstage_table(MODE_SV39)
+        guest = self.guest_table(MODE_SV39, gstage, PageAllocator(*MXR_TABLE_GPPNS))
+
+        # Map one readable and one execute-only data page, each through its own VS-stage table pages
+        gstage.map(MXR_DATA_GPA, MXR_DATA_PA, SIZE_4K, r=1, w=1, x=0, u=1)
+        gstage.map(EXECUTE_ONLY_GPA, EXECUTE_ONLY_PA, SIZE_4K, r=0, w=0, x=1, u=1)
+        guest.map(MXR_VA, MXR_DATA_GPA, SIZE_4K, r=1, w=1, x=0)
+        guest.map(EXECUTE_ONLY_VA, EXECUTE_ONLY_GPA, SIZE_4K, r=1, w=1, x=0)
+
+        # Make the G-stage leaf of the VS-stage table page execute-only
+        table_leaf = next(mapping for mapping in gstage.mappings if mapping.va == MXR_TABLE_GPA)
+        gstage.remap(table_leaf, gstage.cycle, r=0, w=0, x=1)
+
+        # Check the image against the figures the case is defined by
+        self.expect(guest.atp(MXR_ASID) == MXR_VSATP, f"vsatp {guest.atp(MXR_ASID):#x}, expected {MXR_VSATP:#x}")
+        self.expect(gstage.atp(MXR_VMID) == MXR_HGATP, f"hgatp {gstage.atp(MXR_VMID):#x}, expected {MXR_HGATP:#x}")
+        self.expect(guest.pte_address(MXR_VA, 1) == MXR_PTE_GPA,
+                    f"level 1 PTE of {MXR_VA:#x} at {guest.pte_address(MXR_VA, 1):#x}, expected {MXR_PTE_GPA:#x}")
+        self.expect(guest.pte_address(EXECUTE_ONLY_VA, 1) >> 12 != MXR_TABLE_GPA >> 12,
+                    "the execute-only data page is walked through the execute-only table page")
+        self.logger.info(f"guest built: vsatp {MXR_VSATP:#x}, hgatp {MXR_HGATP:#x}, G-stage leaf of table page "
+                         f"{MXR_TABLE_GPA:#x} is {table_leaf.pte:#x}")
+
+        self.guest_context = Context(satp=0, vsatp=MXR_VSATP, hgatp=MXR_HGATP, menvcfg=0, henvcfg=0)
+        await self.set_context(0, satp=0, vsatp=MXR_VSATP, hgatp=MXR_HGATP, menvcfg=make_envcfg(0, 0),
+                               henvcfg=make_envcfg(0, 0))
+
+    async def load(self, label, va, mxr, vmxr, literal):
+        """Read va on the data port of hart 0 and compare the answer with the model and with literal."""
+        item = await self.translate(1, va, priv=PRIV_S, acc=ACC_READ, virt=1, mxr=mxr, vmxr=vmxr)
+        request = Request(va=va, priv=PRIV_S, acc=ACC_READ, virt=1, mxr=mxr, vmxr=vmxr)
+        expected = predict(request, self.guest_context, self.memory, None, self.platform.deny)
+        response = item.response
+        seen = Outcome.from_response(response["pa"], response["pbmt"], response["fault"], response["cause"],
+                                     response["gpa"], response["implicit"], response["implicit_write"])
+        self.logger.info(f"{label}: {item} after {item.latency} cycles, model {expected}")
+        self.expect(expected == literal, f"{label}: model gives {expected}, expected {literal}")
+        self.expect(seen == expected, f"{label}: block answered {seen}, model gives {expected}")
+        if literal.fault:
+            fields = ("fault", "cause", "gpa", "implicit", "implicit_write")
+            raw = [response[name] for name in fields]
+            want = [1, literal.cause, literal.gpa, literal.implicit, literal.implicit_write]
+            seen_text = " ".join(f"{value:#x}" for value in raw)
+            want_text = " ".join(f"{value:#x}" for value in want)
+            self.expect(raw == want, f"{label}: {' '.join(fields)} are {seen_text}, expected {want_text}")
+        else:
+            self.expect(not response["fault"] and response["pa"] == literal.pa,
+                        f"{label}: answered {seen}, expected pa {literal.pa:#x}")
+
+
+@pyuvm.test()
+class MxrImplicitPteRead(MxrTest):
+    """mstatus.MXR leaves an execute-only G-stage table page unreadable for the implicit VS-stage PTE read."""
+
+    async def scenario(self):
+        await self.build_mxr_guest()
+        await self.load("implicit read with MXR", MXR_VA, mxr=1, vmxr=0,
+                        literal=Outcome.failed(CAUSE_LOAD_GUEST, MXR_PTE_GPA, implicit=1))
+
+
+@pyuvm.test()
+class MxrExplicitLoads(MxrTest):
+    """The same implicit read without MXR faults, and MXR makes an execute-only G-stage data page readable."""
+
+    async def scenario(self):
+        await self.build_mxr_guest()
+        await self.load("implicit read without MXR", MXR_VA, mxr=0, vmxr=0,
+                        literal=Outcome.failed(CAUSE_LOAD_GUEST, MXR_PTE_GPA, implicit=1))
+        await self.load("explicit read with MXR", EXECUTE_ONLY_VA, mxr=1, vmxr=0,
+                        literal=Outcome.ok(EXECUTE_ONLY_PA | (EXECUTE_ONLY_VA & 0xFFF)))
+        await self.load("explicit read without MXR", EXECUTE_ONLY_VA, mxr=0, vmxr=0,
+                        literal=Outcome.failed(CAUSE_LOAD_GUEST, EXECUTE_ONLY_GPA | (EXECUTE_ONLY_VA & 0xFFF)))
 
 
 def test_top_faults():

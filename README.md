@@ -239,6 +239,6 @@ four RAM macros).
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
 | A walk result that faults at a VS-stage non-leaf level carries the VS-stage leaf size of an earlier walk | The field is not cleared when a walk starts. Faults are never cached, and whether any unit reads the field of a fault was not checked. This was found while writing the slice fence proofs. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
-| QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in four known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
+| QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in five known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
 | `.ci/run` takes about 67 minutes on two cores, over the 60-minute aim | Measured target by target on two cores of this machine (`taskset -c 0,1`, `BSW_JOBS=2`) with other work held to the other six: lint 73 s, test 1,833 s, elab 118 s, coverage 3 s, mutants 858 s and formal 1,130 s, 4,015 s in all. The grouped mutant runner saves about 550 s, while the new full-size cases (fence stream, colliding answers) add about 600 s to `make test` and the new slice and L1 proofs about 700 s to `make formal`. With five workers `make test` took 950 s. |
