@@ -354,11 +354,32 @@ Test files
        every miss is compared with the testbench's own fold, for two slices
        on the 8-entry L1 and four on the 48-entry L1. The L1 contract is
        bound to both L1s.
+   * - ``dv/unit/l1/test_l1_limits.py``
+     - L1 TLB against its own model while the core holds presented responses
+       far beyond 16 cycles, on both L1 sizes. A hit, a Bare request and four
+       misses are accepted during a 2,000-cycle hold while their fills arrive
+       and a remap of the hit's page is fenced. Random traffic with remaps,
+       fences, context writes and retries runs through five holds of 300 to
+       2,000 cycles, with fills of up to 1,200 cycles in the last two. No
+       fence may be acknowledged before a response presented when it arrived
+       has been taken. The unit testbench binds the answer bound of the full
+       configuration, so these cases could not reach the bound of the
+       checkers before they measured their limits.
    * - ``dv/unit/l1/test_chk.py``
      - Permission check against the model rules, with every MXR source of a
        load from an execute-only page and with random vectors. It runs in the
        L1 testbench build, once started by ``test_l1.py`` and once by its own
        pytest function.
+   * - ``dv/unit/slice/test_slice_limits.py``
+     - The whole ``bsw_slice`` in the slice walk testbench against the slice
+       model, with a slow AXI subordinate and a late PMA/PMP checker. After a
+       warm-up at a fast memory, random misses over two Sv48 spaces and one
+       Sv48x4 G-stage-only space, with remaps, covering fences and other
+       fences, run for 30,000 cycles with reads and AtomicCompares of 300 to
+       1,500 cycles and checks of 100 to 600. Three stores set D with
+       AtomicCompares of 1,400 cycles while a fence waits behind the first.
+       The testbench gives A/D turns and holds fences as the shootdown unit
+       does, and models the starvation guard.
    * - ``dv/unit/slice/test_slice.py``
      - ``bsw_l2`` and ``bsw_mshr`` against a walker model and the slice model.
        Random traffic over every page size, first-cycle miss, L2 hit latency,
@@ -466,6 +487,32 @@ Test files
        implicit 1). ``MxrExplicitLoads`` sends the same read with
        ``treq_mxr`` 0, and explicit reads of an execute-only G-stage data
        page with and without MXR.
+   * - ``dv/top/test_top_limits.py``
+     - Limits that the interface leaves to the system.
+       ``WalklessBehindHeldResponse`` holds ``trsp_ready`` low on port 1 for
+       400 cycles while three Bare requests are accepted in consecutive
+       cycles, and requires the first response two cycles after its
+       acceptance and every response after the release.
+       ``FenceBehindHeldResponse`` holds a presented Bare response for 2,000
+       cycles while SFENCE.VMA x0, x0 is accepted on both harts, and requires
+       each done after the response is taken. ``AtomicCompareBehindSlowTurn``
+       answers an AtomicCompare of slice 1 2,000 cycles after its AW,
+       presents an HFENCE.GVMA meanwhile, and then stores to two clean pages
+       of slice 0, the second once the first update is presented. The fence
+       must be accepted after the slow AtomicCompare, each slice-0 update
+       must be presented within four cycles, plus the PMA/PMP latency of the
+       testbench, of the last of its write check, the earlier AtomicCompares
+       and the fence's done, and one of them must wait for the slow one.
+       ``MarkedLeafReadInFenceWindow`` maps a leaf to physical page
+       0xDA_A55F_1C6000 (PPN bits 43:27 equal to ``MARK``) under random
+       single-stage and nested traffic, reads it, and holds the leaf read of
+       a second walk from hart 1 until an HFENCE.GVMA x0, x0 of hart 1 is
+       accepted, so that a marked R beat comes between its acceptance and its
+       done. ``RandomLongHolds`` runs 60 single-stage, nested and Bare
+       requests on each port with A/D updates and fences, core holds of up to
+       2,000 cycles and R and B stalls of up to 1,500 cycles. Every case
+       drains its ports and fences and requires the scoreboard to have judged
+       every response.
    * - ``dv/top/test_top_fences.py``
      - Every fence type in local and broadcast scope. SFENCE.VMA,
        HFENCE.VVMA and HFENCE.GVMA run with every operand form, and the
@@ -888,13 +935,15 @@ them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
 ``test_slice_napot.py`` have a pytest item for each case, except that ``test_top_ad`` runs every case of its
 file but ``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
 ``test_top_targets`` runs every case of its file but ``FenceStreamLatency``,
-which ``test_top_targets_fence_stream`` runs alone.
+which ``test_top_targets_fence_stream`` runs alone. ``test_top_limits``
+runs every case of its file but ``RandomLongHolds``, which
+``test_top_limits_random`` runs alone.
 ``test_top_initial_state`` runs ``RegisterMap`` of ``test_top_basic.py`` at
 seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 235 pytest items.
+``make test`` collects 241 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -909,8 +958,12 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``gstage_fence``, ``retry_waits_for_fence``, ``starvation_guard``,
        ``late_fill_dropped``, ``random_traffic``, ``reset_mid_traffic``,
        ``clean_entry_store``
+   * - ``dv/unit/l1/test_l1_limits.py``
+     - ``held_response_and_fence``, ``held_responses_random``
    * - ``dv/unit/l1/test_chk.py``
      - ``mxr_sources``, ``random_vectors``
+   * - ``dv/unit/slice/test_slice_limits.py``
+     - ``test_slow_memory_random``, ``test_slow_atomic_compares``
    * - ``dv/unit/slice/test_slice.py``
      - ``test_random_traffic``, ``test_miss_first_cycle``,
        ``test_hit_latency``, ``test_miss_ahead``, ``test_coalesce``,
@@ -976,6 +1029,10 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
    * - ``dv/top/test_top_faults.py``
      - ``PteRuleFaults``, ``GuestPageFaults``, ``AccessFaults``,
        ``NonCanonical``, ``MxrImplicitPteRead``, ``MxrExplicitLoads``
+   * - ``dv/top/test_top_limits.py``
+     - ``WalklessBehindHeldResponse``, ``FenceBehindHeldResponse``,
+       ``AtomicCompareBehindSlowTurn``, ``MarkedLeafReadInFenceWindow``,
+       ``RandomLongHolds``
    * - ``dv/top/test_top_fence_timing.py``
      - ``FenceStartAcrossFill``
    * - ``dv/top/test_top_fences.py``
@@ -2252,7 +2309,14 @@ largest size that the 4-bit MSHR index of a walk request can name
 never below the bound of the build, and on a build with a smaller MSHR it is
 looser than the top-level checker's.
 
-.. list-table:: Environment limits
+The system limits are not constants of the checkers. Each checker starts
+from the figures below, those of the targets, and raises a limit to the
+longest it has seen in the run. A hold, access or fence that is still open
+counts with its age so far, so a long wait of the system raises the bound
+while it lasts. A request that is never answered while the system keeps
+answering still fails, because the measured limits then stop growing.
+
+.. list-table:: Least figures of the limits
    :header-rows: 1
    :widths: 40 20
 
@@ -2269,7 +2333,45 @@ looser than the top-level checker's.
    * - Lost AtomicCompares ``C``
      - 0
 
-One walk attempt then takes at most 8,832 cycles. Every checker uses the
+.. list-table:: Limits measured in the run
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Measures
+   * - ``bsw_top_sva``
+     - ``S``, the longest time any port presents a response with
+       ``trsp_ready`` low. ``Lr``, from the first ``arvalid`` to the R beat.
+       ``La``, from the first ``awvalid`` to the later of B and R. ``Lp``,
+       from the first ``pmp_req_valid`` to its response, in request order.
+       ``D``, from acceptance to done, every cycle counted. ``C``, the
+       AtomicCompares of any slice whose OKAY R beat differs from the compare
+       value, since the request's acceptance
+   * - ``bsw_formal_twin_top``
+     - ``S``, the walk time and the lost compares of ``bsw_top_sva``,
+       connected in its bind
+   * - ``bsw_l1_sva``
+     - ``S`` at its own port, and as the walk time the longest round trip of
+       its misses, from handover to the fill of the slot
+   * - ``bsw_l2_sva``
+     - As the walk time, the longest stay of a miss in the MSHR, from
+       allocation to the MSHR's answer. It keeps ``S`` at 16 and stops its
+       ages while a presented answer is not taken
+
+A round trip and an MSHR stay each hold a whole walk, so they stand in for
+the walk time. Neither checker can tell a slow memory from an answer lost
+below it, so misses lost in the network or a slice are caught by the
+top-level checker.
+
+The fence check of ``bsw_top_sva`` (``FENCE_BOUND``) does not count the
+cycles with the aged hold raised, nor those in which a core has held a
+presented response for more than 16 cycles. ``a_ac_wait`` of
+``bsw_shoot_sva`` does not count the cycles with an AtomicCompare
+outstanding on any slice, and allows ``(4 * NUM_HARTS + 4) * D + 64``
+cycles. ``dv/top/test_top_limits.py`` hits ``c_fence_behind_stall`` and
+``c_ac_behind_ac``.
+
+At the least figures one walk attempt takes at most 8,832 cycles. Every checker uses the
 bound of a request that first waits for a miss slot of its L1, because it
 cannot tell which requests did. The top-level checker counts to
 ``trsp_valid``, as the formula does. The L1 checker keeps an ID open until
@@ -2278,7 +2380,7 @@ the slice's acceptance of a miss to the acceptance of its answer. A miss is
 one attempt of a request and is answered before the request is, so the
 request bound is used for it.
 
-.. list-table:: Answer bound by build
+.. list-table:: Answer bound by build, at the least figures
    :header-rows: 1
    :widths: 30 10 10 10 14 13 13
 
@@ -4175,7 +4277,7 @@ both harts have fences in flight are all reached, the deepest at step 11.
 The proofs say nothing about progress. Whether every accepted fence is
 broadcast and done depends on the targets' acknowledgments, which the
 contract does not bound. The latency targets of 96 and 128 cycles, the
-latency reports and the wait of an AtomicCompare (``WAIT_BOUND``) are
+latency reports and the wait of an AtomicCompare (``a_ac_wait``) are
 checked only in simulation, by ``bsw_shoot_sva``, ``bsw_top_sva`` and the
 target tests.
 
@@ -5573,10 +5675,11 @@ the top-level tests use, so ``a_twin_l2_bank_removed``,
        ``bsw_formal_twin_top``
    * - Cluster answer bounds
      - ``a_twin_top_walkless`` and ``a_twin_top_bound`` (from the formula of
-       the interface specification at the simulated configuration)
+       the interface specification at the simulated configuration, with the
+       limits that ``bsw_top_sva`` measures)
    * - Cluster fence invariant
-     - ``a_twin_top_fence``, with ``a_twin_top_mark`` and the cover
-       ``c_twin_top_fence``
+     - ``a_twin_top_fence``, with the covers ``c_twin_top_fence`` and
+       ``c_twin_top_mark_window``
    * - Shootdown port checks
      - The same properties in ``bsw_formal_twin_shoot``, which the proof
        instantiates and simulation binds
@@ -5670,14 +5773,19 @@ request. A store to a page table cannot be seen at the ports in simulation,
 so the fence twin starts a round at the first R beat that carries a marked
 leaf (PA bits 55:39 equal to ``MARK``, 0x1B5), takes the first accepted fence
 of the round that removes anything as the chosen fence, and checks the L1s
-of the issuing hart. The testbench must replace every marked leaf before it
-presents that fence, which ``a_twin_top_mark`` checks, and a marked R beat
-after the chosen fence's done starts the next round. A marked leaf with G set
-keeps the forms with rs2 from covering the round's requests. The test
+of the issuing hart. A marked R beat starts the next round, whether it comes
+after the chosen fence's done or between its acceptance and its done,
+because the interface allows any PTE value at any time. A marked leaf with G
+set keeps the forms with rs2 from covering requests for the rest of the run,
+because those forms leave global entries in place. The formal top keeps the
+proof's assumption that every marked PTE is replaced before the fence is
+presented. The test
 ``test_top_twin`` (``MarkedLeafEveryForm``) maps a page into the marked
 region for every local fence form, warms both L1s of hart 0, remaps the page,
 presents the fence and reads the page again, with random traffic on both
-ports. Other tests read no marked PTE, so the fence twin stays idle in them.
+ports. ``MarkedLeafReadInFenceWindow`` in ``test_top_limits`` reads a marked
+leaf inside the window (``c_twin_top_mark_window``). Other tests read a
+marked PTE only when a random frame number falls in the marked region.
 
 The network twin was run once against the second deliberate fault of the
 network proof (see `Results`_), applied to a copy of ``bsw_net``.

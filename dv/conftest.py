@@ -29,6 +29,8 @@ SECONDS = {
     "top/test_top_gvma.py::test_top_gvma_faults[sv39]": 53,
     "top/test_top_gvma.py::test_top_gvma_whole[sv48]": 50,
     "unit/slice/test_slice.py::test_slice_unit": 41,
+    "unit/slice/test_slice_limits.py::test_slice_limits": 60,
+    "top/test_top_limits.py::test_top_limits_random": 30,
     "top/test_top_gvma.py::test_top_gvma_mixed[sv48]": 40,
     "top/test_top_review.py::test_top_review": 33,
     "unit/l1/test_chk.py::test_chk_unit": 32,

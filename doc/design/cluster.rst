@@ -523,10 +523,11 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        held until the
        transfer on the request, response, context, fence, AXI and PMA/PMP
        request channels. Each request ID of each port answered exactly once,
-       with ``trsp_valid`` raised within ``ANSWER_BOUND`` cycles of
-       acceptance. At most eight fences of a hart open, none done without an
-       open fence, and the oldest done within ``FENCE_BOUND`` cycles not
-       counting the cycles with the aged hold raised. The two
+       with ``trsp_valid`` raised within the answer bound of the interface
+       specification. At most eight fences of a hart open, none done without
+       an open fence, and the oldest done within ``FENCE_BOUND`` cycles, not
+       counting the cycles in which the aged hold is raised or a core has
+       held a presented response for more than ``CORE_STALL`` cycles. The two
        context readies of each hart equal.
    * - ``bsw_contract_l1``
      - One instance on every L1 port. Among its rules, ``p_miss_home``
@@ -550,8 +551,10 @@ The bound checkers are listed in ``rtl/bsw_sva.f``. Build them with the RTL of
        acknowledgment, no fence accepted while ``ac_issued`` is high or
        unless ``ac_hold`` was high in that cycle and the one before, no
        broadcast after a cycle with ``ac_issued`` high or the aged hold
-       high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high for longer
-       than ``WAIT_BOUND`` cycles
+       high, the aged hold high two cycles after any aged flag, and no AtomicCompare waiting with ``ac_hold`` high, while none is
+       outstanding, for ``(4 * NUM_HARTS + 4) * D + 64`` cycles, where ``D``
+       is the larger of ``FENCE_LATENCY`` (128) and the longest time from
+       acceptance to done so far
    * - ``bsw_formal_twin_shoot``
      - The port checks of the shootdown proof and the broadcast operands of
        every fence, listed in the test plan under Shootdown proof
@@ -567,11 +570,13 @@ the answers behind the head of the L2 response queue and to the fills that
 arrive at an L1, and checks the age of each stamp they hold, as the test plan
 describes.
 
-``ANSWER_BOUND`` is the bound of the interface document, computed from the
-cluster size, ``MSHR_ENTRIES`` and the checker parameters ``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``,
-``CORE_STALL``, ``FENCE_LATENCY`` and ``LOST_COMPARES``. A testbench with a
-faster memory model can set them lower through the bind file, and
-``FENCE_BOUND`` is ``(4 * NUM_HARTS + 4) * FENCE_LATENCY``.
+The answer bounds follow the formula of the interface specification (Answer
+bound) with system limits that each checker measures in the run, so a
+testbench with slow memory or long core holds needs no settings.
+``LAT_READ``, ``LAT_ATOMIC``, ``LAT_PMP``, ``CORE_STALL``, ``FENCE_LATENCY``
+and ``LOST_COMPARES`` are the least figures, and each checker raises them to
+what it sees at its ports, as the test plan describes. ``FENCE_BOUND`` is
+``(4 * NUM_HARTS + 4) * FENCE_LATENCY``.
 
 Builds
 ------

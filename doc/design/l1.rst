@@ -516,8 +516,9 @@ Checkers
        computed independently of the design's compare
    * - ``a_id_unique``, ``a_answer_once``, ``a_answer_bound``
      - Each accepted ID answered once, within the answer bound of the
-       interface specification for the cluster size, plus one core stall
-       (``ANSWER_BOUND``, see the test plan)
+       interface specification for the cluster size, plus one core stall,
+       with the limits that the checker measures at the L1's ports (see the
+       test plan)
    * - ``a_fence_clears``
      - At an acknowledgment no entry that a fence in scope covered when it
        took the compare port is still valid, unless it was rewritten since.

@@ -755,8 +755,10 @@ Checkers
        by the acknowledged fence (tags kept in a shadow of the RAM writes)
    * - Answers
      - Every accepted miss ID is answered exactly once, within the
-       answer bound of the interface specification for the cluster size
-       (``ANSWER_BOUND``, see the test plan)
+       answer bound of the interface specification for the cluster size,
+       with the walk time that the checker measures at the MSHR (see the
+       test plan). The ages do not advance while a presented answer is not
+       taken
    * - MSHR
      - No walk request is accepted in the judgement cycle of a finish,
        results name an entry with a walk, the free pointer names one free

@@ -80,6 +80,9 @@ def format_response(rsp):
 class CoreDriver(uvm_driver):
     """Presents requests with random gaps and holds the response port with random stalls."""
 
+    # Cycle from which a hold of hold_ready lets trsp_ready rise again
+    hold_until = 0
+
     def build_phase(self):
         self.port = ConfigDB().get(self, "", "port")
         self.rng = random.Random(ConfigDB().get(self, "", "seed") * 131 + self.port)
@@ -109,6 +112,10 @@ class CoreDriver(uvm_driver):
         self.max_stall = cycles
         self.stall = min(self.stall, cycles)
 
+    def hold_ready(self, cycles):
+        """Keep trsp_ready low for the given number of cycles from the next one, on top of the random stalls."""
+        self.hold_until = max(self.hold_until, self.edge + cycles)
+
     def new_stall(self):
         if self.max_stall and self.rng.random() < self.stall_chance:
             self.stall = self.rng.randint(1, self.max_stall)
@@ -125,7 +132,7 @@ class CoreDriver(uvm_driver):
                 self.current.id = self.free_ids.popleft()
                 self.current.present_edge = self.edge
                 self.space.set()
-        return self.current, self.stall == 0
+        return self.current, self.stall == 0 and self.edge >= self.hold_until
 
     def request_accepted(self, edge):
         item = self.current

@@ -176,6 +176,11 @@ class AxiMemory(uvm_component):
     AtomicCompare sees the exact cycle of each handshake.
     """
 
+    # Keep the knobs of delay_atomic and stall at class level, so that a memory built without build_phase has them idle
+    atomic_delays = ()
+    r_stall_end = 0
+    b_stall_end = 0
+
     def build_phase(self):
         self.index = ConfigDB().get(self, "", "slice")
         self.platform = ConfigDB().get(self, "", "platform")
@@ -338,7 +343,19 @@ class AxiMemory(uvm_component):
             self.schedule(axi_id, data, resp, order_tag, due=self.edge)
         self.held_reads = keep
 
+    def stall(self, channel, cycles):
+        """Send nothing on the R or B channel for the given number of cycles, then every beat that fell due."""
+        name = f"{channel}_stall_end"
+        setattr(self, name, max(getattr(self, name), self.edge + cycles))
+
+    def stalled(self, channel):
+        return self.edge < getattr(self, f"{channel}_stall_end")
+
     # Execute AtomicCompares
+
+    def delay_atomic(self, r_cycles, b_cycles):
+        """Answer the next AtomicCompare of this slice with R and B that many cycles after its AW transfer."""
+        self.atomic_delays += ((r_cycles, b_cycles),)
 
     def store_before_atomic(self, pa, value):
         """Store value to pa just ahead of the next AtomicCompare to it, as another hart would."""
@@ -451,6 +468,14 @@ class AxiMemory(uvm_component):
             bsw_coverage.sample_atomic_fault({"kind": f"{RESP_NAMES[resp]}-{channel}"})
         self.atomics += 1
 
+        # Send R and B at the delays set for this AtomicCompare
+        data = record.compare if resp != RESP_OKAY else record.original
+        if self.atomic_delays:
+            (r_delay, b_delay), self.atomic_delays = self.atomic_delays[0], self.atomic_delays[1:]
+            self.schedule(record.axi_id, data, record.resp_r, None, "r", max(self.edge, record.aw_edge + r_delay - 1))
+            self.schedule(record.axi_id, None, record.resp_b, None, "b", max(self.edge, record.aw_edge + b_delay - 1))
+            return
+
         # Send R and B in the order asked for, or each after its own random delay
         r_due = self.edge + self.rng.randint(self.min_latency, self.max_latency) - 1
         b_due = self.edge + self.rng.randint(self.min_latency, self.max_latency) - 1
@@ -460,7 +485,6 @@ class AxiMemory(uvm_component):
             r_due = b_due + self.rng.randint(1, 8)
         elif self.response_order == "same":
             b_due = r_due
-        data = record.compare if resp != RESP_OKAY else record.original
         self.schedule(record.axi_id, data, record.resp_r, None, "r", r_due)
         self.schedule(record.axi_id, None, record.resp_b, None, "b", b_due)
 
@@ -504,8 +528,13 @@ class AxiMemory(uvm_component):
             self.claim_id(self.sample("arid"), "read")
 
     def send_due(self, edge):
+        stalled = []
         while self.scheduled and self.scheduled[0][0] <= edge:
-            _, _, channel, axi_id, data, resp, order_tag = heapq.heappop(self.scheduled)
+            entry = heapq.heappop(self.scheduled)
+            _, _, channel, axi_id, data, resp, order_tag = entry
+            if edge < getattr(self, f"{channel}_stall_end"):
+                stalled.append(entry)
+                continue
             self.outstanding -= 1
             self.errors_sent += int(resp != RESP_OKAY)
             if channel == "b":
@@ -516,6 +545,8 @@ class AxiMemory(uvm_component):
                     self.out_of_order += 1
                 self.last_sent_order = max(self.last_sent_order, order_tag)
             self.r_source.send_nowait(AxiRTransaction(rid=axi_id, rdata=data, rresp=resp, rlast=1))
+        for entry in stalled:
+            heapq.heappush(self.scheduled, entry)
 
     def drive_readies(self, aw_ready, w_ready):
         self.aw_ready = aw_ready
@@ -553,6 +584,8 @@ class AxiMemory(uvm_component):
         self.held_reads.clear()
         self.hold_all = False
         self.id_due.clear()
+        self.atomic_delays = ()
+        self.r_stall_end = self.b_stall_end = 0
         self.busy_ids.clear()
         self.w_pending.clear()
         self.executing.clear()

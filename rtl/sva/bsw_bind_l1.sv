@@ -25,6 +25,8 @@ bind bsw_l1 bsw_l1_sva #(
     .miss_valid   (miss_valid),
     .miss_ready   (miss_ready),
     .miss_msg     (miss_msg),
+    .fill_valid   (fill_valid),
+    .fill_msg     (fill_msg),
     .fence_valid  (fence_valid),
     .fence_ack    (fence_ack),
     .fq_take      (fq_take),

@@ -18,6 +18,8 @@ bind bsw_l2 bsw_l2_sva #(
     .fence_ack       (fence_ack),
     .sf_start_valid  (sf_start_valid),
     .sf_finish_valid (sf_finish_valid),
+    .mshr_alloc_valid(mshr_alloc_valid),
+    .alloc_miss      (p3_miss),
     .mshr_rsp_valid  (mshr_rsp_valid),
     .mshr_rsp_ready  (mshr_rsp_ready),
     .mshr_rsp_msg    (mshr_rsp_msg),

@@ -85,6 +85,7 @@ bind bsw_top bsw_top_sva #(
     .pmp_req_ready      (pmp_req_ready),
     .pmp_req_pa         (pmp_req_pa),
     .pmp_req_write      (pmp_req_write),
+    .pmp_rsp_valid      (pmp_rsp_valid),
     .s_apb_pready       (s_apb_pready),
     .ac_hold            (top_ac_hold),
     .ac_issued          (top_ac_issued),

@@ -36,7 +36,10 @@ bind bsw_top bsw_formal_twin_top #(
     .fence_done  (fence_done),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
-    .m_axi_rdata (m_axi_rdata)
+    .m_axi_rdata (m_axi_rdata),
+    .hold_limit  (u_top_sva.hold_limit),
+    .walk_limit  (u_top_sva.walk_limit),
+    .lost_count  (u_top_sva.lost_count)
 );
 
 `default_nettype wire

@@ -4,8 +4,8 @@
 module bsw_l1_sva #(
     parameter ENTRIES = 32,
     parameter HART_INDEX = 0,
-    // Cluster size and environment limits of the answer bound, passed from the
-    // cluster top through the L1
+    // Cluster size, passed from the cluster top through the L1, and least figures of
+    // the system limits of the answer bound
     parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4,
     parameter LAT_READ = 120,
@@ -33,6 +33,8 @@ module bsw_l1_sva #(
     input wire                         miss_valid,
     input wire                         miss_ready,
     input wire [       BSW_MISS_W-1:0] miss_msg,
+    input wire                         fill_valid,
+    input wire [       BSW_FILL_W-1:0] fill_msg,
     input wire                         fence_valid,
     input wire                         fence_ack,
     input wire                         fq_take,
@@ -78,25 +80,64 @@ module bsw_l1_sva #(
   `include "bsw_bound.vh"
 
   localparam NIDS = 1 << BSW_REQ_ID_W;
+  localparam NSLOT = 1 << BSW_SLOT_W;
 
   // Size the bound for the largest MSHR that a walk request can name. The L1 does not know the
   // slices' MSHR size, and the bound only grows with it, so this is never below the bound of the
   // build.
   localparam MSHR_LIMIT = 1 << BSW_WREQ_MSHR_W;
 
+  // Measure the core holds of this port and the round trips of its misses
+  // A round trip runs from the miss handover to the fill of its slot and holds at least one whole
+  // walk, so the longest one so far, counting those still open, stands in for the walk time.
+  int unsigned run_clock;
+  int unsigned hold_run;
+  int unsigned longest_hold;
+  int unsigned longest_trip;
+  logic [NSLOT-1:0] trip_open;
+  int unsigned trip_start[NSLOT];
+
+  wire [BSW_SLOT_W-1:0] miss_slot = miss_msg[BSW_MISS_ID_LSB+:BSW_SLOT_W];
+  wire [BSW_SLOT_W-1:0] fill_slot = fill_msg[BSW_FILL_ID_LSB+:BSW_SLOT_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_clock <= 0;
+      hold_run <= 0;
+      longest_hold <= 0;
+      longest_trip <= 0;
+      trip_open <= '0;
+      for (int s = 0; s < NSLOT; s++) trip_start[s] <= 0;
+    end else begin
+      automatic int unsigned trip = longest_trip;
+      run_clock <= run_clock + 1;
+      hold_run <= (rsp_valid && !rsp_ready) ? hold_run + 1 : 0;
+      if (rsp_valid && !rsp_ready && (hold_run + 1 > longest_hold)) longest_hold <= hold_run + 1;
+      for (int s = 0; s < NSLOT; s++) begin
+        if (trip_open[s] && (run_clock - trip_start[s] > trip)) trip = run_clock - trip_start[s];
+      end
+      longest_trip <= trip;
+      if (fill_valid) trip_open[fill_slot] <= 1'b0;
+      if (miss_valid && miss_ready) begin
+        trip_open[miss_slot]  <= 1'b1;
+        trip_start[miss_slot] <= run_clock;
+      end
+    end
+  end
+
   // The ID stays open until the response is taken, one core stall after the
   // interface bound, which counts to trsp_valid
-  localparam int ANSWER_BOUND = int'(bsw_answer_bound(
-      NUM_HARTS,
-      NUM_WALK,
-      MSHR_LIMIT,
-      LAT_READ,
-      LAT_ATOMIC,
-      LAT_PMP,
-      CORE_STALL,
-      FENCE_LATENCY,
-      LOST_COMPARES
-  )) + CORE_STALL;
+  longint hold_limit;
+  longint walk_limit;
+  longint answer_limit;
+
+  always_comb begin
+    hold_limit = (longest_hold > CORE_STALL) ? longint'(longest_hold) : longint'(CORE_STALL);
+    walk_limit = bsw_walk_bound(LAT_READ, LAT_ATOMIC, LAT_PMP, FENCE_LATENCY);
+    if (longint'(longest_trip) > walk_limit) walk_limit = longint'(longest_trip);
+    answer_limit = bsw_answer_walk_bound(NUM_HARTS, NUM_WALK, MSHR_LIMIT, walk_limit, hold_limit, LOST_COMPARES) +
+        hold_limit;
+  end
 
   // The checker samples rst_n synchronously in disable iff, while the design uses it as an
   // asynchronous reset.
@@ -277,13 +318,13 @@ module bsw_l1_sva #(
   always_comb begin
     bound_ok = 1'b1;
     for (int n = 0; n < NIDS; n++) begin
-      if (id_open[n] && (id_age[n] >= ANSWER_BOUND)) bound_ok = 1'b0;
+      if (id_open[n] && (longint'(id_age[n]) >= answer_limit)) bound_ok = 1'b0;
     end
   end
 
   a_answer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bound_ok)
-  else $error("bsw_l1: a request waited %0d cycles", ANSWER_BOUND);
+  else $error("bsw_l1: a request waited %0d cycles", answer_limit);
 
   // Decide the scope of the fence at the compare port
   // The scope is taken from the message and this L1's hart rather than from fq_applied, so an L1

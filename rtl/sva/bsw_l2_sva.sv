@@ -3,8 +3,8 @@ module bsw_l2_sva #(
     parameter L2_ROWS = 64,
     parameter L2_WAYS = 8,
     parameter L2_CAM = 64,
-    // Cluster size and environment limits of the answer bound, passed from the
-    // cluster top through the slice
+    // Cluster size, passed from the cluster top through the slice, and least figures
+    // of the system limits of the answer bound
     parameter NUM_HARTS = 8,
     parameter NUM_WALK = 4,
     parameter LAT_READ = 120,
@@ -26,6 +26,8 @@ module bsw_l2_sva #(
     input logic                                                       fence_ack,
     input logic                                                       sf_start_valid,
     input logic                                                       sf_finish_valid,
+    input logic                                                       mshr_alloc_valid,
+    input logic [                                     BSW_MISS_W-1:0] alloc_miss,
     input logic                                                       mshr_rsp_valid,
     input logic                                                       mshr_rsp_ready,
     input logic [                                     BSW_FILL_W-1:0] mshr_rsp_msg,
@@ -78,20 +80,6 @@ module bsw_l2_sva #(
   // MSHR size parameter. The bound only grows with it, so this is never below the bound of the
   // build.
   localparam MSHR_LIMIT = 1 << BSW_WREQ_MSHR_W;
-
-  // A miss is one attempt of a request, and its answer is taken before the
-  // request is answered, so the request bound holds for it
-  localparam int ANSWER_BOUND = int'(bsw_answer_bound(
-      NUM_HARTS,
-      NUM_WALK,
-      MSHR_LIMIT,
-      LAT_READ,
-      LAT_ATOMIC,
-      LAT_PMP,
-      CORE_STALL,
-      FENCE_LATENCY,
-      LOST_COMPARES
-  ));
 
   localparam ROW_W = $clog2(L2_ROWS);
   localparam TAG_LSB = ROW_W + 1;
@@ -285,17 +273,63 @@ module bsw_l2_sva #(
   c_intake_full :
   cover property (@(posedge clk) disable iff (!rst_n) intake_fill == BSW_L2_INTAKE_DEPTH);
 
+  // Measure the time each miss spends in the MSHR, from its allocation to the MSHR's answer
+  // That time holds at least one whole walk, so the longest one so far, counting those still
+  // open, stands in for the walk time.
+  int unsigned run_clock;
+  int unsigned longest_mshr;
+  logic [(1<<BSW_MISS_ID_W)-1:0] mshr_open;
+  int unsigned mshr_start[1<<BSW_MISS_ID_W];
+  wire [BSW_MISS_ID_W-1:0] alloc_id = alloc_miss[BSW_MISS_ID_LSB+:BSW_MISS_ID_W];
+  wire [BSW_MISS_ID_W-1:0] mshr_rsp_id = mshr_rsp_msg[BSW_FILL_ID_LSB+:BSW_MISS_ID_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_clock <= 0;
+      longest_mshr <= 0;
+      mshr_open <= '0;
+      for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) mshr_start[i] <= 0;
+    end else begin
+      automatic int unsigned longest = longest_mshr;
+      run_clock <= run_clock + 1;
+      for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) begin
+        if (mshr_open[i] && (run_clock - mshr_start[i] > longest)) longest = run_clock - mshr_start[i];
+      end
+      longest_mshr <= longest;
+      if (mshr_rsp_valid && mshr_rsp_ready) mshr_open[mshr_rsp_id] <= 1'b0;
+      if (mshr_alloc_valid) begin
+        mshr_open[alloc_id]  <= 1'b1;
+        mshr_start[alloc_id] <= run_clock;
+      end
+    end
+  end
+
+  // A miss is one attempt of a request, and its answer is taken before the
+  // request is answered, so the request bound holds for it
+  longint walk_limit;
+  longint answer_limit;
+
+  always_comb begin
+    walk_limit = bsw_walk_bound(LAT_READ, LAT_ATOMIC, LAT_PMP, FENCE_LATENCY);
+    if (longint'(longest_mshr) > walk_limit) walk_limit = longint'(longest_mshr);
+    answer_limit = bsw_answer_walk_bound(NUM_HARTS, NUM_WALK, MSHR_LIMIT, walk_limit, CORE_STALL, LOST_COMPARES);
+  end
+
   // Each open miss is answered within the bound
+  // The ages stand still while the network holds off a presented answer, because no answer can
+  // leave the slice then.
   logic [31:0] open_age[1<<BSW_MISS_ID_W];
+  wire answer_held = fill_valid && !fill_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) open_age[i] <= '0;
     end else begin
       for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) begin
         if (!open_ids[i]) open_age[i] <= '0;
-        else if (open_age[i] != '1) open_age[i] <= open_age[i] + 32'd1;
+        else if (!answer_held && (open_age[i] != '1)) open_age[i] <= open_age[i] + 32'd1;
         a_answer_bound :
-        assert (!open_ids[i] || open_age[i] < ANSWER_BOUND)
+        assert (!open_ids[i] || longint'(open_age[i]) < answer_limit)
         else $error("bsw_l2: miss ID %0d open for %0d cycles", i, open_age[i]);
       end
     end

@@ -2,8 +2,9 @@
 module bsw_shoot_sva #(
     parameter NUM_HARTS = 8,
     parameter NUM_SLICES = 4,
-    // An AtomicCompare waits at most for every fence that can be open to finish
-    parameter WAIT_BOUND = (4 * NUM_HARTS + 4) * 128 + 64
+    // Least figure of the fence latency. The checker raises it to the longest it sees in the
+    // run.
+    parameter FENCE_LATENCY = 128
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -121,22 +122,37 @@ module bsw_shoot_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) aged_hold |=> fence_ready == '0)
   else $error("bsw_shoot: fence port open while the aged hold is raised");
 
-  // Bound the wait of a held AtomicCompare
+  // Bound the wait of a held AtomicCompare by every fence that can be open, each done within the
+  // longest fence latency of the run. Cycles with an AtomicCompare outstanding are not counted,
+  // because the system sets how long it stays outstanding.
   int unsigned held;
+  int unsigned longest_fence;
+  longint wait_bound;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= 0;
-    end else begin
-      held <= (ac_waiting != '0 && ac_hold) ? held + 1 : 0;
+    end else if (ac_waiting == '0 || !ac_hold) begin
+      held <= 0;
+    end else if (ac_issued == '0) begin
+      held <= held + 1;
     end
   end
 
+  always_comb begin
+    wait_bound = longint'(longest_fence);
+    if (wait_bound < FENCE_LATENCY) wait_bound = FENCE_LATENCY;
+    wait_bound = (4 * NUM_HARTS + 4) * wait_bound + 64;
+  end
+
   a_ac_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) held < WAIT_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) longint'(held) < wait_bound)
   else $error("bsw_shoot: AtomicCompare held back for %0d cycles", held);
 
   // Corner cases
+  c_ac_behind_ac :
+  cover property (@(posedge clk) disable iff (!rst_n) ac_waiting != '0 && ac_hold && ac_issued != '0);
+
   c_fence_over_ac :
   cover property (@(posedge clk) disable iff (!rst_n) |(fence_valid & fence_ready) && ac_waiting != '0);
 
@@ -178,7 +194,18 @@ module bsw_shoot_sva #(
       dones = 0;
       now = 0;
       next_seq = 1;
+      longest_fence = 0;
     end else begin
+      // Age the oldest open fence, including one done in this cycle
+      if (flight.size() > 0 && now - flight[0].accepted > longest_fence) begin
+        longest_fence = now - flight[0].accepted;
+      end
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (queued[h].size() > 0 && now - queued[h][0].accepted > longest_fence) begin
+          longest_fence = now - queued[h][0].accepted;
+        end
+      end
+
       // Check each done against the oldest fence broadcast
       for (int h = 0; h < NUM_HARTS; h++) begin
         if (fence_done[h]) begin

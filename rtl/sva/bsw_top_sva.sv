@@ -4,16 +4,18 @@ module bsw_top_sva #(
     parameter NUM_SLICES = 4,
     parameter NUM_WALK = 4,
     parameter MSHR_ENTRIES = 16,
-    // Environment limits: PTE read, AtomicCompare and PMA/PMP check latency, the
-    // longest core stall of a presented response, the largest fence latency and the
-    // AtomicCompares of the request's slice that lose to concurrent stores
+    // Least figures of the system limits: PTE read, AtomicCompare and PMA/PMP check
+    // latency, the longest core stall of a presented response, the largest fence latency
+    // and the AtomicCompares that lose to concurrent stores. The checker raises each to the
+    // longest it sees in the run.
     parameter LAT_READ = 120,
     parameter LAT_ATOMIC = 120,
     parameter LAT_PMP = 8,
     parameter CORE_STALL = 16,
     parameter FENCE_LATENCY = 128,
     parameter LOST_COMPARES = 0,
-    // A fence is done within FENCE_BOUND cycles of acceptance
+    // A fence is done within FENCE_BOUND cycles of acceptance, not counting the cycles in
+    // which the aged hold is raised or a core holds a presented response past CORE_STALL
     parameter FENCE_BOUND = (4 * NUM_HARTS + 4) * FENCE_LATENCY
 ) (
     input logic clk,
@@ -98,6 +100,7 @@ module bsw_top_sva #(
     input logic [                NUM_SLICES-1:0] pmp_req_ready,
     input logic [     NUM_SLICES*BSW_PA_W-1:0]   pmp_req_pa,
     input logic [                NUM_SLICES-1:0] pmp_req_write,
+    input logic [                NUM_SLICES-1:0] pmp_rsp_valid,
     input logic                                  s_apb_pready,
     input logic                                  ac_hold,
     input logic [                NUM_SLICES-1:0] ac_issued,
@@ -108,15 +111,234 @@ module bsw_top_sva #(
   `include "bsw_walk.vh"
   `include "bsw_bound.vh"
 
-  // A request accepted in cycle t is presented by t + ANSWER_BOUND
-  localparam int ANSWER_BOUND = int'(bsw_answer_bound(
-      NUM_HARTS, NUM_WALK, MSHR_ENTRIES, LAT_READ, LAT_ATOMIC, LAT_PMP, CORE_STALL, FENCE_LATENCY,
-      LOST_COMPARES
-  ));
-
   localparam NUM_L1 = 2 * NUM_HARTS;
   localparam NUM_IDS = 1 << BSW_REQ_ID_W;
+  localparam NUM_AXI_IDS = 1 << BSW_AXI_ID_W;
   localparam AGE_W = 32;
+
+  function automatic int unsigned longer(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Measure the core holds
+  // hold_run counts the cycles for which a port has held its presented response before this one.
+  int unsigned hold_run[NUM_L1];
+  int unsigned longest_hold;
+  logic stall_excess;
+
+  always_comb begin
+    stall_excess = 1'b0;
+    for (int p = 0; p < NUM_L1; p++) begin
+      if (trsp_valid[p] && !trsp_ready[p] && (hold_run[p] >= CORE_STALL)) stall_excess = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      longest_hold <= 0;
+      for (int p = 0; p < NUM_L1; p++) hold_run[p] <= 0;
+    end else begin
+      automatic int unsigned hold = longest_hold;
+      for (int p = 0; p < NUM_L1; p++) begin
+        if (trsp_valid[p] && !trsp_ready[p]) begin
+          hold_run[p] <= hold_run[p] + 1;
+          hold = longer(hold, hold_run[p] + 1);
+        end else begin
+          hold_run[p] <= 0;
+        end
+      end
+      longest_hold <= hold;
+    end
+  end
+
+  // Measure the PTE reads, AtomicCompares and PMA/PMP checks of every slice
+  // An access is timed from its first valid cycle, and one still open counts with its age so far.
+  // Each ID carries one access at a time, a read or an AtomicCompare.
+  int unsigned run_clock;
+  int unsigned longest_read;
+  int unsigned longest_atomic;
+  int unsigned longest_check;
+  int unsigned lost_count;
+  logic [NUM_AXI_IDS-1:0] axi_open[NUM_SLICES];
+  logic [NUM_AXI_IDS-1:0] axi_atomic[NUM_SLICES];
+  logic [NUM_AXI_IDS-1:0] r_due[NUM_SLICES];
+  logic [NUM_AXI_IDS-1:0] b_due[NUM_SLICES];
+  int unsigned axi_start[NUM_SLICES][NUM_AXI_IDS];
+  logic [BSW_AXI_DATA_W-1:0] compare_value[NUM_SLICES][NUM_AXI_IDS];
+  logic [BSW_AXI_ID_W-1:0] sending_id[NUM_SLICES];
+  logic [NUM_SLICES-1:0] ar_waiting;
+  logic [NUM_SLICES-1:0] aw_waiting;
+  logic [NUM_SLICES-1:0] pmp_waiting;
+  int unsigned pmp_first[NUM_SLICES];
+  int unsigned pmp_start[NUM_SLICES][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_clock <= 0;
+      longest_read <= 0;
+      longest_atomic <= 0;
+      longest_check <= 0;
+      lost_count <= 0;
+      ar_waiting <= '0;
+      aw_waiting <= '0;
+      pmp_waiting <= '0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        axi_open[s] <= '0;
+        axi_atomic[s] <= '0;
+        r_due[s] <= '0;
+        b_due[s] <= '0;
+        sending_id[s] <= '0;
+        pmp_first[s] <= 0;
+        pmp_start[s].delete();
+      end
+    end else begin
+      automatic int unsigned read_age = longest_read;
+      automatic int unsigned atomic_age = longest_atomic;
+      automatic int unsigned check_age = longest_check;
+      automatic int unsigned lost = lost_count;
+      run_clock <= run_clock + 1;
+      ar_waiting <= m_axi_arvalid & ~m_axi_arready;
+      aw_waiting <= m_axi_awvalid & ~m_axi_awready;
+      pmp_waiting <= pmp_req_valid & ~pmp_req_ready;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        automatic logic [BSW_AXI_ID_W-1:0] rid = m_axi_rid[s*BSW_AXI_ID_W+:BSW_AXI_ID_W];
+        automatic logic [BSW_AXI_ID_W-1:0] bid = m_axi_bid[s*BSW_AXI_ID_W+:BSW_AXI_ID_W];
+        automatic logic [BSW_AXI_ID_W-1:0] arid = m_axi_arid[s*BSW_AXI_ID_W+:BSW_AXI_ID_W];
+        automatic logic [BSW_AXI_ID_W-1:0] awid = m_axi_awid[s*BSW_AXI_ID_W+:BSW_AXI_ID_W];
+        automatic logic r_fire = m_axi_rvalid[s] && m_axi_rready[s];
+        automatic logic b_fire = m_axi_bvalid[s] && m_axi_bready[s];
+        automatic logic aw_new = m_axi_awvalid[s] && !aw_waiting[s];
+        automatic int unsigned check_first = pmp_waiting[s] ? pmp_first[s] : run_clock;
+
+        // Age every open access, including one that completes in this cycle
+        for (int i = 0; i < NUM_AXI_IDS; i++) begin
+          if (axi_open[s][i] && axi_atomic[s][i]) atomic_age = longer(atomic_age, run_clock - axi_start[s][i]);
+          else if (axi_open[s][i]) read_age = longer(read_age, run_clock - axi_start[s][i]);
+        end
+
+        // Close reads at their R beat, and AtomicCompares at the later of R and B
+        if (r_fire && axi_open[s][rid]) begin
+          if (!axi_atomic[s][rid]) begin
+            axi_open[s][rid] <= 1'b0;
+          end else begin
+            r_due[s][rid] <= 1'b0;
+            if (!b_due[s][rid] || (b_fire && (bid == rid))) axi_open[s][rid] <= 1'b0;
+            if ((m_axi_rresp[s*2+:2] == BSW_AXI_RESP_OKAY) &&
+                (m_axi_rdata[s*BSW_AXI_DATA_W+:BSW_AXI_DATA_W] != compare_value[s][rid])) begin
+              lost++;
+            end
+          end
+        end
+        if (b_fire && axi_open[s][bid] && axi_atomic[s][bid]) begin
+          b_due[s][bid] <= 1'b0;
+          if (!r_due[s][bid] || (r_fire && (rid == bid))) axi_open[s][bid] <= 1'b0;
+        end
+
+        // Open an access at its first valid cycle
+        if (m_axi_arvalid[s] && !ar_waiting[s]) begin
+          axi_open[s][arid] <= 1'b1;
+          axi_atomic[s][arid] <= 1'b0;
+          axi_start[s][arid] <= run_clock;
+        end
+        if (aw_new) begin
+          axi_open[s][awid] <= 1'b1;
+          axi_atomic[s][awid] <= 1'b1;
+          r_due[s][awid] <= 1'b1;
+          b_due[s][awid] <= 1'b1;
+          axi_start[s][awid] <= run_clock;
+          sending_id[s] <= awid;
+        end
+
+        // Keep the compare value, which the first W beat carries
+        if (m_axi_wvalid[s] && m_axi_wready[s] && !m_axi_wlast[s]) begin
+          compare_value[s][aw_new ? awid : sending_id[s]] <= m_axi_wdata[s*BSW_AXI_DATA_W+:BSW_AXI_DATA_W];
+        end
+
+        // Time the checks, which are answered in request order
+        if (pmp_req_valid[s]) check_age = longer(check_age, run_clock - check_first);
+        if (pmp_start[s].size() > 0) check_age = longer(check_age, run_clock - pmp_start[s][0]);
+        if (pmp_rsp_valid[s] && (pmp_start[s].size() > 0)) void'(pmp_start[s].pop_front());
+        if (pmp_req_valid[s] && pmp_req_ready[s]) pmp_start[s].push_back(check_first);
+        pmp_first[s] <= check_first;
+      end
+      longest_read <= read_age;
+      longest_atomic <= atomic_age;
+      longest_check <= check_age;
+      lost_count <= lost;
+    end
+  end
+
+  // Keep the acceptance time of every fence not yet done. The fence bound counts only the cycles
+  // with the aged hold low and no core holding a response past CORE_STALL, because a longer
+  // stall delays done by the excess. The fence latency of the answer bound counts every cycle.
+  localparam FENCE_MAX = 8;
+  int unsigned fence_clock;
+  int unsigned longest_fence;
+  logic fences_open;
+  int unsigned bound_stamp[NUM_HARTS][$];
+  int unsigned latency_stamp[NUM_HARTS][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_clock <= 0;
+      longest_fence <= 0;
+      fences_open <= 1'b0;
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        bound_stamp[h].delete();
+        latency_stamp[h].delete();
+      end
+    end else begin
+      automatic int unsigned fence_age = longest_fence;
+      automatic logic open = 1'b0;
+      if (!aged_hold && !stall_excess) fence_clock <= fence_clock + 1;
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (latency_stamp[h].size() > 0) fence_age = longer(fence_age, run_clock - latency_stamp[h][0]);
+        if (fence_done[h]) begin
+          assert (bound_stamp[h].size() > 0)
+          else $error("bsw_top: hart %0d got done with no fence outstanding", h);
+          if (bound_stamp[h].size() > 0) begin
+            void'(bound_stamp[h].pop_front());
+            void'(latency_stamp[h].pop_front());
+          end
+        end
+        if (fence_valid[h] && fence_ready[h]) begin
+          bound_stamp[h].push_back(fence_clock);
+          latency_stamp[h].push_back(run_clock);
+        end
+        assert (bound_stamp[h].size() <= FENCE_MAX)
+        else $error("bsw_top: hart %0d has %0d fences outstanding", h, bound_stamp[h].size());
+        if (bound_stamp[h].size() > 0) begin
+          assert (fence_clock - bound_stamp[h][0] < FENCE_BOUND)
+          else $error("bsw_top: fence of hart %0d not done after %0d cycles", h, fence_clock - bound_stamp[h][0]);
+          open = 1'b1;
+        end
+      end
+      longest_fence <= fence_age;
+      fences_open <= open;
+    end
+  end
+
+  c_fence_behind_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) stall_excess && fences_open);
+
+  // A request accepted in cycle t is presented by t + answer_limit, plus two walks for each
+  // AtomicCompare lost since its acceptance
+  int unsigned hold_limit;
+  longint walk_limit;
+  longint answer_limit;
+
+  always_comb begin
+    hold_limit = longer(CORE_STALL, longest_hold);
+    walk_limit = bsw_walk_bound(
+        longint'(longer(LAT_READ, longest_read)),
+        longint'(longer(LAT_ATOMIC, longest_atomic)),
+        longint'(longer(LAT_PMP, longest_check)),
+        longint'(longer(FENCE_LATENCY, longest_fence))
+    );
+    answer_limit = bsw_answer_walk_bound(
+        NUM_HARTS, NUM_WALK, MSHR_ENTRIES, walk_limit, longint'(hold_limit), LOST_COMPARES
+    );
+  end
 
   // Check reset values from the second cycle of reset. The flops model the asynchronous
   // reset on its edge, and a reset held from time zero has none before the first clock.
@@ -191,6 +413,7 @@ module bsw_top_sva #(
     logic [NUM_IDS-1:0] pending;
     logic [NUM_IDS-1:0] presented;
     logic [  AGE_W-1:0] age       [NUM_IDS];
+    int unsigned        lost_at   [NUM_IDS];
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -228,6 +451,7 @@ module bsw_top_sva #(
           pending[treq_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W]]   <= 1'b1;
           presented[treq_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W]] <= 1'b0;
           age[treq_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W]]       <= '0;
+          lost_at[treq_id[i*BSW_REQ_ID_W+:BSW_REQ_ID_W]]   <= lost_count;
         end
       end
     end
@@ -235,7 +459,8 @@ module bsw_top_sva #(
     always @(posedge clk) begin
       if (rst_n) begin
         for (int k = 0; k < NUM_IDS; k++) begin
-          assert (!pending[k] || presented[k] || age[k] < ANSWER_BOUND)
+          assert (!pending[k] || presented[k] ||
+                  longint'(age[k]) < answer_limit + 2 * longint'(32'(lost_count - lost_at[k])) * walk_limit)
           else $error("bsw_top: L1 %0d left ID %0d unanswered for %0d cycles", i, k, age[k]);
         end
       end
@@ -282,35 +507,6 @@ module bsw_top_sva #(
         $stable(fence_vmid[h*BSW_VMID_W+:BSW_VMID_W]) &&
         $stable({fence_rs1_x0[h], fence_rs2_x0[h], fence_virt[h]}))
     else $error("bsw_top: fence of hart %0d dropped or changed while waiting", h);
-
-    // Keep the acceptance time of every fence not yet done, counting only cycles in which
-    // the aged hold is low
-    localparam FENCE_MAX = 8;
-    int unsigned stamp[$];
-    int unsigned now;
-
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp.delete();
-        now <= 0;
-      end else begin
-        if (!aged_hold) now <= now + 1;
-        if (fence_done[h]) begin
-          assert (stamp.size() > 0)
-          else $error("bsw_top: hart %0d got done with no fence outstanding", h);
-          if (stamp.size() > 0) void'(stamp.pop_front());
-        end
-        if (fence_valid[h] && fence_ready[h]) begin
-          stamp.push_back(now);
-        end
-        assert (stamp.size() <= FENCE_MAX)
-        else $error("bsw_top: hart %0d has %0d fences outstanding", h, stamp.size());
-        if (stamp.size() > 0) begin
-          assert (now - stamp[0] < FENCE_BOUND)
-          else $error("bsw_top: fence of hart %0d not done after %0d cycles", h, now - stamp[0]);
-        end
-      end
-    end
   end
 
   // Check the memory ports of each slice

@@ -410,6 +410,7 @@ class Scoreboard:
         self.fences = {}
         self.errors = []
         self.counts = dict(entry=0, fault=0, retry=0)
+        self.walk_window = WALK_WINDOW
 
     def sent(self, req, now):
         assert req["id"] not in self.outstanding, f"miss ID {req['id']} reused while outstanding"
@@ -457,9 +458,9 @@ class Scoreboard:
         if kind == KIND_RETRY:
             self.counts["retry"] += 1
             # A retry needs a fence of the context after the miss's count, or one that may have
-            # abandoned a walk the miss joined (walks last at most WALK_WINDOW cycles)
+            # abandoned a walk the miss joined (walks last at most walk_window cycles)
             ok = any(fence_may_retry(fence, req) and at <= now and
-                     (self._seq_le((req["seq"] + 1) % SEQ_MOD, seq) or at >= sent_at - WALK_WINDOW)
+                     (self._seq_le((req["seq"] + 1) % SEQ_MOD, seq) or at >= sent_at - self.walk_window)
                      for seq, (fence, at) in self.fences.items())
             # or, under some reading of the hashes, the fences started at the slice since its number
             since = self.fences_between(req["seq"], fill["seq"])
