@@ -557,25 +557,37 @@ parameters only.
      - as synthesized
      - Under 40,000 cells
 
-Inputs that go straight to a flop need about 150 ps of padding at the
-slow corner once the clock tree is in, because the external delay is taken
-from the ideal clock edge while the capturing flop sees the clock tree's
-insertion delay. The platform's dont-use list blocks every ``xp`` cell, the
-hold buffers ``HB1xp67`` to ``HB4xp67`` among them, and with ``BUFx2`` alone
-hold repair stops at the resizer's buffer limit. The configuration therefore
-allows the hold buffers in the layout steps (synthesis keeps the platform's
-list) and repairs hold to 10 ps above zero. Hold buffers add about 10% to
-the area of a unit. The padding can land on the shared part of a long path
-when the same input bits also reach flops directly, so an input that feeds
-deep logic should be registered at the unit's boundary.
+The port delays of ``syn/constraint.sdc`` are referenced to the clock pin of
+one flop of the unit, the first by name that is not a RAM macro. Before clock
+tree synthesis that pin sees the ideal clock edge. After it, every port is
+timed from the insertion delay that the reference flop sees at each corner, as
+it would be from a neighbouring flop on the same clock tree in the assembled
+block. An input that goes straight to a flop is therefore checked for hold
+like a path with no logic from the reference flop, and needs padding only
+where the clock skew between the two flops calls for it. The platform's
+dont-use list blocks every ``xp`` cell, the hold buffers ``HB1xp67`` to
+``HB4xp67`` among them, and with ``BUFx2`` alone hold repair stops at the
+resizer's buffer limit. The configuration therefore allows the hold buffers in
+the layout steps (synthesis keeps the platform's list) and repairs hold to
+10 ps above zero. Hold padding can land on the shared part of a long path when
+the same input bits also reach flops directly, so an input that feeds deep
+logic should be registered at the unit's boundary.
 
 A detailed route of a unit of 35,000 to 41,000 cells needs about 12 GB of
 memory, and the whole ``bsw_l2`` up to 18 GB, so run them one at a time on a
 machine of 23 GB.
 
-Every row below is on the current RTL. Units that have not finished give the
-last stage reached and the worst setup slack at the slow corner from that
-stage's report (``5_global_route.rpt``).
+No row below is on the current constraint. Every unit was laid out with its
+port delays taken from the ideal clock edge, so an input that went straight
+to a flop needed about 150 ps of hold padding at the slow corner, and hold
+buffers added about 10% to the area of a unit. ``bsw_regs`` and ``bsw_mem``
+were laid out on the current RTL, and ``bsw_pwc``, which reads no fence
+number, on its current logic. ``bsw_shoot``, ``bsw_mshr`` and ``bsw_l1`` were
+laid out before the fence numbers were widened to 25 bits, and ``bsw_walk``
+before that and before MXR was taken off the implicit read of a VS-stage
+PTE. The RTL of the ``bsw_l2`` and ``bsw_net`` rows is given below the table.
+Units that have not finished give the last stage reached and the worst setup
+slack at the slow corner from that stage's report (``5_global_route.rpt``).
 
 .. list-table:: Layout at 600 MHz (``make pnr``, ``make pnr-report``)
    :header-rows: 1

@@ -574,7 +574,8 @@ its place. The hold is raised only when an entry waits for the time of
 ``BSW_AGE_LIMIT`` fences, for example a request whose walk waits for memory, or that waits in
 the replay register behind four long walks, while another hart issues a
 stream of fences. The fence-latency check of the top-level checker does not
-count the cycles in which the hold is raised. The wait of a fence and of a
+count the cycles in which the hold is raised, nor those in which a core has
+held a presented response for more than 16 cycles (see `Targets`_). The wait of a fence and of a
 request after the hold are given in `Fence wait and recovery`_.
 
 AXI5 manager
@@ -1008,7 +1009,9 @@ PTE that breaks one of these rules:
   (of the next table or of the final page) wider than the G-stage mode
   allows, 41 bits for Sv39x4 and 50 bits for Sv48x4. This is a guest-page
   fault, reported as an implicit access with the PTE's address for a table
-  address and as the final access for a leaf;
+  address and as the final access for a leaf. For a leaf the width is
+  checked when the G-stage translates the final address, which comes after
+  the leaf's A/D update;
 * the permission check below fails;
 * A is 0, or D is 0 for a write, and the stage's ADUE is clear (Svade).
 
@@ -1054,12 +1057,14 @@ and at the VS-stage:
 * a write needs W, and an execute access needs X.
 
 At the G-stage every access, including the implicit accesses to VS-stage page
-tables, is checked as a U-mode access, so a G-stage leaf needs U set. A read
-needs R, or X with ``mstatus.MXR`` set. HLVX needs X instead of R at both
-stages, and MXR has no effect on it. In every other respect HLVX is a read, so
-SUM applies to it and its faults use the read codes. An implicit read of a
-VS-stage PTE needs G-stage read permission, and an implicit VS-stage A/D
-update needs G-stage write permission.
+tables, is checked as a U-mode access, so a G-stage leaf needs U set. An
+explicit read needs R, or X with ``mstatus.MXR`` set. The implicit read of a
+VS-stage PTE needs R, and MXR does not apply to it, because MXR makes
+execute-only pages readable by explicit loads only ("Hypervisor Extension",
+section "Two-Stage Address Translation"). The implicit write of a VS-stage
+A/D update needs W. HLVX needs X instead of R at both stages, and MXR has no
+effect on it. In every other respect HLVX is a read, so SUM applies to it and
+its faults use the read codes.
 
 Memory type
 ~~~~~~~~~~~

@@ -155,9 +155,10 @@ D are looked at. A leaf that needs A, or D for a write, faults when the
 stage's ADUE bit of the miss is clear and asks for an update when it is set.
 The VS-stage uses ``S1_ADUE`` of the miss (``henvcfg.ADUE`` AND
 ``menvcfg.ADUE``), and the single stage and the G-stage use ``menvcfg.ADUE``.
-An implicit G-stage access for a VS-stage PTE is checked as a U-mode read, so
-it needs U and R, or X with ``mstatus.MXR``. The implicit write of a VS-stage
-A/D update is checked as a U-mode write, so it needs U and W, and A and D.
+An implicit G-stage read of a VS-stage PTE is checked as a U-mode read with
+MXR and HLVX taken as clear, so it needs U and R whatever ``mstatus.MXR`` is.
+The implicit write of a VS-stage A/D update is checked as a U-mode write, so
+it needs U and W, and A and D.
 G bits of G-stage PTEs are ignored.
 
 A/D updates
@@ -206,9 +207,9 @@ A restarted walk goes back to the roots of ``satp`` or ``vsatp`` and
 ``hgatp`` and does not look up any walk cache until it ends. The lost PTE may
 have been reached through a cached entry, and a restart is rare, so the engine
 does not try to tell which entries are still safe to use. The restart clears
-the G-stage leaf records, the G bit and the MXR flag of the walk, and keeps its
-stamp, its taint and its walk-cache flag, so a fence judges it at least as
-widely as before. A walk with ``n1`` VS-stage levels makes at most ``n1 + 3``
+the G-stage leaf records and the G bit of the walk, and keeps its stamp, its
+taint and its walk-cache flag, so a fence judges it at least as widely as
+before. A walk with ``n1`` VS-stage levels makes at most ``n1 + 3``
 AtomicCompares per attempt: ``n1`` table-page leaves, the G-stage leaf for the
 implicit write, the VS-stage leaf and the final G-stage leaf.
 
@@ -452,10 +453,12 @@ page-table pages.
    * - PPN
      - Base of the host page
 
-Only a G-stage leaf found for an implicit VS-stage PTE read is installed, and
-only with R set, so a hit needs no further permission check. It is installed
-after it has passed the check, so with A set in memory (read that way or set
-by the walk's own update), and an implicit read that hits needs no update.
+Only a G-stage leaf found for an implicit VS-stage PTE read is installed.
+That read needs U and R whatever the privilege and MXR of the request are, so
+every entry has both set and a hit needs no further permission check. It is
+installed after it has passed the check, so with A set in memory (read that
+way or set by the walk's own update), and an implicit read that hits needs no
+update.
 The entry keeps neither W nor D. The write check of a VS-stage A/D update and
 the final G-stage translation never take a leaf-cache hit, because they may
 need W, or need D set, which the entry cannot vouch for. They walk the G-stage
@@ -486,11 +489,8 @@ prefix OR of log2(32) steps, and the entry is written through one-hot enables. A
 that overlaps the one in its second cycle is dropped, because its compare
 could not see that entry.
 
-An install is dropped when any fence starts in any of its cycles, when its
-walk is tainted, and when its walk reached a table page
-through the G-stage with X permission under ``mstatus.MXR`` only. The last rule
-keeps a later walk with MXR clear from skipping a G-stage check that would
-fail.
+An install is dropped when any fence starts in any of its cycles, and when
+its walk is tainted.
 
 .. list-table:: Walk-cache invalidation on ``sf_start_valid``
    :header-rows: 1
@@ -892,7 +892,10 @@ You get the figures below with these commands (the same with ``bsw_mem``):
 These are post-synthesis figures with an ideal clock and no wire delay. The
 ``bsw_walk`` figures were taken on the RTL of commit 4915058, with the output
 register and the boundary registers of the fence events of `Fences
-<walk-fences_>`_, and the walk unit has not changed since. The ``bsw_mem``
+<walk-fences_>`_. The walk unit has changed since, for the 25-bit fence
+numbers, whose synthesis figures are in the microarchitecture document
+(Synthesis and layout), and for the permission check of the implicit read of
+a VS-stage PTE, after which it has not been synthesized. The ``bsw_mem``
 figures were taken on the RTL of commit e167261, and the memory port has not
 changed since. The port budgets of ``syn/constraint.sdc`` leave a path from
 an input to an output 40 % of the period, less the clock uncertainty.

@@ -280,7 +280,7 @@ module bsw_walk_step #(
             eng_g_write <= 1'b0;
             eng_gl_valid <= 1'b0;
             eng_used_pwc <= 1'b0;
-                  eng_global <= 1'b0;
+            eng_global <= 1'b0;
             eng_phase_g <= !start_s1_on;
             eng_g_final <= 1'b1;
             eng_vs_done <= 1'b0;
@@ -495,8 +495,8 @@ module bsw_walk_step #(
               eng_state <= ST_UPDATE;
             end else if (!eng_g_final) begin
               eng_gl_valid <= 1'b1;
-              eng_gl_pte   <= eng_pte;
-              eng_gl_addr  <= eng_pte_addr;
+              eng_gl_pte <= eng_pte;
+              eng_gl_addr <= eng_pte_addr;
               eng_gl_level <= eng_g_level;
               eng_inst_valid <= !eng_taint && !sf_start_valid;
               eng_inst_kind <= BSW_PWC_KIND_G_LEAF;
@@ -551,7 +551,7 @@ module bsw_walk_step #(
             eng_g_looked <= 1'b0;
             eng_g_rec_valid <= {G_RECORDS{1'b0}};
             eng_global <= 1'b0;
-                  eng_state <= ST_ADDR;
+            eng_state <= ST_ADDR;
           end
         end
 

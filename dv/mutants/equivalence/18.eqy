@@ -24,7 +24,7 @@ opt_clean
 nodefault
 gold-nomatch u_step.eng_g_table
 gold-match /clk|rst_n|sf_.*|eng_.*/
-gold-match /u_step\.eng_(state|mxr_used|vs_table|target_page|target_offset|bypass|gl_.*|vs_pte|vs_addr|vs_pbmt|inst_.*|g_looked)/
+gold-match /u_step\.eng_(state|vs_table|target_page|target_offset|bypass|gl_.*|vs_pte|vs_addr|vs_pbmt|inst_.*|g_looked)/
 gold-match /u_ad\.ad_(state|set_d|fault|same)/
 
 # Keep the state register with the PTE address it steers, so the proof sees
