@@ -10,10 +10,9 @@ endfunction
 // Cycles from acceptance of a request to its presented response, for num_harts harts,
 // num_walk engines and mshr_entries MSHR entries per slice, when one walk takes at most walk
 // cycles
-function automatic longint bsw_answer_walk_bound(input longint num_harts, input longint num_walk,
-                                                 input longint mshr_entries, input longint walk,
-                                                 input longint core_stall,
-                                                 input longint lost_compares);
+function automatic longint bsw_answer_walk_bound(
+    input longint num_harts, input longint num_walk, input longint mshr_entries, input longint walk,
+    input longint core_stall, input longint lost_compares);
   longint num_l1;
   longint attempt;
   longint tries;
@@ -34,6 +33,13 @@ function automatic longint bsw_answer_bound(
     input longint lat_read, input longint lat_atomic, input longint lat_pmp,
     input longint core_stall, input longint fence_latency, input longint lost_compares);
   bsw_answer_bound = bsw_answer_walk_bound(
-      num_harts, num_walk, mshr_entries, bsw_walk_bound(lat_read, lat_atomic, lat_pmp, fence_latency),
-      core_stall, lost_compares);
+      num_harts,
+      num_walk,
+      mshr_entries,
+      bsw_walk_bound(
+          lat_read, lat_atomic, lat_pmp, fence_latency
+      ),
+      core_stall,
+      lost_compares
+  );
 endfunction

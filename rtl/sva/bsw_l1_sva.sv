@@ -111,7 +111,7 @@ module bsw_l1_sva #(
     end else begin
       automatic int unsigned trip = longest_trip;
       run_clock <= run_clock + 1;
-      hold_run <= (rsp_valid && !rsp_ready) ? hold_run + 1 : 0;
+      hold_run  <= (rsp_valid && !rsp_ready) ? hold_run + 1 : 0;
       if (rsp_valid && !rsp_ready && (hold_run + 1 > longest_hold)) longest_hold <= hold_run + 1;
       for (int s = 0; s < NSLOT; s++) begin
         if (trip_open[s] && (run_clock - trip_start[s] > trip)) trip = run_clock - trip_start[s];
@@ -135,8 +135,8 @@ module bsw_l1_sva #(
     hold_limit = (longest_hold > CORE_STALL) ? longint'(longest_hold) : longint'(CORE_STALL);
     walk_limit = bsw_walk_bound(LAT_READ, LAT_ATOMIC, LAT_PMP, FENCE_LATENCY);
     if (longint'(longest_trip) > walk_limit) walk_limit = longint'(longest_trip);
-    answer_limit = bsw_answer_walk_bound(NUM_HARTS, NUM_WALK, MSHR_LIMIT, walk_limit, hold_limit, LOST_COMPARES) +
-        hold_limit;
+    answer_limit = bsw_answer_walk_bound(NUM_HARTS, NUM_WALK, MSHR_LIMIT, walk_limit, hold_limit,
+                                         LOST_COMPARES) + hold_limit;
   end
 
   // The checker samples rst_n synchronously in disable iff, while the design uses it as an

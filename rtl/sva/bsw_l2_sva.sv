@@ -293,7 +293,8 @@ module bsw_l2_sva #(
       automatic int unsigned longest = longest_mshr;
       run_clock <= run_clock + 1;
       for (int i = 0; i < (1 << BSW_MISS_ID_W); i++) begin
-        if (mshr_open[i] && (run_clock - mshr_start[i] > longest)) longest = run_clock - mshr_start[i];
+        if (mshr_open[i] && (run_clock - mshr_start[i] > longest))
+          longest = run_clock - mshr_start[i];
       end
       longest_mshr <= longest;
       if (mshr_rsp_valid && mshr_rsp_ready) mshr_open[mshr_rsp_id] <= 1'b0;
@@ -312,7 +313,8 @@ module bsw_l2_sva #(
   always_comb begin
     walk_limit = bsw_walk_bound(LAT_READ, LAT_ATOMIC, LAT_PMP, FENCE_LATENCY);
     if (longint'(longest_mshr) > walk_limit) walk_limit = longint'(longest_mshr);
-    answer_limit = bsw_answer_walk_bound(NUM_HARTS, NUM_WALK, MSHR_LIMIT, walk_limit, CORE_STALL, LOST_COMPARES);
+    answer_limit = bsw_answer_walk_bound(NUM_HARTS, NUM_WALK, MSHR_LIMIT, walk_limit, CORE_STALL,
+                                         LOST_COMPARES);
   end
 
   // Each open miss is answered within the bound

@@ -11,7 +11,7 @@ bind bsw_slice_unit_tb bsw_contract_slice #(
     .NET_ASSERT  (1),
     .SLICE_ASSERT(1)
 ) u_contract_slice (
-    .clk        (clk),
+    .clk        (dut_clk),
     .rst_n      (rst_n),
     .miss_valid (miss_valid),
     .miss_ready (miss_ready),
