@@ -575,8 +575,9 @@ its place. The hold is raised only when an entry waits for the time of
 the replay register behind four long walks, while another hart issues a
 stream of fences. The fence-latency check of the top-level checker does not
 count the cycles in which the hold is raised, nor those in which a core has
-held a presented response for more than 16 cycles (see `Targets`_). The wait of a fence and of a
-request after the hold are given in `Fence wait and recovery`_.
+held a presented response for more than 16 cycles (see `Targets`_). The wait
+of a fence and of a request after the hold are given in `Fence wait and
+recovery`_.
 
 AXI5 manager
 ------------

@@ -50,9 +50,9 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 10
 
 # Take the hold buffers HB1xp67 to HB4xp67 off the platform's dont-use list, which blocks every
-# xp cell. Inputs that go straight to a flop need about 150 ps of padding at the slow corner
-# once the clock tree is in, and with BUFx2 alone hold repair stops at the resizer's buffer limit.
-# Synthesis (the flow's yosys steps) keeps the platform's list, so its netlists do not change.
+# xp cell. Where hold needs padding, for example between flops of unequal insertion delay, hold
+# repair with BUFx2 alone stops at the resizer's buffer limit. Synthesis (the flow's yosys steps)
+# keeps the platform's list, so its netlists do not change.
 ifeq ($(filter do-yosys%,$(MAKECMDGOALS)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* *xp5_ASAP7* \
 	*xp75_ASAP7* AOI31xp67_ASAP7* INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \

@@ -64,7 +64,10 @@ named.
 - Every fault cause: PTE rule violations, misaligned superpages, PBMT with
   PBMTE clear, A and D with ADUE off, guest-page faults with their GPA and
   implicit flags, PMA/PMP denials, AXI SLVERR and DECERR, non-canonical
-  addresses, and Bare addresses above 56 bits.
+  addresses, and Bare addresses above 56 bits. MXR applies to explicit
+  loads only, so the implicit read of a VS-stage PTE through an
+  execute-only G-stage page is a guest-page fault
+  (`dv/top/test_top_faults.py`).
 - Every fence form (SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA, the Svinval forms)
   with every address, ASID and VMID operand, local or broadcast by the
   issuing hart's BCAST_EN bit, with traffic in flight, ASID and VMID reuse
@@ -115,6 +118,11 @@ named.
   unit proofs of `make formal`, and stamp age checkers on every place that
   reports aged stamps. `bsw_top` and `bsw_net` refuse an illegal cluster size
   at elaboration.
+- Answer, fence and AtomicCompare-wait checkers that take the core hold and
+  the read, AtomicCompare and check latencies from what they see in the run,
+  so long core holds and slow memory are legal in every test
+  (`dv/top/test_top_limits.py`, with holds of up to 2,000 cycles and R and B
+  stalls of up to 1,500).
 - Unit testbenches of the L1, the network, the slice pipeline, the whole
   slice, the memory port and the permission check (`dv/unit`).
 
@@ -238,6 +246,8 @@ four RAM macros).
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
 | A walk result that faults at a VS-stage non-leaf level carries the VS-stage leaf size of an earlier walk | The field is not cleared when a walk starts. Faults are never cached, and whether any unit reads the field of a fault was not checked. This was found while writing the slice fence proofs. |
+| The L1 and slice answer checkers cannot tell a slow memory from a miss lost below them | They take the walk time from the longest miss round trip or MSHR stay that they see, counting an open one at its age, so a miss lost in the network or the slice raises their bound. The top-level checker still catches it, because its measured limits stop growing while memory keeps answering. |
+| The unit cases of long holds and slow memory did not fail on the checkers with constant limits | `dv/unit/l1/test_l1_limits.py` and `dv/unit/slice/test_slice_limits.py` pass on both, because the unit testbenches bind the answer bound of the full configuration (about 11.6 million cycles). The cases that failed before the mend are the top-level ones in `dv/top/test_top_limits.py`. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in five known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
