@@ -3343,8 +3343,9 @@ bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
 harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
 ``net aged``, ``net exact`` and ``net bound``) run with 8-bit fence numbers,
 as described in `Network proof`_. Nine tasks have their own limit in the
-script. ``top ci``, ``top_match match``, ``l1 answer`` and ``slice_once
-count`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
+script. ``slice_once count`` has 1,200 s, because its induction step of the
+whole slice took 853 s on a machine loaded by layout runs, ``top ci``,
+``top_match match`` and ``l1 answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
 ``slice_once contracts`` and ``slice_fence l2fence`` have 400 s. The model of
 ``top ci`` alone takes up to three minutes to build on a loaded machine, and
 its last steps take about a minute each. The target fails if any task fails,
@@ -4960,13 +4961,12 @@ sound because its environment is a restriction of that of ``count``, which
 assumes less. Both tasks have their own copy of the fence contract, and
 ``l_net_seq`` ties the last broadcast of the network contract to it.
 
-Both tasks are in ``make formal``. At 25-bit fence numbers with the L2's
-intake buffer, each run alone under a load average of about 12 on 8 cores,
-``count`` proved by k-induction at depth 2 in 290 s to 339 s and
-``contracts`` at depth 3 in 104 s to 123 s, both on bitwuzla. Before the intake buffer they took 370 s
-and 96 s to 106 s, and at 8-bit numbers 70 s and 76 s. On
-yices, ``count`` at depth 2 was stopped unfinished after 10 minutes in its
-induction step, and so was a version of ``contracts`` that asserted the
+Both tasks are in ``make formal``. On the current RTL, each run alone on a
+machine loaded by two layout runs, ``count`` proved by k-induction at depth 2
+in 853 s and ``contracts`` at depth 3 in 111 s, both on bitwuzla. The walk
+step without the MXR install rule took ``count`` from 251 s to that figure
+(899 s in a second run). On yices, ``count`` at depth 2 was stopped
+unfinished after 10 minutes in its induction step, on this RTL and before, and so was a version of ``contracts`` that asserted the
 number lemmas itself instead of assuming them, after 15 minutes at depth 3.
 
 To check that the lemmas can fail, ``count`` was run once on a copy of the

@@ -15,7 +15,8 @@ proofs=(
   "l2_sa.sby match 400"
   "l2_sa.sby lemmas 400"
   "l2_sa.sby row 400"
-  "slice_once.sby count 600"
+  # The induction step of the whole slice took 853 s on a machine loaded by layout runs.
+  "slice_once.sby count 1200"
   "slice_once.sby contracts 400"
   "l1.sby answer 600"
   "l1_array.sby match"
