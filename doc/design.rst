@@ -577,17 +577,18 @@ A detailed route of a unit of 35,000 to 41,000 cells needs about 12 GB of
 memory, and the whole ``bsw_l2`` up to 18 GB, so run them one at a time on a
 machine of 23 GB.
 
-No row below is on the current constraint. Every unit was laid out with its
+The ``bsw_regs``, ``bsw_mem``, ``bsw_shoot``, ``bsw_walk`` and ``bsw_pwc``
+rows are on the current RTL and constraint (laid out at commit 81f9a88,
+whose logic the later commits keep). The other rows were laid out with the
 port delays taken from the ideal clock edge, so an input that went straight
 to a flop needed about 150 ps of hold padding at the slow corner, and hold
-buffers added about 10% to the area of a unit. ``bsw_regs`` and ``bsw_mem``
-were laid out on the current RTL, and ``bsw_pwc``, which reads no fence
-number, on its current logic. ``bsw_shoot``, ``bsw_mshr`` and ``bsw_l1`` were
-laid out before the fence numbers were widened to 25 bits, and ``bsw_walk``
-before that and before MXR was taken off the implicit read of a VS-stage
-PTE. The RTL of the ``bsw_l2`` and ``bsw_net`` rows is given below the table.
-Units that have not finished give the last stage reached and the worst setup
-slack at the slow corner from that stage's report (``5_global_route.rpt``).
+buffers added about 10% to the area of a unit. ``bsw_mshr`` and ``bsw_l1``
+were laid out before the fence numbers were widened to 25 bits. The RTL of
+the ``bsw_l2`` and ``bsw_net`` rows is given below the table. Units that have
+not finished give the last stage reached and the worst setup slack at the
+slow corner from that stage's report (``5_global_route.rpt``). The wall
+times of the rows on the current constraint were 9 to 58 minutes with four
+threads, and the detailed route of ``bsw_pwc`` held 13.1 GB.
 
 .. list-table:: Layout at 600 MHz (``make pnr``, ``make pnr-report``)
    :header-rows: 1
@@ -604,34 +605,34 @@ slack at the slow corner from that stage's report (``5_global_route.rpt``).
      - Hold, fast (ps)
      - Result
    * - ``bsw_regs``
-     - 6,919
-     - 911
-     - 6,956 of 6,956
+     - 6,668
+     - 886
+     - 6,705 of 6,705
      - 0
-     - +278.9
-     - +74.7
-     - +749.7
-     - +5.8
+     - +270.6
+     - +14.4
+     - +724.7
+     - +5.4
      - met
    * - ``bsw_mem``
-     - 10,900
-     - 1,427
-     - 11,329 of 11,329
+     - 9,693
+     - 1,304
+     - 10,122 of 10,122
      - 0
-     - +51.8
-     - +74.8
-     - +360.6
+     - +188.1
+     - +41.1
+     - +450.5
      - +7.2
      - met
    * - ``bsw_shoot``
-     - 25,285
-     - 3,366
-     - 25,598 of 25,598
+     - 23,433
+     - 3,174
+     - 23,737 of 23,737
      - 0
-     - +25.1
-     - +73.7
-     - +642.3
-     - +6.6
+     - +416.7
+     - +39.4
+     - +783.0
+     - +6.8
      - met
    * - ``bsw_mshr``
      - 35,224
@@ -644,14 +645,14 @@ slack at the slow corner from that stage's report (``5_global_route.rpt``).
      - +6.4
      - met
    * - ``bsw_walk``
-     - 41,027
-     - 5,392
-     - 40,977 of 40,977
+     - 40,438
+     - 5,362
+     - 40,395 of 40,395
      - 0
-     - +14.9
-     - +75.5
-     - +538.0
-     - +6.1
+     - +55.0
+     - +36.0
+     - +588.5
+     - +2.1
      - met
    * - ``bsw_l1`` (``ENTRIES 16``)
      - 34,785
@@ -674,15 +675,15 @@ slack at the slow corner from that stage's report (``5_global_route.rpt``).
      -
      - stopped after global route
    * - ``bsw_pwc`` (``PWC_ENTRIES 16``)
-     - 42,273
-     - 6,312
-     - 42,152 of 42,152
+     - 39,896
+     - 6,071
+     - 39,775 of 39,775
      - 0
-     - -3.1
-     - +70.1
-     - +571.2
-     - +8.2
-     - missed
+     - +94.7
+     - +46.4
+     - +637.9
+     - +5.8
+     - met
    * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
      - 66,618
      -
@@ -694,14 +695,12 @@ slack at the slow corner from that stage's report (``5_global_route.rpt``).
      -
      - stopped after global route
 
-The worst path of ``bsw_pwc`` after detailed route runs from the input
-``pwc_install_key`` through the install compare of the VS-stage node cache
-into its ``wr_match`` register. The compare itself is seven cells, about
-440 ps at the slow corner. Hold repair put seven hold buffers of about 765 ps
-in all on the path, because the input reaches flops that see about 230 ps
-of clock insertion delay. The fix that the flow rules allow is a register
-for the install key at the unit boundary, which moves the install by a cycle
-and must keep the fence rules of the walk caches. It has not been made.
+Laid out with the port delays from the ideal clock edge, ``bsw_pwc`` missed
+setup by 3.1 ps on a path from the input ``pwc_install_key`` through the
+install compare of the VS-stage node cache into its ``wr_match`` register,
+which hold repair had padded with about 765 ps of hold buffers. With the
+ports referenced to a flop of the unit, the same RTL met with +94.7 ps, so
+the unit has no boundary register for the install key.
 
 The worst path of the whole ``bsw_l2`` after global route runs from the
 input ``mshr_free_count`` through the park wake count to the output
