@@ -577,18 +577,20 @@ A detailed route of a unit of 35,000 to 41,000 cells needs about 12 GB of
 memory, and the whole ``bsw_l2`` up to 18 GB, so run them one at a time on a
 machine of 23 GB.
 
-The ``bsw_regs``, ``bsw_mem``, ``bsw_shoot``, ``bsw_walk`` and ``bsw_pwc``
-rows are on the current RTL and constraint (laid out at commit 81f9a88,
-whose logic the later commits keep). The other rows were laid out with the
+The ``bsw_regs``, ``bsw_mem``, ``bsw_shoot``, ``bsw_mshr``, ``bsw_walk``
+and ``bsw_pwc`` rows are on the current RTL and constraint (laid out at
+commit 81f9a88, whose logic the later commits keep). The ``bsw_l1`` row is
+on the current RTL and constraint too, but stopped after global route, with
+its worst path on the recovery check of the reset from ``rst_n`` to a
+fence-count flop. The ``bsw_net`` and ``bsw_l2`` rows were laid out with the
 port delays taken from the ideal clock edge, so an input that went straight
 to a flop needed about 150 ps of hold padding at the slow corner, and hold
-buffers added about 10% to the area of a unit. ``bsw_mshr`` and ``bsw_l1``
-were laid out before the fence numbers were widened to 25 bits. The RTL of
-the ``bsw_l2`` and ``bsw_net`` rows is given below the table. Units that have
-not finished give the last stage reached and the worst setup slack at the
-slow corner from that stage's report (``5_global_route.rpt``). The wall
-times of the rows on the current constraint were 9 to 58 minutes with four
-threads, and the detailed route of ``bsw_pwc`` held 13.1 GB.
+buffers added about 10% to the area of a unit. Their RTL is given below the
+table. Units that have not finished give the last stage reached and the
+worst setup slack at the slow corner from that stage's report
+(``5_global_route.rpt``). The wall times of the rows on the current
+constraint were 9 to 62 minutes with four threads, and the detailed route
+of ``bsw_mshr`` held 13.8 GB.
 
 .. list-table:: Layout at 600 MHz (``make pnr``, ``make pnr-report``)
    :header-rows: 1
@@ -635,14 +637,14 @@ threads, and the detailed route of ``bsw_pwc`` held 13.1 GB.
      - +6.8
      - met
    * - ``bsw_mshr``
-     - 35,224
-     - 4,794
-     - 35,085 of 35,085
+     - 36,529
+     - 5,013
+     - 36,402 of 36,402
      - 0
-     - +31.2
-     - +64.5
-     - +374.9
-     - +6.4
+     - +31.5
+     - +54.0
+     - +504.4
+     - +2.2
      - met
    * - ``bsw_walk``
      - 40,438
@@ -655,11 +657,11 @@ threads, and the detailed route of ``bsw_pwc`` held 13.1 GB.
      - +2.1
      - met
    * - ``bsw_l1`` (``ENTRIES 16``)
-     - 34,785
+     - 37,839
      -
      -
      -
-     - +1.4 after global route
+     - -6.7 after global route
      -
      -
      -

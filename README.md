@@ -133,11 +133,9 @@ and QEMU the two-stage ones.
 
 ## Measured results
 
-Release 1.0 is not made. It waits for layouts on the final RTL (`make pnr`)
-of `bsw_l1`, `bsw_net` and `bsw_l2`, of `bsw_shoot`, `bsw_mshr` and
-`bsw_walk`, which met before the 25-bit fence numbers, and of `bsw_pwc`
-after its boundary fix, and for the full-size top and gate-level figures on
-the final RTL (`make synth-top`,
+Release 1.0 is not made. It waits for layouts on the final RTL and port
+constraint (`make pnr`) of `bsw_l1`, `bsw_net` and `bsw_l2`, and for the
+full-size top and gate-level figures on the final RTL (`make synth-top`,
 `make sta-top`, `make gate`). No known issue is a data
 corruption or a hang.
 
@@ -160,13 +158,13 @@ cycles.
 | Cover points | all | 25 of 25 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The tasks changed for 25-bit fence numbers passed when run alone, and the whole target has not been run at 25 bits. | `make formal` |
-| Worst slack after layout, units that met | 0 or more | setup +14.9 ps (slow corner), hold +5.8 ps (fast corner), `bsw_regs` and `bsw_mem` on the current RTL, `bsw_shoot`, `bsw_mshr` and `bsw_walk` before the 25-bit fence numbers | `make pnr`, `make pnr-report` |
-| Worst setup slack after layout, `bsw_pwc` (`PWC_ENTRIES 16`) | 0 or more | -3.1 ps (slow corner), hold +8.2 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
-| Worst setup slack after global route, unfinished units | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes), `bsw_l1` +1.4 ps (before the 25-bit fence numbers) | `make pnr` |
+| Worst slack after layout, `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr` and `bsw_pwc` on the current RTL and port constraint | 0 or more | setup +55.0 ps (slow corner), hold +2.1 ps (fast corner), both `bsw_walk`, every net routed, no DRC violation | `make pnr`, `make pnr-report` |
+| Worst setup slack after global route, unfinished layouts | 0 or more | `bsw_l1` -6.7 ps (current RTL and constraint, the reset recovery path from `rst_n`), `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes and on the old constraint) | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
 
-The units that finished layout are `bsw_regs`, `bsw_mem`, `bsw_shoot`,
-`bsw_mshr` and `bsw_walk`. Their rows, the synthesis tables and the
+The units that finished layout on the current RTL and port constraint are
+`bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr` and `bsw_pwc`.
+Their rows, the synthesis tables and the
 gate-level checks are in the microarchitecture document (Timing at the unit
 boundaries, Synthesis and layout).
 
@@ -218,12 +216,11 @@ four RAM macros).
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
-| `bsw_pwc` (`PWC_ENTRIES 16`) misses setup by 3.1 ps after layout (`make pnr`) | The path runs from the input `pwc_install_key` through the install compare into a `wr_match` register, with about 765 ps of hold buffers that hold repair placed on it. A register for the install key at the unit boundary would fix it, and has not been made. |
-| Layout of `bsw_l1` stopped after global route | It reached +1.4 ps after global route (`make pnr`) before the 25-bit fence numbers, and has not been routed in detail. |
-| The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`) | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
-| `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`), and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
+| Layout of `bsw_l1` stopped after global route | On the current RTL and constraint it reached -6.7 ps after global route (`make pnr`), on the recovery check of the reset path from `rst_n` to a fence-count flop, and it has not been routed in detail. |
+| The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`), on the old port constraint | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
+| `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`) on the old port constraint, and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
 | The network's aged report has +54.1 ps after synthesis | With 25-bit fence numbers the path from `fence_next_seq` through the age compares of every buffer entry to `miss_aged` has 20 levels (`make synth`, `make sta` of `bsw_net` at `NUM_L1 8`), and layout is not likely to keep it. A register at the boundary would fix it at one more cycle in the aged report's bound, and has not been made. |
-| The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the last changes to the L2, MSHR, walk unit and network. |
+| The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the last changes to the L2, MSHR, walk unit and network, and the synthesized figures of `bsw_walk` predate the MXR change. |
 | Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
 | One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | Installs clear 4 KiB entries by hashed contexts, a held walk result is dropped for an old fence of a matching hash, and a by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache. A walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
