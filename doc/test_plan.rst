@@ -2900,12 +2900,12 @@ branch points of each file.
      -
 
 In the same run all 169 test-plan bins and all 14 SVA cover properties of
-that tree were hit. The last ``.ci/run`` (see `Continuous integration`_)
-reported 98.6% of lines and 98.7% of branches in total, all 23 SVA cover
+that tree were hit. The table above came before the boundary registers of
+``bsw_walk`` and ``bsw_mshr`` and the MSHR's fill register. On the current
+RTL, ``make coverage`` in ``.ci/run`` (see `Continuous integration`_)
+reported 99.1% of lines and 98.9% of branches in total, all 28 SVA cover
 properties and all 169 test-plan bins, and its figures by unit are not
-recorded here. Both runs came before the boundary registers of ``bsw_walk``
-and ``bsw_mshr`` and the MSHR's fill register, and ``make coverage`` has not
-been run on the current RTL.
+recorded here.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as the
 RTL file, the exact text of the excluded line and the reason, split by tabs.
@@ -3343,8 +3343,8 @@ bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
 harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
 ``net aged``, ``net exact`` and ``net bound``) run with 8-bit fence numbers,
 as described in `Network proof`_. Nine tasks have their own limit in the
-script. ``slice_once count`` has 1,200 s, because its induction step of the
-whole slice took 853 s on a machine loaded by layout runs, ``top ci``,
+script. ``slice_once count`` has 2,400 s, because its induction step of the
+whole slice took 853 s to 939 s on a loaded machine, ``top ci``,
 ``top_match match`` and ``l1 answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
 ``slice_once contracts`` and ``slice_fence l2fence`` have 400 s. The model of
 ``top ci`` alone takes up to three minutes to build on a loaded machine, and
@@ -4963,7 +4963,8 @@ assumes less. Both tasks have their own copy of the fence contract, and
 
 Both tasks are in ``make formal``. On the current RTL, each run alone on a
 machine loaded by two layout runs, ``count`` proved by k-induction at depth 2
-in 853 s and ``contracts`` at depth 3 in 111 s, both on bitwuzla. The walk
+in 853 s and ``contracts`` at depth 3 in 111 s, both on bitwuzla. In
+``.ci/run`` on 8 cores, beside the other tasks, ``count`` took 939 s. The walk
 step without the MXR install rule took ``count`` from 251 s to that figure
 (899 s in a second run). On yices, ``count`` at depth 2 was stopped
 unfinished after 10 minutes in its induction step, on this RTL and before, and so was a version of ``contracts`` that asserted the

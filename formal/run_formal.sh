@@ -15,8 +15,9 @@ proofs=(
   "l2_sa.sby match 400"
   "l2_sa.sby lemmas 400"
   "l2_sa.sby row 400"
-  # The induction step of the whole slice took 853 s on a machine loaded by layout runs.
-  "slice_once.sby count 1200"
+  # The induction step of the whole slice took 853 s to 939 s on a loaded machine, and machines
+  # differ in speed by up to two times.
+  "slice_once.sby count 2400"
   "slice_once.sby contracts 400"
   "l1.sby answer 600"
   "l1_array.sby match"
