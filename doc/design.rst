@@ -36,8 +36,9 @@ Source layout
    * - Folder
      - Content
    * - ``rtl/include``
-     - Shared widths, encodings and message layouts (``bsw_defs.vh``) and
-       unit-local layouts
+     - Shared widths, encodings and message layouts (``bsw_defs.vh``),
+       unit-local layouts, and the answer-bound functions of the checkers
+       (``bsw_bound.vh``)
    * - ``rtl/common``
      - FIFO, round-robin arbiter and the single-port RAM wrapper
    * - ``rtl/chk``, ``rtl/l1``
@@ -81,13 +82,14 @@ input and output ports that such a path connects, with the worst slack and
 the levels of logic of that pair, or a line that the unit has none. It also
 prints the worst register-to-register path (``sta: register``), in which the
 L2 macros count as registers. The figures below were taken after ``make
-synth`` at the slow corner, with an ideal clock and no wire delay. Every unit
-was taken at its full size, ``bsw_l1`` at ``ENTRIES 32`` and ``ENTRIES 48``
-and ``bsw_walk`` at ``NUM_WALK 4``, except ``bsw_l2``, whose rows were taken
-at ``L2_WAYS 2 L2_CAM 4`` on the RTL with the intake buffer (``make synth
-SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2 L2_CAM 4"``, then ``make sta``). The
-``bsw_net`` row was not run again on the current RTL, which takes every fill
-into a two-entry buffer per slice.
+synth`` at the slow corner, with an ideal clock and no wire delay, on RTL
+with 8-bit fence numbers. Every unit was taken at its full size, ``bsw_l1``
+at ``ENTRIES 32`` and ``ENTRIES 48`` and ``bsw_walk`` at ``NUM_WALK 4``,
+except ``bsw_l2``, whose rows were taken at ``L2_WAYS 2 L2_CAM 4`` on the RTL
+with the intake buffer (``make synth SYN_TOP=bsw_l2 SYN_PARAMS="L2_WAYS 2
+L2_CAM 4"``, then ``make sta``). The ``bsw_net`` figures also predate the
+network's fill buffer. The units that were synthesized again after the
+change to 25-bit fence numbers are listed under `Synthesis and layout`_.
 
 .. list-table:: Paths from an input to an output, slow corner
    :header-rows: 1
@@ -221,8 +223,11 @@ into a macro input with its 50 ps hold time, so hold is left to the repair in
 layout.
 
 The units changed by the 25-bit fence numbers, the L2's miss intake and the
-carried home slice were synthesized and timed alone again on the current RTL
-(``make synth`` and ``make sta``, slow corner). Every one meets setup.
+carried home slice were synthesized and timed alone again (``make synth`` and
+``make sta``, slow corner), and every one meets setup. Each row is on the
+current RTL except ``bsw_walk``, which was taken before MXR stopped applying
+to the implicit read of a VS-stage PTE and has not been taken again. The
+``bsw_walk`` layout under `Layout`_ is on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -303,10 +308,10 @@ and reports the worst path through each boundary between units. Run it once
 as it is for setup and once with ``STA_CORNER=FF`` for hold. Neither run
 found a path from ``rst_n`` to an output.
 
-The ``bsw_l1``, ``bsw_shoot`` and ``bsw_regs`` rows are on the current RTL.
-The ``bsw_slice``, ``bsw_net`` and flat rows, and the boundary table below,
-were not run again on the current RTL, which has changed the L2, the MSHR,
-the walk unit and the network since.
+The ``bsw_regs`` row is on the current RTL. The other rows and the boundary
+table below were not run again on the current RTL, which has since widened
+the fence numbers to 25 bits in every unit that carries them and changed the
+L1, the L2, the MSHR, the walk unit and the network.
 
 .. list-table:: Full-size top from unit netlists (``make synth-top``, ``make sta-top``)
    :header-rows: 1
@@ -465,9 +470,10 @@ hierarchical names, which the flattened netlist does not keep, so ``make
 gate`` ties them to zero in its copy of the testbench. The gate-level case
 reads neither of them.
 
-The figures below were not run again on the current RTL, which has changed
-the MSHR, the walk unit, the L2 and the network since. Neither run found a
-path from ``rst_n`` to an output.
+The figures below were not run again on the current RTL, which has since
+widened the fence numbers to 25 bits and changed the L1, the L2, the MSHR,
+the walk unit and the network. Neither run found a path from ``rst_n`` to an
+output.
 
 .. list-table:: Reduced top
    :header-rows: 1

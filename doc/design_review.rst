@@ -701,9 +701,9 @@ Network fill buffer
 Every fill enters a two-entry buffer of its slice, and only the buffer heads
 reach the L1 round robins, so that ``sl_fill_valid`` and ``sl_fill_msg``
 reach flops only. A fill takes one more cycle, the network bound for a fill
-is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
-133. In the table, *h* is the cycle in which a slice hands a fill over and
-*N* is ``NUM_SLICES``. The proofs named below were not run in this review.
+is ``2 * NUM_SLICES`` cycles, and the change raised the attempt constant of
+the answer bound to 133. In the table, *h* is the cycle in which a slice
+hands a fill over and *N* is ``NUM_SLICES``. The proofs named below were not run in this review.
 
 .. list-table::
    :header-rows: 1
@@ -767,10 +767,13 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
        lower-numbered slots (*c*, counted as 0 in the table). That margin
        is now gone.
      - low
-     - Fixed. The constant is 136 in ``bsw_bound.vh``, the formal top
-       environment, ``bsw_formal_twin_top.sv``, ``dv/top/test_top_age.py``
-       and the interface specification (Answer bound), which now says that
-       it adds 3 cycles for *c*.
+     - Fixed. The constant was raised to 136 for three fills of *c*, and
+       row 6 then raised it to 386. That is the table total of 380, the
+       largest at any size up to the full configuration, and 6 cycles for
+       *c*, as the interface specification (Answer bound) derives it.
+       ``bsw_bound.vh``, the formal top environment and
+       ``dv/top/test_top_age.py`` hold 386, and ``bsw_formal_twin_top.sv``
+       takes it from ``bsw_bound.vh``.
      - None
    * - 6
      - Outside the change. The answer row counts the other waiters of the
@@ -853,10 +856,11 @@ is ``2 * NUM_SLICES`` cycles, and the attempt constant of the answer bound is
      - low
      - Fixed. The network testbench's model now holds the fill buffer
        (``FILL_MIN_DELAY`` 2, a wait of ``2 * NUM_SLICES``, the new ready
-       rule), and ``dv/unit/net/test_net.py`` passes at both sizes. The
-       README gives the new figure of ``dv/top/test_top_age.py`` with the
-       attempt constant of 136 (row 5). The synthesis and boundary figures of
-       ``bsw_net`` follow its next runs.
+       rule), and ``dv/unit/net/test_net.py`` passes at both sizes.
+       ``dv/top/test_top_age.py`` computes its figure from the attempt
+       constant, now 386 (rows 5 and 6), and the README no longer gives it.
+       The synthesis and boundary figures of ``bsw_net`` follow its next
+       runs.
      - ``dv/unit/net/test_net.py``, 15 cases at each size
    * - 11
      - No simulation holds an aged fill in a fill buffer. The three cases of

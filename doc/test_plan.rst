@@ -18,6 +18,13 @@ smoke test, which binds the cluster checkers only, and each unit testbench
 binds the checkers of its units. An error from a checker, a monitor, a
 memory model or the scoreboard fails the test at its end.
 
+A top-level test has no cycle limit as a whole. Each wait for a response, a
+fence's done or the drain fails the test when it passes its own cycle limit,
+and the bound checkers fail a request or fence that was accepted and is not
+answered or done within its bound. A wait on an event of the testbench
+itself, such as a watched PTE read, the acceptance of a context write or the
+end of a traffic sequence, has no limit.
+
 Coverage follows "Forms and coverage" in the interface specification and is
 judged for each PTE that a walk read. For a V=1 translation these are the
 VS-stage reads, the G-stage reads of every implicit VS-stage table access and
@@ -809,7 +816,7 @@ Test files
        the fences that met it reached done up to 2,412, 2,253 and 4,056
        cycles after acceptance. Without the cycles of the hold every fence
        was done within 33 cycles of its presentation. The replay limit is
-       23,388 cycles on the reduced build, and the replayed miss was
+       25,412 cycles on the reduced build, and the replayed miss was
        answered 1,565 cycles after the release, so that check is loose.
    * - ``dv/top/test_top_hashed.py``
      - Retries for fences of other contexts (interface specification,
@@ -2402,16 +2409,16 @@ request bound is used for it.
      - 2
      - 2
      - 8
-     - 4,517,700
-     - 6,920,004
-     - 6,920,020
+     - 4,817,988
+     - 7,220,292
+     - 7,220,308
    * - ``bsw_top_formal``
      - 1
      - 1
      - 2
-     - 3,225,140
-     - 9,654,836
-     - 9,654,852
+     - 3,684,404
+     - 10,114,100
+     - 10,114,116
 
 The L1 and slice unit testbenches leave ``NUM_HARTS`` and ``NUM_WALK`` at
 their defaults, which are those of the full configuration, so their checkers
@@ -2976,8 +2983,8 @@ row alone on the current tree.
    * - Outcome
      - Meaning
    * - ``killed``
-     - A case of the row's test failed on the mutant, including a failure
-       from the testbench's cycle watchdog, and the test passes on the
+     - A case of the row's test failed on the mutant, including a cycle
+       limit of the testbench that ran out, and the test passes on the
        committed tree
    * - ``equivalent``
      - The row names eqy instead of a test, and eqy proved the mutated
@@ -5438,7 +5445,7 @@ When it needs no walk (privilege M with V 0, or a Bare context), that bound
 is 2 + 16 * ``CORE_STALL`` cycles. Otherwise it is the bound of the interface
 specification at the formal sizes, with ``D`` set to 128 cycles and with
 ``Lr`` 17, ``La`` 32 and ``Lp`` 16 cycles, which the rules above give for a
-transfer that waits behind eight others of its port. That bound is 1,060,400
+transfer that waits behind eight others of its port. That bound is 1,218,116
 cycles, far beyond any depth that a bounded check reaches, so within the
 depth it is never at stake.
 
