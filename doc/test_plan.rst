@@ -489,11 +489,23 @@ Test files
        their GPA, access faults from PMA/PMP denials and from SLVERR and
        DECERR at every level, and non-canonical addresses.
        ``MxrImplicitPteRead`` walks through a VS-stage table page whose
-       G-stage leaf is execute-only, with ``treq_mxr`` 1, and expects the
-       guest-page fault of the implicit PTE read (cause 21, GPA 0x40001480,
-       implicit 1). ``MxrExplicitLoads`` sends the same read with
-       ``treq_mxr`` 0, and explicit reads of an execute-only G-stage data
-       page with and without MXR.
+       G-stage leaf is execute-only and expects the guest-page fault of the
+       implicit PTE read (cause 21, GPA 0x40001480, implicit 1,
+       implicit_write 0) every time. It sends the read from cold walk caches
+       with ``treq_mxr`` 1, again with ``treq_mxr`` 1, with neither MXR bit
+       and with ``treq_vmxr`` 1 alone. Hart 1 then reads the table page
+       itself through the G-stage alone (vsatp Bare, the same hgatp) with
+       ``treq_vmxr`` 1 alone, ``treq_mxr`` 1, ``treq_vmxr`` 1 alone, neither
+       bit and ``treq_mxr`` 1, so that the TLBs and walk caches hold the
+       page. The reads with ``treq_mxr`` 1 must succeed and the others must
+       fault (implicit 0). The
+       implicit read is then repeated with ``treq_mxr`` 1, neither bit,
+       ``treq_vmxr`` 1 alone and both bits. ``MxrExplicitLoads`` sends the
+       implicit read with neither bit, and explicit reads of an
+       execute-only G-stage data page with ``treq_vmxr`` 1 alone,
+       ``treq_mxr`` 1, ``treq_vmxr`` 1 alone after that MXR fill, and
+       neither bit. ``treq_vmxr`` alone must never make a G-stage page
+       readable. Every answer is compared with the reference model.
    * - ``dv/top/test_top_limits.py``
      - Limits that the interface leaves to the system.
        ``WalklessBehindHeldResponse`` holds ``trsp_ready`` low on port 1 for
@@ -517,9 +529,12 @@ Test files
        accepted, so that a marked R beat comes between its acceptance and its
        done. ``RandomLongHolds`` runs 60 single-stage, nested and Bare
        requests on each port with A/D updates and fences, core holds of up to
-       2,000 cycles and R and B stalls of up to 1,500 cycles. Every case
-       drains its ports and fences and requires the scoreboard to have judged
-       every response.
+       2,000 cycles and R and B stalls of up to 1,500 cycles. It fails unless
+       some presented response was held at least 1,000 cycles and some AXI
+       transaction waited at least 1,000 cycles from its AR to its R beat or
+       from its AW to its B, both as the testbench sees them at the ports.
+       Every case drains its ports and fences and requires the scoreboard to
+       have judged every response.
    * - ``dv/top/test_top_fences.py``
      - Every fence type in local and broadcast scope. SFENCE.VMA,
        HFENCE.VVMA and HFENCE.GVMA run with every operand form, and the

@@ -208,6 +208,7 @@ class MxrTest(FaultTest):
         # Make the G-stage leaf of the VS-stage table page execute-only
         table_leaf = next(mapping for mapping in gstage.mappings if mapping.va == MXR_TABLE_GPA)
         gstage.remap(table_leaf, gstage.cycle, r=0, w=0, x=1)
+        self.table_leaf = table_leaf
 
         # Check the image against the figures the case is defined by
         self.expect(guest.atp(MXR_ASID) == MXR_VSATP, f"vsatp {guest.atp(MXR_ASID):#x}, expected {MXR_VSATP:#x}")
@@ -223,11 +224,21 @@ class MxrTest(FaultTest):
         await self.set_context(0, satp=0, vsatp=MXR_VSATP, hgatp=MXR_HGATP, menvcfg=make_envcfg(0, 0),
                                henvcfg=make_envcfg(0, 0))
 
-    async def load(self, label, va, mxr, vmxr, literal):
-        """Read va on the data port of hart 0 and compare the answer with the model and with literal."""
-        item = await self.translate(1, va, priv=PRIV_S, acc=ACC_READ, virt=1, mxr=mxr, vmxr=vmxr)
+    async def set_gstage_only(self):
+        """Give the other hart the guest's hgatp with vsatp Bare, and return its data port."""
+        hart = 1 % self.cfg.num_harts
+        self.gstage_context = Context(satp=0, vsatp=0, hgatp=MXR_HGATP, menvcfg=0, henvcfg=0)
+        await self.set_context(hart, satp=0, vsatp=0, hgatp=MXR_HGATP, menvcfg=make_envcfg(0, 0),
+                               henvcfg=make_envcfg(0, 0))
+        return 2 * hart + 1
+
+    async def load(self, label, va, mxr, vmxr, literal, port=1, context=None):
+        """Read va at S with V=1 on a data port, hart 0's by default, and compare the answer with the model and
+        with literal."""
+        context = context or self.guest_context
+        item = await self.translate(port, va, priv=PRIV_S, acc=ACC_READ, virt=1, mxr=mxr, vmxr=vmxr)
         request = Request(va=va, priv=PRIV_S, acc=ACC_READ, virt=1, mxr=mxr, vmxr=vmxr)
-        expected = predict(request, self.guest_context, self.memory, None, self.platform.deny)
+        expected = predict(request, context, self.memory, None, self.platform.deny)
         response = item.response
         seen = Outcome.from_response(response["pa"], response["pbmt"], response["fault"], response["cause"],
                                      response["gpa"], response["implicit"], response["implicit_write"])
@@ -248,26 +259,54 @@ class MxrTest(FaultTest):
 
 @pyuvm.test()
 class MxrImplicitPteRead(MxrTest):
-    """mstatus.MXR leaves an execute-only G-stage table page unreadable for the implicit VS-stage PTE read."""
+    """No MXR source makes an execute-only G-stage table page readable for the implicit VS-stage PTE read, from
+    cold walk caches or after explicit MXR reads of that page have filled them."""
 
     async def scenario(self):
         await self.build_mxr_guest()
-        await self.load("implicit read with MXR", MXR_VA, mxr=1, vmxr=0,
-                        literal=Outcome.failed(CAUSE_LOAD_GUEST, MXR_PTE_GPA, implicit=1))
+        implicit = Outcome.failed(CAUSE_LOAD_GUEST, MXR_PTE_GPA, implicit=1)
+
+        # Repeat the implicit read, the first one from cold walk caches
+        for label, mxr, vmxr in (("MXR, cold", 1, 0), ("MXR again", 1, 0), ("no MXR", 0, 0),
+                                 ("vsstatus.MXR only", 0, 1)):
+            await self.load(f"implicit read, {label}", MXR_VA, mxr=mxr, vmxr=vmxr, literal=implicit)
+
+        # Read the table page through the G-stage alone, so that the TLBs and walk caches hold it
+        port = await self.set_gstage_only()
+        readable = Outcome.ok(self.table_leaf.translate(MXR_PTE_GPA))
+        unreadable = Outcome.failed(CAUSE_LOAD_GUEST, MXR_PTE_GPA)
+        for label, mxr, vmxr, literal in (("vsstatus.MXR only", 0, 1, unreadable),
+                                          ("MXR", 1, 0, readable),
+                                          ("vsstatus.MXR only, after the MXR fill", 0, 1, unreadable),
+                                          ("no MXR", 0, 0, unreadable),
+                                          ("MXR again", 1, 0, readable)):
+            await self.load(f"G-stage-only read of the table page, {label}", MXR_PTE_GPA, mxr=mxr, vmxr=vmxr,
+                            literal=literal, port=port, context=self.gstage_context)
+
+        # Repeat the implicit read behind the explicit fills
+        for label, mxr, vmxr in (("MXR", 1, 0), ("no MXR", 0, 0), ("vsstatus.MXR only", 0, 1),
+                                 ("both MXR bits", 1, 1)):
+            await self.load(f"implicit read after the G-stage-only reads, {label}", MXR_VA, mxr=mxr, vmxr=vmxr,
+                            literal=implicit)
 
 
 @pyuvm.test()
 class MxrExplicitLoads(MxrTest):
-    """The same implicit read without MXR faults, and MXR makes an execute-only G-stage data page readable."""
+    """The same implicit read without MXR faults, mstatus.MXR makes an execute-only G-stage data page readable,
+    and vsstatus.MXR alone does not, before or after the MXR fill."""
 
     async def scenario(self):
         await self.build_mxr_guest()
+        offset = EXECUTE_ONLY_VA & 0xFFF
+        readable = Outcome.ok(EXECUTE_ONLY_PA | offset)
+        unreadable = Outcome.failed(CAUSE_LOAD_GUEST, EXECUTE_ONLY_GPA | offset)
         await self.load("implicit read without MXR", MXR_VA, mxr=0, vmxr=0,
                         literal=Outcome.failed(CAUSE_LOAD_GUEST, MXR_PTE_GPA, implicit=1))
-        await self.load("explicit read with MXR", EXECUTE_ONLY_VA, mxr=1, vmxr=0,
-                        literal=Outcome.ok(EXECUTE_ONLY_PA | (EXECUTE_ONLY_VA & 0xFFF)))
-        await self.load("explicit read without MXR", EXECUTE_ONLY_VA, mxr=0, vmxr=0,
-                        literal=Outcome.failed(CAUSE_LOAD_GUEST, EXECUTE_ONLY_GPA | (EXECUTE_ONLY_VA & 0xFFF)))
+        await self.load("explicit read with vsstatus.MXR only", EXECUTE_ONLY_VA, mxr=0, vmxr=1, literal=unreadable)
+        await self.load("explicit read with MXR", EXECUTE_ONLY_VA, mxr=1, vmxr=0, literal=readable)
+        await self.load("explicit read with vsstatus.MXR only, after the MXR fill", EXECUTE_ONLY_VA, mxr=0, vmxr=1,
+                        literal=unreadable)
+        await self.load("explicit read without MXR", EXECUTE_ONLY_VA, mxr=0, vmxr=0, literal=unreadable)
 
 
 def test_top_faults():

@@ -36,6 +36,8 @@ ASID = 4
 MAX_CORE_HOLD = 2000
 MAX_CHANNEL_STALL = 1500
 RANDOM_REQUESTS = 60
+LONG_HOLD = 1000
+LONG_STALL = 1000
 
 
 def pte_mark(pte):
@@ -305,6 +307,11 @@ class RandomLongHolds(LimitTest):
                                    henvcfg=ADUE_ON)
         single_vas = [mapping.va for mapping in self.single_pages]
         nested_vas = [vs.va for vs, _ in self.nested_pages]
+
+        # Time every AXI transaction at the pins
+        self.open_transactions = {}
+        self.longest_wait = {"read": 0, "write": 0}
+        self.env.pins.edge_hooks.append(self.time_transactions)
         traffic = [self.random_traffic(port, RANDOM_REQUESTS, nested_vas if port % 2 else single_vas,
                                        virt=port % 2, privs=(PRIV_S, PRIV_U, PRIV_M), accs=(ACC_READ, ACC_WRITE))
                    for port in range(self.cfg.num_l1)]
@@ -348,10 +355,38 @@ class RandomLongHolds(LimitTest):
         held = max(item.response_edge - item.valid_edge for item in items)
         fence_wait = max(fence.latency for fence in self.fences)
         atomic_time = max((record.end_edge - record.present_edge for record in atomics), default=0)
+        read_wait = self.longest_wait["read"]
+        write_wait = self.longest_wait["write"]
         self.logger.info(f"{counts['hold']} core holds, {counts['r']} R stalls, {counts['b']} B stalls, "
                          f"{len(self.fences)} fences, {len(atomics)} AtomicCompares; longest presented response "
                          f"{held} cycles, fence {fence_wait} cycles from acceptance to done, AtomicCompare "
-                         f"{atomic_time} cycles outstanding")
+                         f"{atomic_time} cycles outstanding, AR to R {read_wait} cycles, AW to B {write_wait} cycles")
+
+        # Require the long hold and the long stall that the case is named for
+        self.expect(held >= LONG_HOLD, f"no presented response was held {LONG_HOLD} cycles, the longest {held}")
+        self.expect(max(read_wait, write_wait) >= LONG_STALL,
+                    f"no AXI transaction waited {LONG_STALL} cycles for its response, the longest read {read_wait} "
+                    f"and write {write_wait}")
+
+    def time_transactions(self, edge):
+        """Keep the longest wait from AR to R and from AW to B that the pins of any slice show."""
+        if self.env.pins.in_reset:
+            self.open_transactions.clear()
+            return
+        for index in range(self.cfg.num_slices):
+            pins = {name: read_int(getattr(self.dut, f"m_axi{index}_{name}"))
+                    for name in ("arvalid", "arready", "arid", "rvalid", "rready", "rid",
+                                 "awvalid", "awready", "awid", "bvalid", "bready", "bid")}
+
+            # Close responses before opening requests, because an ID can be reused in the cycle of its response
+            for kind, channel in (("read", "r"), ("write", "b")):
+                if pins[f"{channel}valid"] and pins[f"{channel}ready"]:
+                    start = self.open_transactions.pop((index, kind, pins[f"{channel}id"]), None)
+                    if start is not None:
+                        self.longest_wait[kind] = max(self.longest_wait[kind], edge - start)
+            for kind, channel in (("read", "ar"), ("write", "aw")):
+                if pins[f"{channel}valid"] and pins[f"{channel}ready"]:
+                    self.open_transactions[(index, kind, pins[f"{channel}id"])] = edge
 
     def random_fence(self, rng):
         """Clear A and D of a page and fence it, or flush, unless the chosen hart already has two fences waiting."""
