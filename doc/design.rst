@@ -583,20 +583,19 @@ A detailed route of a unit of 35,000 to 41,000 cells needs about 12 GB of
 memory, and the whole ``bsw_l2`` up to 18 GB, so run them one at a time on a
 machine of 23 GB.
 
-The ``bsw_regs``, ``bsw_mem``, ``bsw_shoot``, ``bsw_mshr``, ``bsw_walk``
-and ``bsw_pwc`` rows are on the current RTL and constraint (laid out at
-commit 81f9a88, whose logic the later commits keep). The ``bsw_l1`` row is
-on the current RTL and constraint too, but stopped after global route, with
-its worst path on the recovery check of the reset from ``rst_n`` to a
-fence-count flop. The ``bsw_net`` and ``bsw_l2`` rows were laid out with the
+The ``bsw_regs``, ``bsw_mem``, ``bsw_shoot``, ``bsw_mshr``, ``bsw_walk``,
+``bsw_pwc`` and ``bsw_l1`` rows are on the current RTL and constraint (laid
+out at commit 81f9a88, whose logic the later commits keep). The worst setup
+path of ``bsw_l1`` runs from the second lookup stage's resend decision
+through the enables of the miss slot registers. The ``bsw_net`` and ``bsw_l2`` rows were laid out with the
 port delays taken from the ideal clock edge, so an input that went straight
 to a flop needed about 150 ps of hold padding at the slow corner, and hold
 buffers added about 10% to the area of a unit. Their RTL is given below the
 table. Units that have not finished give the last stage reached and the
 worst setup slack at the slow corner from that stage's report
 (``5_global_route.rpt``). The wall times of the rows on the current
-constraint were 9 to 62 minutes with four threads, and the detailed route
-of ``bsw_mshr`` held 13.8 GB.
+constraint were 9 to 62 minutes with four threads, and the detailed routes
+of ``bsw_mshr`` and ``bsw_l1`` held 13.8 and 13.4 GB.
 
 .. list-table:: Layout at 600 MHz (``make pnr``, ``make pnr-report``)
    :header-rows: 1
@@ -663,15 +662,15 @@ of ``bsw_mshr`` held 13.8 GB.
      - +2.1
      - met
    * - ``bsw_l1`` (``ENTRIES 16``)
-     - 37,839
-     -
-     -
-     -
-     - -6.7 after global route
-     -
-     -
-     -
-     - stopped after global route
+     - 42,996
+     - 6,292
+     - 42,680 of 42,680
+     - 0
+     - +0.7
+     - +32.7
+     - +601.6
+     - +3.8
+     - met
    * - ``bsw_net`` (``NUM_L1 8``)
      - 30,683
      -

@@ -134,7 +134,7 @@ and QEMU the two-stage ones.
 ## Measured results
 
 Release 1.0 is not made. It waits for layouts on the final RTL and port
-constraint (`make pnr`) of `bsw_l1`, `bsw_net` and `bsw_l2`, and for the
+constraint (`make pnr`) of `bsw_net` and `bsw_l2`, and for the
 full-size top and gate-level figures on the final RTL (`make synth-top`,
 `make sta-top`, `make gate`). No known issue is a data
 corruption or a hang.
@@ -158,13 +158,13 @@ cycles.
 | Cover points | all | 28 of 28 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The whole target passed on the current RTL, with 25-bit fence numbers, in `.ci/run` on eight cores. | `make formal` |
-| Worst slack after layout, `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr` and `bsw_pwc` on the current RTL and port constraint | 0 or more | setup +55.0 ps (slow corner), hold +2.1 ps (fast corner), both `bsw_walk`, every net routed, no DRC violation | `make pnr`, `make pnr-report` |
-| Worst setup slack after global route, unfinished layouts | 0 or more | `bsw_l1` -6.7 ps (current RTL and constraint, the reset recovery path from `rst_n`), `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes and on the old constraint) | `make pnr` |
+| Worst slack after layout, `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and `bsw_l1` on the current RTL and port constraint | 0 or more | setup +0.7 ps (slow corner, `bsw_l1`), hold +2.1 ps (fast corner, `bsw_walk`), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
+| Worst setup slack after global route, unfinished layouts | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes and on the old constraint) | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
 
 The units that finished layout on the current RTL and port constraint are
-`bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr` and `bsw_pwc`.
-Their rows, the synthesis tables and the
+`bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and
+`bsw_l1`. Their rows, the synthesis tables and the
 gate-level checks are in the microarchitecture document (Timing at the unit
 boundaries, Synthesis and layout).
 
@@ -218,7 +218,6 @@ four RAM macros).
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
-| Layout of `bsw_l1` stopped after global route | On the current RTL and constraint it reached -6.7 ps after global route (`make pnr`), on the recovery check of the reset path from `rst_n` to a fence-count flop, and it has not been routed in detail. |
 | The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`), on the old port constraint | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
 | `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`) on the old port constraint, and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
 | The network's aged report has +54.1 ps after synthesis | With 25-bit fence numbers the path from `fence_next_seq` through the age compares of every buffer entry to `miss_aged` has 20 levels (`make synth`, `make sta` of `bsw_net` at `NUM_L1 8`), and layout is not likely to keep it. A register at the boundary would fix it at one more cycle in the aged report's bound, and has not been made. |
