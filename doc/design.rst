@@ -244,11 +244,11 @@ to the implicit read of a VS-stage PTE and has not been taken again. The
      - 21
      - ``fill_msg`` slot bits to ``u_slots.fb_r2_cover``
    * - ``bsw_net`` (``NUM_L1 8``)
-     - 39,232
-     - +54.1
-     - 20
-     - ``fence_next_seq`` through the age compares of every buffer entry to
-       ``miss_aged``
+     - 39,682
+     - +371.5
+     - 17
+     - ``l1_miss_msg`` home bits through a slice's round robin into a
+       buffer entry (``net_buf_head_q``)
    * - ``bsw_l2`` (``L2_WAYS 2 L2_CAM 4``)
      - 81,961
      - +220.0
@@ -275,13 +275,16 @@ paths from an input to an output are ``mshr_rsp_valid`` to ``mshr_rsp_ready``
 (+392.7 ps) and ``mshr_alloc_ready`` to ``mshr_alloc_valid`` (+585.2 ps). In
 ``bsw_net`` no path runs from ``l1_miss_msg`` through the home fold, and the
 miss side has no path from an input to an output, and its worst miss path
-(``l1_miss_valid`` into a skid register) has +269.8 ps. The 25-bit compares
-of the aged report took the network's worst path from +494.4 ps to +54.1 ps,
-which layout is not likely to keep. Registering ``fence_next_seq`` or the
-per-entry aged flags at the boundary would fix it, at one more cycle in the
-aged report's bound, and has not been made. The ``bsw_mshr``, ``bsw_walk`` and
-``bsw_shoot`` figures were taken before the L2's miss intake, which does not
-change them.
+(``l1_miss_valid`` into a skid register) has +380.8 ps. With the 25-bit
+compares of the aged report running from ``fence_next_seq`` through the OR of
+every place into ``miss_aged``, the network had +54.1 ps in 20 levels. The
+fence number is now registered at the boundary and the aged flag of each L1
+port, slice buffer and fill buffer before that OR, which costs the aged
+report two cycles (see "Cluster units", Stamp age). The worst path of the
+aged report is then ``l1_miss_msg`` into the aged flag of an L1 port
+(+397.8 ps), and the worst from the fence register has +702.9 ps. The
+``bsw_mshr``, ``bsw_walk`` and ``bsw_shoot`` figures were taken before the
+L2's miss intake, which does not change them.
 
 Full-size top
 -------------

@@ -534,6 +534,9 @@ are broadcast and not done. The aged flag of a place reaches the hold two
 cycles after the entry becomes aged, so at most two more fences are
 broadcast. An entry that waits in a reporting place is therefore at most
 ``BSW_AGE_LIMIT + 4 + 2`` (8,388,614) fences behind the last number broadcast.
+The network's flag takes four cycles, but the network compares with the
+number broadcast rather than with a count that trails it, so its entries stay
+within ``BSW_AGE_LIMIT + 4`` of the last number broadcast.
 At most one fence is broadcast per cycle, so an entry that leaves a reporting
 place not yet aged and crosses up to four cycles of pipeline registers is at
 most ``BSW_AGE_LIMIT - 1 + 4 + 4`` (8,388,615) behind when it is compared. A

@@ -1856,12 +1856,14 @@ rules below allow. It then checks these rules in every cycle:
 * A fill is presented to its L1 at least ``FILL_MIN_DELAY`` and at most
   ``FILL_WAIT_FACTOR * NUM_SLICES`` cycles after its handover, and at most
   ``NUM_SLICES`` cycles after it reaches the head of its fill buffer.
-* ``miss_aged`` in each cycle is the OR, over the state of the cycle before,
-  of two compares. A miss presented by an L1, in a skid register or in
-  either entry of a slice buffer counts when its stamp is more than 64
-  behind ``fence_next_seq``. A fill in either entry of a fill buffer counts
-  when its count is 64 to 127 behind ``fence_next_seq - 1``, so a count
-  ahead of the last number broadcast never counts.
+* ``miss_aged`` in each cycle is the OR, over the state of ``AGED_DELAY``
+  cycles before, of two compares with the ``fence_next_seq`` of the cycle
+  before that state, or ``SEQ_RESET`` in the first cycle after reset. A
+  miss presented by an L1, in a skid register or in either entry of a
+  slice buffer counts when its stamp is more than 64 behind that number. A
+  fill in either entry of a fill buffer counts when its count is 64 to 127
+  behind that number less one, so a count ahead of the last number
+  broadcast never counts.
 * Every ready and valid output, and ``miss_aged``, is low in reset and in
   the first cycle after it, and the readies are high in the second cycle.
 
@@ -1899,6 +1901,15 @@ of the specification changes only them.
      - The interface specification (Answer bound): a miss is taken by its
        home slice at most ``L + 1`` cycles after the handover while the
        slice's ``miss_ready`` is high
+   * - ``AGED_DELAY``
+     - 2
+     - The design document (Stamp age): the network registers the aged flag
+       of each L1 port and buffer before the OR that drives ``miss_aged``
+   * - ``SEQ_RESET``
+     - 1
+     - The design document (Stamp age): the network compares with its
+       register of ``fence_next_seq``, which reset sets to the first fence
+       number
 
 The directed cases add their own checks, listed below.
 
@@ -1946,9 +1957,10 @@ The directed cases add their own checks, listed below.
        behind a head that loses its L1 to every other slice, in five
        rounds. With no fences, a count 63 behind the last broadcast must
        leave ``miss_aged`` low and one 64 behind must raise it. With one
-       fence per cycle, the count enters the buffer 63 behind and must
-       raise the flag only after it crosses 64 there. A count four ahead
-       of the last broadcast must leave the flag low.
+       fence per cycle, the count enters the buffer 63 behind the number
+       that the network compares with (the ``fence_next_seq`` of the cycle
+       before) and must raise the flag only after it crosses 64 there. A
+       count four ahead of the last broadcast must leave the flag low.
    * - ``test_outputs_from_flops``
      - Drives random values on every input for part of each cycle and
        requires every output to stay unchanged.
@@ -3519,21 +3531,21 @@ ind``, ``l2_sa reach`` and ``l2_sa row_reach``, ``slice_once reach`` and
      - smtbmc, bitwuzla
      - k-induction, depth 3, and bounded to depth 5 at 25 bits in
        ``net wide``
-   * - ``miss_aged`` is high in the cycle after a miss presented by an L1 or
+   * - ``miss_aged`` is high two cycles after a miss presented by an L1 or
        held in the network, or a fill held in a fill buffer, is 64 to 127
-       fences behind the last number broadcast, and high only in the cycle
-       after some such miss or fill is at least 64 fences behind it, modulo
-       256.
+       fences behind the last number broadcast before that cycle, and high
+       only two cycles after some such miss or fill is at least 64 fences
+       behind it, modulo 256.
      - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net aged``
      - smtbmc, bitwuzla
      - k-induction, depth 3, and bounded to depth 5 at 25 bits in
        ``net wide``
-   * - ``miss_aged`` is high exactly in the cycle after a miss presented by
+   * - ``miss_aged`` is high exactly two cycles after a miss presented by
        an L1 or held in the network, or a fill held in a fill buffer, is 64
-       to 127 fences behind the last number broadcast, and every miss held
-       in the network is less than 100 fences behind the last fence
-       broadcast.
+       to 127 fences behind the last number broadcast before that cycle,
+       and every miss held in the network is less than 100 fences behind
+       the last fence broadcast.
      - ``bsw_net``, 2 L1s, 2 slices, 8-bit fence numbers
      - ``net exact``
      - smtbmc, bitwuzla

@@ -176,12 +176,13 @@ holds with its own count, marks an entry aged when it is
 ``BSW_AGE_LIMIT`` (2\ :sup:`23`) or more fences behind, and drives the OR of
 its aged entries from a flop. In the L1s and the slice units the compare is a
 ``BSW_SEQ_W``-bit (25-bit) subtraction whose two top bits are ``01``, so
-numbers ahead of the count are never aged. The network subtracts each miss
-stamp from ``fence_next_seq`` and flags a difference above
+numbers ahead of the count are never aged. The network takes
+``fence_next_seq`` into a register at its boundary (``net_fence_seq_q``),
+subtracts each miss stamp from that copy and flags a difference above
 ``BSW_AGE_LIMIT``. No miss stamp there can be ahead of that
 number, so the top-bit check is not needed. A fill's number can lead the last
 number broadcast by up to four fences, so the fill buffers use the same
-compare as the slices, against ``fence_next_seq - 1``.
+compare as the slices, against ``net_fence_seq_q - 1``.
 
 The fill buffer must report, because a fill can wait there for up to
 ``2 * NUM_SLICES - 1`` cycles behind other fills. At four
@@ -213,8 +214,13 @@ document allows a place that does not report (Sequence-number limit).
 hold, which ``bsw_top`` also carries as ``top_aged_hold`` for the checker
 and the testbench. The hold therefore rises two cycles after an entry becomes
 aged, and each OR tree starts and ends at a flop, so no unit boundary adds
-to a combinational path. The hold drops two cycles after the last aged
-entry has left its place. While it is high, the fences already broadcast
+to a combinational path. The network is the exception, because the fence
+number fans out to every one of its compares and the compares of presented
+misses start at the ``l1_miss_msg`` input. It registers the fence number at
+its boundary, as above, and the flag of each L1 port, slice buffer and fill
+buffer before its OR tree, so its entries raise the hold four cycles after
+they become aged. The hold drops as many cycles after the last aged entry
+has left its place. While it is high, the fences already broadcast
 still complete, and A/D turns may start with fences in the queues (see `A/D
 updates <shoot-ad-updates_>`_), so the walks that hold MSHR entries can finish.
 

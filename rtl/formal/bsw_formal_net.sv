@@ -96,11 +96,22 @@ module bsw_formal_net #(
     id_known = ({1'b0, id[ID_W-1:BSW_SLOT_W]} < NUM_L1[BSW_L1_IDX_W:0]);
   endfunction
 
+  // Keep the next fence number of the last cycle, which the network compares with
+  reg [BSW_SEQ_W-1:0] fence_seq_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_seq_late_q <= {{(BSW_SEQ_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      fence_seq_late_q <= fence_next_seq;
+    end
+  end
+
   // Decide whether a stamp is BSW_AGE_LIMIT to twice that many fences behind the last broadcast
   function automatic stamp_aged(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] behind;
     begin
-      behind = fence_next_seq - 1'b1 - stamp;
+      behind = fence_seq_late_q - 1'b1 - stamp;
       stamp_aged = (behind[BSW_SEQ_W-1:BSW_SEQ_W-2] == 2'b01);
     end
   endfunction
@@ -109,7 +120,7 @@ module bsw_formal_net #(
   function automatic stamp_behind(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] behind;
     begin
-      behind = fence_next_seq - 1'b1 - stamp;
+      behind = fence_seq_late_q - 1'b1 - stamp;
       stamp_behind = (behind >= BSW_AGE_LIMIT);
     end
   endfunction
@@ -380,11 +391,13 @@ module bsw_formal_net #(
 `endif
   end
 
-  // Raise the age flag for the aged misses and fills the network holds
+  // Raise the age flag two cycles after the network holds aged misses or fills
   reg aged_now;
   reg behind_now;
   reg aged_seen_q;
   reg behind_seen_q;
+  reg aged_late_q;
+  reg behind_late_q;
 
   always @(*) begin
     aged_now   = 1'b0;
@@ -411,17 +424,21 @@ module bsw_formal_net #(
     if (!rst_n) begin
       aged_seen_q   <= 1'b0;
       behind_seen_q <= 1'b0;
+      aged_late_q   <= 1'b0;
+      behind_late_q <= 1'b0;
     end else begin
       aged_seen_q   <= aged_now;
       behind_seen_q <= behind_now;
+      aged_late_q   <= aged_seen_q;
+      behind_late_q <= behind_seen_q;
     end
   end
 
   always @(*) begin
 `ifdef BSW_CHECK_AGED
     if (rst_n) begin
-      assert (!aged_seen_q || miss_aged);
-      assert (!miss_aged || behind_seen_q);
+      assert (!aged_late_q || miss_aged);
+      assert (!miss_aged || behind_late_q);
     end
 `endif
   end
@@ -431,7 +448,7 @@ module bsw_formal_net #(
   always @(*) begin
 `ifdef BSW_CHECK_AGED_EXACT
     if (rst_n) begin
-      assert (miss_aged == aged_seen_q);
+      assert (miss_aged == aged_late_q);
       for (j = 0; j < NUM_IDS; j = j + 1) begin
         if (miss_path_q[j])
           assert ((fence_seq - l1_stamp[j*BSW_SEQ_W+:BSW_SEQ_W]) < BSW_SEQ_W'(BSW_AGE_WINDOW + 4));

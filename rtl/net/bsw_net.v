@@ -27,11 +27,25 @@ module bsw_net #(
   localparam SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   // A miss is aged once this many fences were broadcast after its stamp. Stamps are compared
-  // in half the sequence space (128 fences), and the margin covers the two cycles the flag
-  // takes to stop the broadcast and the pipelines in front of the comparisons.
+  // in half the sequence space, twice this limit, and the margin covers the four cycles the
+  // flag takes to stop the broadcast and the pipelines in front of the comparisons.
   localparam [BSW_SEQ_W-1:0] AGE_LIMIT = BSW_AGE_LIMIT;
+  localparam [BSW_SEQ_W-1:0] SEQ_FIRST = 1;
 
   genvar g;
+
+  // Register the next fence number at the boundary
+  // It fans out to every age compare, so a flop drives that tree instead of the port. The
+  // compares therefore see the number of the cycle before, which the age limit allows for.
+  reg [BSW_SEQ_W-1:0] net_fence_seq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      net_fence_seq_q <= SEQ_FIRST;
+    end else begin
+      net_fence_seq_q <= fence_next_seq;
+    end
+  end
 
   // Stop the build on a size the fold or the fill ID cannot serve, by instantiating a module that
   // does not exist, because Verilog-2005 has no elaboration error
@@ -193,8 +207,8 @@ module bsw_net #(
       assign sl_miss_msg[g*BSW_MISS_W+:BSW_MISS_W] = net_buf_head_q;
 
       // Flag an aged miss in either entry
-      wire [BSW_SEQ_W-1:0] head_age = fence_next_seq - net_buf_head_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
-      wire [BSW_SEQ_W-1:0] tail_age = fence_next_seq - net_buf_tail_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      wire [BSW_SEQ_W-1:0] head_age = net_fence_seq_q - net_buf_head_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      wire [BSW_SEQ_W-1:0] tail_age = net_fence_seq_q - net_buf_tail_q[BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
 
       assign net_buf_aged[g] = (net_buf_valid_q[0] && (head_age > AGE_LIMIT)) ||
           (net_buf_valid_q[1] && (tail_age > AGE_LIMIT));
@@ -222,8 +236,8 @@ module bsw_net #(
     reg [BSW_SEQ_W-1:0] wait_age;
     reg [BSW_SEQ_W-1:0] skid_age;
     for (i = 0; i < NUM_L1; i = i + 1) begin
-      wait_age = fence_next_seq - l1_miss_msg[i*BSW_MISS_W+BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
-      skid_age = fence_next_seq - net_skid_msg_q[i*BSW_MISS_W+BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      wait_age = net_fence_seq_q - l1_miss_msg[i*BSW_MISS_W+BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
+      skid_age = net_fence_seq_q - net_skid_msg_q[i*BSW_MISS_W+BSW_MISS_SEQ_LSB+:BSW_SEQ_W];
       net_l1_aged_s0[i] = (l1_miss_valid[i] && (wait_age > AGE_LIMIT)) ||
           (net_skid_valid_q[i] && (skid_age > AGE_LIMIT));
     end
@@ -296,11 +310,11 @@ module bsw_net #(
       assign net_fill_ready[g] = net_fill_buf_ready_q;
 
       // Flag an aged fill in either entry. A fill can lead the last number broadcast by a few
-      // fences, so only 64 to 127 fences behind counts as aged.
+      // fences, so only BSW_AGE_LIMIT up to half the sequence space behind counts as aged.
       wire [BSW_SEQ_W-1:0] msg0_behind =
-          fence_next_seq - 1'b1 - net_fill_buf_msg0_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+          net_fence_seq_q - 1'b1 - net_fill_buf_msg0_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
       wire [BSW_SEQ_W-1:0] msg1_behind =
-          fence_next_seq - 1'b1 - net_fill_buf_msg1_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
+          net_fence_seq_q - 1'b1 - net_fill_buf_msg1_q[BSW_FILL_SEQ_LSB+:BSW_SEQ_W];
 
       assign net_fill_buf_aged[g] = (net_fill_buf_valid_q[0] && !msg0_behind[BSW_SEQ_W-1] &&
           (msg0_behind >= BSW_AGE_LIMIT)) || (net_fill_buf_valid_q[1] &&
@@ -390,14 +404,26 @@ module bsw_net #(
     end
   end
 
-  // Raise the age flag for any aged miss or fill
-  reg net_aged_q;
+  // Register the aged flags of each L1 port and buffer, then raise the age flag for any of them
+  // The compares of presented misses start at the l1_miss_msg input, so the OR over every place
+  // is left to the next cycle. miss_aged therefore reports the entries of two cycles before,
+  // judged by the number of three cycles before.
+  reg [    NUM_L1-1:0] net_l1_aged_q;
+  reg [NUM_SLICES-1:0] net_buf_aged_q;
+  reg [NUM_SLICES-1:0] net_fill_buf_aged_q;
+  reg                  net_aged_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      net_aged_q <= 1'b0;
+      net_l1_aged_q       <= {NUM_L1{1'b0}};
+      net_buf_aged_q      <= {NUM_SLICES{1'b0}};
+      net_fill_buf_aged_q <= {NUM_SLICES{1'b0}};
+      net_aged_q          <= 1'b0;
     end else begin
-      net_aged_q <= |net_l1_aged_s0 || |net_buf_aged || |net_fill_buf_aged;
+      net_l1_aged_q       <= net_l1_aged_s0;
+      net_buf_aged_q      <= net_buf_aged;
+      net_fill_buf_aged_q <= net_fill_buf_aged;
+      net_aged_q          <= |net_l1_aged_q || |net_buf_aged_q || |net_fill_buf_aged_q;
     end
   end
 

@@ -44,11 +44,22 @@ module bsw_formal_twin_net #(
     end
   endfunction
 
+  // Keep the next fence number of the last cycle, which the network compares with
+  reg [BSW_SEQ_W-1:0] fence_seq_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_seq_late_q <= {{(BSW_SEQ_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      fence_seq_late_q <= fence_next_seq;
+    end
+  end
+
   // Decide whether a stamp is BSW_AGE_LIMIT to twice that many fences behind the last broadcast
   function automatic stamp_aged(input [BSW_SEQ_W-1:0] stamp);
     reg [BSW_SEQ_W-1:0] behind;
     begin
-      behind = fence_next_seq - 1'b1 - stamp;
+      behind = fence_seq_late_q - 1'b1 - stamp;
       stamp_aged = (behind[BSW_SEQ_W-1:BSW_SEQ_W-2] == 2'b01);
     end
   endfunction
@@ -194,22 +205,26 @@ module bsw_formal_twin_net #(
     end
   endgenerate
 
-  // Compare the age flag with the misses and fills held in the last cycle
+  // Compare the age flag with the misses and fills held two cycles before
+  reg aged_late_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aged_seen_q <= 1'b0;
+      aged_late_q <= 1'b0;
     end else begin
       aged_seen_q <= presented_aged || |held_aged;
+      aged_late_q <= aged_seen_q;
     end
   end
 
   a_twin_net_aged :
-  assert property (@(posedge clk) !rst_n || (miss_aged == aged_seen_q))
+  assert property (@(posedge clk) !rst_n || (miss_aged == aged_late_q))
   else
     $error(
         "bsw_net: miss_aged is %0d, but an aged miss or fill was %0sheld",
         miss_aged,
-        aged_seen_q ? "" : "not "
+        aged_late_q ? "" : "not "
     );
 
 endmodule

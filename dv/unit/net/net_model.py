@@ -23,6 +23,11 @@ MISS_WAIT_EXTRA = 1
 
 BUFFER_DEPTH = 2
 
+# miss_aged reports the entries that the network held this many cycles earlier, each compared
+# with the fence_next_seq of the cycle before it (SEQ_RESET in the first cycle after reset).
+AGED_DELAY = 2
+SEQ_RESET = 1
+
 
 def read_defs(path=DEFS_FILE):
     """Evaluate the integer localparams of the shared include file."""
@@ -198,6 +203,10 @@ class NetModel:
         self.fill_order = {}
         self.in_flight_misses = []
         self.in_flight_fills = []
+        self.aged_due = [(0, None, None, [])] * (AGED_DELAY - 1)
+        self.seq_next_cycle = SEQ_RESET
+        self.seq_this_cycle = SEQ_RESET
+        self.seq_last_cycle = SEQ_RESET
 
     def error(self, text):
         text = f"cycle {self.cycle}: {text}"
@@ -225,6 +234,8 @@ class NetModel:
             self.step_reset(now)
             return
         self.since_reset += 1
+        self.seq_last_cycle, self.seq_this_cycle = self.seq_this_cycle, self.seq_next_cycle
+        self.seq_next_cycle = now["fence_next_seq"]
         if self.since_reset == 1:
             self.first_cycle(now)
         else:
@@ -504,7 +515,7 @@ class NetModel:
     # Aged flag
 
     def check_aged(self, prev, now):
-        next_seq = prev["fence_next_seq"]
+        next_seq = self.seq_last_cycle
         stamps = []
         for l1 in range(self.num_l1):
             if prev["l1_miss_valid"] >> l1 & 1:
@@ -523,12 +534,15 @@ class NetModel:
                     old.append(("fill buffer", s, count))
                     self.aged_fills.add(fill.msg)
                     self.counts["fill_aged_cycles"] += 1
-        expected = int(bool(old))
-        if expected:
+        if old:
             self.counts["aged_cycles"] += 1
+
+        # Compare the flag with the entries of AGED_DELAY cycles before, or with none after reset
+        expected, cycle, seq, entries = self.aged_due.pop(0)
+        self.aged_due.append((int(bool(old)), prev["cycle"], next_seq, old))
         if now["miss_aged"] != expected:
-            self.error(f"miss_aged is {now['miss_aged']}, expected {expected} from cycle {prev['cycle']} with "
-                       f"fence_next_seq {next_seq} and aged entries {old}")
+            source = "from reset" if cycle is None else f"from cycle {cycle}, fence number {seq} and aged entries {entries}"
+            self.error(f"miss_aged is {now['miss_aged']}, expected {expected} {source}")
 
     def snapshot(self):
         """Record the skid registers and buffers of the current cycle for the aged check of the next."""

@@ -813,7 +813,9 @@ async def test_aged_fill_buffer(dut):
 
     # Each variant gives the count lag at release, whether fences go on, the expected flag and the count rule.
     # With one fence per cycle the candidate enters its buffer three fences behind its release lag.
-    variants = [(63, False, False, "stamp"), (64, False, True, "stamp"), (60, True, True, "stamp"),
+    # The network compares it with the number of the cycle before, so the stream variant releases
+    # it at 61 to enter 63 behind that number.
+    variants = [(63, False, False, "stamp"), (64, False, True, "stamp"), (61, True, True, "stamp"),
                 (55, False, False, "ahead"), (63, False, False, "stamp")]
     for round_index, (lag, stream, expect, mode) in enumerate(variants):
         # Let slice 0 win the blocking L1 alone, so its next head there has the lowest priority
@@ -962,7 +964,7 @@ async def test_aged_presented(dut):
         await bench.run(1)
         first = bench.cycle
         await bench.run(12)
-        seen = [now["miss_aged"] for now in bench.samples if now["cycle"] > first]
+        seen = [now["miss_aged"] for now in bench.samples if now["cycle"] >= first + nm.AGED_DELAY]
         expect = int(lag >= nm.AGE_LIMIT)
         if any(value != expect for value in seen):
             bench.error(f"a miss {lag} fences behind the last broadcast gave miss_aged {seen}, expected {expect}")

@@ -220,7 +220,6 @@ four RAM macros).
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
 | The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`), on the old port constraint | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
 | `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`) on the old port constraint, and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
-| The network's aged report has +54.1 ps after synthesis | With 25-bit fence numbers the path from `fence_next_seq` through the age compares of every buffer entry to `miss_aged` has 20 levels (`make synth`, `make sta` of `bsw_net` at `NUM_L1 8`), and layout is not likely to keep it. A register at the boundary would fix it at one more cycle in the aged report's bound, and has not been made. |
 | The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the change to 25-bit fence numbers and the last changes to the L1, L2, MSHR, walk unit and network, and the synthesized figures of `bsw_walk` predate the MXR change. |
 | Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
 | One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
