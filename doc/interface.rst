@@ -571,14 +571,18 @@ it cannot keep an aged entry in place either.
 Accepted fences wait in their queues while the hold is raised, so the fence
 latency targets of `Answer bound and targets`_ do not hold while it is
 raised. The done of a fence accepted before or during the hold comes later
-by up to the time the hold stays raised. That time is bounded by the answer
-bound of the aged request, because the hold drops when the request leaves
-its place. The hold is raised only when an entry waits for the time of
+by up to the time the hold stays raised, and if an A/D update turn started
+under the hold, by the time until that turn has ended and its
+AtomicCompares have completed, each within ``La`` of its ``awvalid`` (see
+`A/D updates and fences`_). The time the hold stays raised is bounded by the
+answer bound of the aged request, because the hold drops when the request
+leaves its place. The hold is raised only when an entry waits for the time of
 ``BSW_AGE_LIMIT`` fences, for example a request whose walk waits for memory, or that waits in
 the replay register behind four long walks, while another hart issues a
 stream of fences. The fence-latency check of the top-level checker does not
-count the cycles in which the hold is raised, nor those in which a core has
-held a presented response for more than 16 cycles (see `Targets`_). The wait
+count the cycles in which the hold is raised or an AtomicCompare is
+outstanding at any AXI port, nor those in which a core has held a presented
+response for more than 16 cycles (see `Targets`_). The wait
 of a fence and of a request after the hold are given in `Fence wait and
 recovery`_.
 
@@ -1354,6 +1358,13 @@ updates can therefore be held back for ever. An AtomicCompare waits at most
 for the AtomicCompares already outstanding, the acceptance of the fences
 presented when the last turn ended, the done of every accepted fence, and four
 cycles.
+
+While the aged hold is raised, a turn starts once the fences already
+broadcast are done, without waiting for those in the queues, which cannot be
+broadcast until the hold drops (see `Sequence-number limit`_). The queued
+fences are then held back until the turn has ended and its AtomicCompares
+have completed, even if the hold drops first, and ``fence_ready`` stays low
+on every hart until then.
 
 While the starvation guard is closed, no fence is accepted, so the
 AtomicCompares of the protected request wait only for the fences already

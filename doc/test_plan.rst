@@ -833,6 +833,23 @@ Test files
        was done within 33 cycles of its presentation. The replay limit is
        25,412 cycles on the reduced build, and the replayed miss was
        answered 1,565 cycles after the release, so that check is loose.
+   * - ``dv/top/test_top_bounds_aged_atomic.py``
+     - A/D update turns under the aged hold, on the narrow build. Every read
+       of slice 1 is held while port 1 has a read out to it, and hart 1
+       streams local SFENCE.VMA until the hold rises. A store from port 3
+       then sets D on a page of slice 0 with ADUE on, so its AtomicCompare
+       rises under the hold while four fences of hart 1 wait accepted in
+       their queue. Slice 1 is then released. Every fence that was open when
+       ``awvalid`` rose must be done after the AtomicCompare has completed,
+       and every fence and request must finish. ``AtomicTurnUnderAgedHold``
+       runs at the usual latency. In ``SlowAtomicOutlastsAgedHold`` slice 0
+       answers the AtomicCompare 5,000 cycles after its AW, so it is still
+       outstanding when the hold drops, and the fence check of
+       ``bsw_top_sva`` must leave those cycles out. At seed 1 the hold rose
+       at edge 250 and dropped at edge 737 in both cases, and the
+       AtomicCompare rose at edge 531. It completed at edge 652 and at edge
+       5,532, and the four waiting fences were done from edge 744 and from
+       edge 5,541. Both cases hit ``c_fence_behind_atomic``.
    * - ``dv/top/test_top_hashed.py``
      - Retries for fences of other contexts (interface specification,
        Answer bound). Hart 1 sends eight misses to slice 1 whose leaf reads
@@ -913,7 +930,16 @@ Test files
        network checkers and its stamp age checks. See `Network testbench`_.
    * - ``dv/env/test_memory_rules.py``
      - The memory model's AtomicCompare checks and fence rules, driven pin
-       by pin.
+       by pin. The fence rules are those of "A/D updates and fences" in the
+       interface specification. An AtomicCompare whose ``awvalid`` rises
+       between a fence's acceptance and its done is allowed only if the aged
+       hold was raised at or after that acceptance and ``fence_ready`` has
+       been low on every hart from the last cycle of the hold, and it must
+       then complete before that done. The ports cannot tell the hold from
+       an A/D update that closes the fence ports while it waits, so the
+       top-level testbench reads the design's own hold (``obs_aged_hold`` of
+       the testbench wrapper) for this exception only. The gate-level
+       wrapper ties that wire to zero, so the exception never applies there.
    * - ``dv/model/test_spaces.py``
      - The shared-SPACE acceptance model. Separate spaces, a shared global
        entry, a private entry never shared, a refill after a covering fence,
@@ -952,7 +978,8 @@ Test cases
 
 The unit and top-level files hold cocotb cases (pyuvm tests at the top
 level), and one pytest function of each file builds its testbench and runs
-them. ``test_top_ad.py``, ``test_top_age.py``, ``test_top_hyper.py``,
+them. ``test_top_ad.py``, ``test_top_age.py``,
+``test_top_bounds_aged_atomic.py``, ``test_top_hyper.py``,
 ``test_top_reuse.py``, ``test_top_gvma.py``, ``test_top_hashed.py``, ``test_top_perf.py`` and
 ``test_slice_napot.py`` have a pytest item for each case, except that ``test_top_ad`` runs every case of its
 file but ``RandomAdue``, which ``test_top_ad_random`` runs alone, and that
@@ -965,7 +992,7 @@ seeds 6 and 11. The files under ``dv/env``, ``dv/model`` and
 ``dv/secondref`` are plain pytest files, and some of their cases are
 parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` and a
 ``sv48`` parameter, which run the Sv39 case and its Sv48 twin.
-``make test`` collects 241 pytest items.
+``make test`` collects 244 pytest items.
 
 .. list-table:: Cases of each test file
    :header-rows: 1
@@ -1042,6 +1069,8 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
    * - ``dv/top/test_top_basic.py``
      - ``RegisterMap``, ``BareAndMachine``, ``ResetUnderTraffic``,
        ``FirstCycleAfterReset``
+   * - ``dv/top/test_top_bounds_aged_atomic.py``
+     - ``AtomicTurnUnderAgedHold``, ``SlowAtomicOutlastsAgedHold``
    * - ``dv/top/test_top_corners.py``
      - ``NestedTablePagesInSuperpages``, ``AddressFenceOutsideWalkRegion``,
        ``SingleStageWalkCacheReuse``, ``ShootdownLatencyRegisters``
@@ -2398,12 +2427,14 @@ below it, so misses lost in the network or a slice are caught by the
 top-level checker.
 
 The fence check of ``bsw_top_sva`` (``FENCE_BOUND``) does not count the
-cycles with the aged hold raised, nor those in which a core has held a
-presented response for more than 16 cycles. ``a_ac_wait`` of
+cycles with the aged hold raised or an AtomicCompare outstanding at any AXI
+port, nor those in which a core has held a presented response for more than
+16 cycles. ``a_ac_wait`` of
 ``bsw_shoot_sva`` does not count the cycles with an AtomicCompare
 outstanding on any slice, and allows ``(4 * NUM_HARTS + 4) * D + 64``
 cycles. ``dv/top/test_top_limits.py`` hits ``c_fence_behind_stall`` and
-``c_ac_behind_ac``.
+``c_ac_behind_ac``, and ``dv/top/test_top_bounds_aged_atomic.py`` hits
+``c_fence_behind_atomic``.
 
 At the least figures one walk attempt takes at most 8,832 cycles. Every checker uses the
 bound of a request that first waits for a miss slot of its L1, because it
@@ -2615,6 +2646,9 @@ runs the product width.
    * - ``dv/top/test_top_age.py``
      - ``top_small_narrow``
      - All three cases
+   * - ``dv/top/test_top_bounds_aged_atomic.py``
+     - ``top_small_narrow``
+     - Both cases
    * - ``test_net_unit_narrow`` in ``dv/unit/net/test_net.py``
      - ``net_unit_small_narrow``
      - ``test_aged_fill_buffer``, ``test_aged_presented``,

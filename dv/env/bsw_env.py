@@ -14,8 +14,8 @@ from . import bsw_coverage, bsw_trace
 from .bsw_config import FULL_SIZE, SMALL_SIZE, BswConfig
 from .bsw_core import CoreAgent, CoreRequest, RandomRequestSeq, RequestListSeq
 from .bsw_hart import ContextWrite, FenceCommand, HartAgent, HartItemSeq
-from .bsw_memory import AtomicFenceCheck, Platform, SliceAgent
-from .bsw_pins import TopPins
+from .bsw_memory import AtomicFenceCheck, FenceHoldLog, Platform, SliceAgent
+from .bsw_pins import TopPins, read_int
 
 CLOCK_NS = 2
 
@@ -39,11 +39,13 @@ class BswEnv(uvm_env):
         scoreboard_class = ConfigDB().get(self, "", "scoreboard_class")
         self.scoreboard = scoreboard_class("scoreboard", self) if scoreboard_class else None
         self.atomic_check = AtomicFenceCheck(ConfigDB().get(self, "", "memory"))
+        self.fence_holds = FenceHoldLog()
 
     def connect_phase(self):
         self.pins.cores = self.cores
         self.pins.harts = self.harts
         self.pins.slices = self.slices
+        self.pins.edge_hooks.append(self.sample_holds)
         self.tracer = bsw_trace.attach(self)
         if self.scoreboard is None:
             return
@@ -64,11 +66,16 @@ class BswEnv(uvm_env):
             found += hart.monitor.errors
         for slice_agent in self.slices:
             found += slice_agent.memory.errors
-        found += self.atomic_check.check(self.atomics(), self.fence_items(), self.pins.reset_edges)
+        found += self.atomic_check.check(self.atomics(), self.fence_items(), self.pins.reset_edges, self.fence_holds)
         if self.scoreboard is not None:
             found += self.scoreboard.errors
             found += self.scoreboard.check_atomics(self.atomics())
         return found
+
+    def sample_holds(self, edge):
+        # Read the design's aged hold, which the ports do not show
+        if not self.pins.in_reset:
+            self.fence_holds.sample(edge, read_int(self.pins.dut.obs_aged_hold), self.pins.fence_ready.sample())
 
     def atomics(self):
         return [record for slice_agent in self.slices for record in slice_agent.memory.atomic_log]

@@ -1,5 +1,6 @@
 """AXI memory and PMA/PMP checker of one slice"""
 
+import bisect
 import heapq
 import random
 from collections import deque
@@ -622,6 +623,57 @@ class Guard:
     vmid: int
 
 
+class EdgeRuns:
+    """The edges at which one level was high, kept as runs of consecutive edges."""
+
+    def __init__(self):
+        self.starts = []
+        self.ends = []
+
+    def add(self, edge):
+        if self.ends and self.ends[-1] == edge - 1:
+            self.ends[-1] = edge
+        else:
+            self.starts.append(edge)
+            self.ends.append(edge)
+
+    def last_up_to(self, edge):
+        """Return the last edge at or before edge at which the level was high, or None."""
+        index = bisect.bisect_right(self.starts, edge) - 1
+        if index < 0:
+            return None
+        return min(self.ends[index], edge)
+
+    def any_between(self, first, last):
+        """Return whether the level was high at any edge from first to last."""
+        index = bisect.bisect_right(self.starts, last) - 1
+        return first <= last and index >= 0 and self.ends[index] >= first
+
+
+class FenceHoldLog:
+    """The edges with the aged hold raised and those with fence_ready high on some hart."""
+
+    def __init__(self):
+        self.hold = EdgeRuns()
+        self.ready = EdgeRuns()
+
+    def sample(self, edge, hold, ready):
+        if hold:
+            self.hold.add(edge)
+        if ready:
+            self.ready.add(edge)
+
+    def held_back(self, accept_edge, edge):
+        """Return whether the fences accepted by accept_edge were still held back by the aged hold at edge.
+
+        The hold must have been raised at or after the acceptance, and fence_ready low on every hart from
+        the last cycle of the hold up to edge. A turn that starts under the hold keeps the fence ports
+        closed until it ends, so its AtomicCompares can rise after the hold has dropped.
+        """
+        last = self.hold.last_up_to(edge)
+        return last is not None and last >= accept_edge and not self.ready.any_between(last + 1, edge)
+
+
 class AtomicFenceCheck:
     """The rules of A/D updates against fences, judged from the logs at the end of a test."""
 
@@ -632,7 +684,15 @@ class AtomicFenceCheck:
     def guard(self, host_address, gpa, gpte_address, vmid):
         self.guards.append(Guard(host_address >> 12, gpa & ~0xFFF, gpte_address, vmid))
 
-    def check(self, atomics, fences, resets=()):
+    def check(self, atomics, fences, resets=(), holds=None):
+        """Judge the logs. holds is a FenceHoldLog, and without one the aged hold counts as never raised.
+
+        The aged hold cannot be told apart at the ports from an A/D update that closes the fence ports while
+        it waits, so the log reads the design's own hold (obs_aged_hold of the testbench wrapper). Only the
+        exception for AtomicCompares that start under the hold depends on it.
+        """
+        if holds is None:
+            holds = FenceHoldLog()
         errors = []
         for fence in fences:
             if fence.accept_edge is None:
@@ -645,14 +705,24 @@ class AtomicFenceCheck:
                     errors.append(f"{fence} accepted at edge {fence.accept_edge} while {record} was outstanding "
                                   f"until edge {end}")
 
-            # Forbid a start between acceptance and done
+            # Forbid a start between acceptance and done, unless the fences are held back under the aged hold
             done = fence.done_edge
             if done is None:
                 done = min((reset for reset in resets if reset > fence.accept_edge), default=1 << 62)
             for record in atomics:
-                if fence.accept_edge < record.present_edge < done:
+                if not fence.accept_edge < record.present_edge < done:
+                    continue
+                if not holds.held_back(fence.accept_edge, record.present_edge):
                     errors.append(f"{record} started after the acceptance of {fence} at edge {fence.accept_edge} "
-                                  f"and before its done at edge {done}")
+                                  f"and before its done at edge {done}, with the fences not held back by the "
+                                  f"aged hold")
+                    continue
+
+                # Require an AtomicCompare started under the hold to complete before the done
+                if fence.done_edge is not None and (record.end_edge is None or record.end_edge >= done):
+                    errors.append(f"{record} started under the aged hold after the acceptance of {fence} at edge "
+                                  f"{fence.accept_edge} and completed at edge {record.end_edge}, not before the "
+                                  f"fence's done at edge {done}")
         errors += self.check_guards(atomics, fences)
         return errors
 

@@ -10,7 +10,8 @@ from types import SimpleNamespace
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env.bsw_memory import (  # noqa: E402
-    ATOP_COMPARE, AXI_CACHE, AXI_PROT, AtomicFenceCheck, AtomicRecord, AxiMemory, Platform, RESP_SLVERR,
+    ATOP_COMPARE, AXI_CACHE, AXI_PROT, AtomicFenceCheck, AtomicRecord, AxiMemory, FenceHoldLog, Platform,
+    RESP_SLVERR,
 )
 from model.memory import BEFORE_TIME, Memory  # noqa: E402
 from model.pagetable import make_pte  # noqa: E402
@@ -208,6 +209,41 @@ def test_fence_rules():
     assert not check.check([record(61, 80)], [fence(40, 51, 60)])
     assert check.check([record(55, 80)], [fence(40, 51, None)], resets=[70])
     assert not check.check([record(75, 80)], [fence(40, 51, None)], resets=[70])
+
+
+def hold_log(hold, ready):
+    log = FenceHoldLog()
+    for edge in range(200):
+        log.sample(edge, edge in hold, edge in ready)
+    return log
+
+
+def test_fence_rules_under_aged_hold():
+    check = AtomicFenceCheck(Memory())
+    fence_ports_open = set(range(0, 51))
+
+    # Start under the hold and complete before the done
+    holds = hold_log(range(52, 70), fence_ports_open)
+    assert not check.check([record(60, 80)], [fence(40, 50, 100)], holds=holds)
+
+    # Start after the hold while the fence ports stay closed
+    assert not check.check([record(90, 95)], [fence(40, 50, 100)], holds=holds)
+
+    # Complete at or after the done, or never
+    assert check.check([record(60, 100)], [fence(40, 50, 100)], holds=holds)
+    assert check.check([record(60, None)], [fence(40, 50, 100)], holds=holds)
+
+    # Start after a fence port has opened again since the hold
+    holds = hold_log(range(52, 70), fence_ports_open | {75})
+    assert check.check([record(90, 95)], [fence(40, 50, 100)], holds=holds)
+
+    # Start with the hold raised only before the acceptance
+    holds = hold_log(range(20, 30), set(range(30, 51)))
+    assert check.check([record(60, 80)], [fence(40, 50, 100)], holds=holds)
+
+    # Keep the acceptance rule under the hold
+    holds = hold_log(range(0, 70), set())
+    assert check.check([record(45, 80)], [fence(40, 50, 100)], holds=holds)
 
 
 def test_guarded_page_after_gvma():

@@ -15,7 +15,8 @@ module bsw_top_sva #(
     parameter FENCE_LATENCY = 128,
     parameter LOST_COMPARES = 0,
     // A fence is done within FENCE_BOUND cycles of acceptance, not counting the cycles in
-    // which the aged hold is raised or a core holds a presented response past CORE_STALL
+    // which the aged hold is raised, an AtomicCompare is outstanding, or a core holds a
+    // presented response past CORE_STALL
     parameter FENCE_BOUND = (4 * NUM_HARTS + 4) * FENCE_LATENCY
 ) (
     input logic clk,
@@ -268,9 +269,22 @@ module bsw_top_sva #(
     end
   end
 
-  // Keep the acceptance time of every fence not yet done. The fence bound counts only the cycles
-  // with the aged hold low and no core holding a response past CORE_STALL, because a longer
-  // stall delays done by the excess. The fence latency of the answer bound counts every cycle.
+  // Find AtomicCompares outstanding at any port, from the rise of awvalid to the later of B and R
+  logic atomic_outstanding;
+
+  always_comb begin
+    atomic_outstanding = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (m_axi_awvalid[s] && !aw_waiting[s]) atomic_outstanding = 1'b1;
+      if ((axi_open[s] & axi_atomic[s]) != '0) atomic_outstanding = 1'b1;
+    end
+  end
+
+  // Keep the acceptance time of every fence not yet done. The fence bound stops while the aged
+  // hold is raised, a core holds a response past CORE_STALL, or an AtomicCompare is outstanding,
+  // because each delays done by a time that the system sets. An AtomicCompare overlaps an open
+  // fence only in a turn that started under the aged hold. The fence latency of the answer bound
+  // counts every cycle.
   localparam FENCE_MAX = 8;
   int unsigned fence_clock;
   int unsigned longest_fence;
@@ -290,7 +304,7 @@ module bsw_top_sva #(
     end else begin
       automatic int unsigned fence_age = longest_fence;
       automatic logic open = 1'b0;
-      if (!aged_hold && !stall_excess) fence_clock <= fence_clock + 1;
+      if (!aged_hold && !stall_excess && !atomic_outstanding) fence_clock <= fence_clock + 1;
       for (int h = 0; h < NUM_HARTS; h++) begin
         if (latency_stamp[h].size() > 0) fence_age = longer(fence_age, run_clock - latency_stamp[h][0]);
         if (fence_done[h]) begin
@@ -320,6 +334,9 @@ module bsw_top_sva #(
 
   c_fence_behind_stall :
   cover property (@(posedge clk) disable iff (!rst_n) stall_excess && fences_open);
+
+  c_fence_behind_atomic :
+  cover property (@(posedge clk) disable iff (!rst_n) atomic_outstanding && fences_open);
 
   // A request accepted in cycle t is presented by t + answer_limit, plus two walks for each
   // AtomicCompare lost since its acceptance
