@@ -471,7 +471,9 @@ match the reduced size, or an unknown output. The testbench's observation
 wires (``obs_aged_hold``, ``obs_net_aged``) read nets inside the top by their
 hierarchical names, which the flattened netlist does not keep, so ``make
 gate`` ties them to zero in its copy of the testbench. The gate-level case
-reads neither of them.
+raises no aged hold, and with ``obs_aged_hold`` at zero the testbench's A/D
+fence check allows no AtomicCompare between a fence's acceptance and its
+done, which is only stricter.
 
 The figures below were not run again on the current RTL, which has since
 widened the fence numbers to 25 bits and changed the L1, the L2, the MSHR,

@@ -94,7 +94,8 @@ def testbench_wrapper(work):
 
     The parameter override is removed, because the netlist has none. Wires that observe internal
     nets of the top by hierarchical name are tied to zero, because the flattened netlist need not
-    keep those nets, and the gate-level case reads none of them.
+    keep those nets. The gate-level case raises no aged hold, and with the hold tied to zero the A/D
+    fence check only becomes stricter.
     """
     text = (DV / "top" / "bsw_tb_top.sv").read_text()
     pattern = re.compile(r"^  bsw_top #\(\n(?:      \.\w+\(\w+\),?\n)+  \) u_top \(", re.MULTILINE)
