@@ -6,42 +6,45 @@ from pathlib import Path
 
 DV = Path(__file__).resolve().parent
 
-# Seconds of the longest pytest items on two cores, measured one file at a time. They leave out the builds
-# of the reduced and full-size tops and include those of the other models.
+# Seconds of the longest pytest items, without the builds of the reduced and full-size tops and with those of
+# the other models. The reduced-top items were measured one file at a time, the unit items on two cores. The
+# full-size items are their times in an eight-core run at -O0 divided by 2.3, the speed-up that -Og gave the
+# reduced top.
 SECONDS = {
-    "top/test_top_perf.py::test_top_perf_warm": 390,
-    "top/test_top_targets.py::test_top_targets_fence_stream": 310,
-    "top/test_top_answer.py::test_top_answer": 190,
-    "top/test_top_targets.py::test_top_targets": 175,
-    "top/test_top_perf.py::test_top_perf_napot": 130,
+    "top/test_top_targets.py::test_top_targets_fence_stream": 190,
+    "top/test_top_perf.py::test_top_perf_warm": 160,
     "top/test_top_smoke.py::test_top_smoke": 125,
-    "top/test_top_ad.py::test_top_ad": 110,
-    "top/test_top_modes.py::test_top_modes": 105,
-    "top/test_top_fences.py::test_top_fences": 95,
-    "top/test_top_gvma.py::test_top_gvma_address[sv39]": 87,
-    "top/test_top_gvma.py::test_top_gvma_address[sv48]": 77,
-    "top/test_top_age.py::test_top_age_network": 70,
-    "top/test_top_gvma.py::test_top_gvma_whole[sv39]": 67,
-    "top/test_top_gvma.py::test_top_gvma_mixed[sv39]": 60,
+    "top/test_top_targets.py::test_top_targets": 80,
     "unit/net/test_net.py::test_net_unit_full": 60,
-    "top/test_top_ad.py::test_top_ad_random": 55,
-    "top/test_top_gvma.py::test_top_gvma_faults[sv48]": 55,
-    "top/test_top_gvma.py::test_top_gvma_faults[sv39]": 53,
-    "top/test_top_gvma.py::test_top_gvma_whole[sv48]": 50,
-    "unit/slice/test_slice.py::test_slice_unit": 41,
     "unit/slice/test_slice_limits.py::test_slice_limits": 60,
-    "top/test_top_limits.py::test_top_limits_random": 30,
-    "top/test_top_gvma.py::test_top_gvma_mixed[sv48]": 40,
-    "top/test_top_review.py::test_top_review": 33,
+    "top/test_top_perf.py::test_top_perf_napot": 57,
+    "unit/slice/test_slice.py::test_slice_unit": 41,
+    "top/test_top_modes.py::test_top_modes": 38,
+    "top/test_top_ad.py::test_top_ad": 37,
+    "top/test_top_fences.py::test_top_fences": 34,
+    "top/test_top_gvma.py::test_top_gvma_address[sv48]": 34,
     "unit/l1/test_chk.py::test_chk_unit": 32,
-    "top/test_top_hyper.py::test_top_hyper_adue": 31,
-    "top/test_top_hashed.py::test_top_hashed_parked": 30,
     "unit/slice/test_slice_pwc.py::test_slice_pwc": 30,
+    "top/test_top_gvma.py::test_top_gvma_mixed[sv39]": 24,
+    "top/test_top_ad.py::test_top_ad_random": 24,
+    "top/test_top_gvma.py::test_top_gvma_address[sv39]": 22,
+    "top/test_top_gvma.py::test_top_gvma_faults[sv48]": 19,
+    "top/test_top_gvma.py::test_top_gvma_mixed[sv48]": 19,
+    "top/test_top_answer.py::test_top_answer": 18,
+    "top/test_top_hyper.py::test_top_hyper_adue": 18,
+    "top/test_top_gvma.py::test_top_gvma_whole[sv39]": 17,
+    "top/test_top_gvma.py::test_top_gvma_whole[sv48]": 17,
+    "top/test_top_limits.py::test_top_limits_random": 16,
+    "top/test_top_gvma.py::test_top_gvma_faults[sv39]": 15,
+    "top/test_top_review.py::test_top_review": 14,
+    "top/test_top_faults.py::test_top_faults": 11,
+    "top/test_top_reuse.py::test_top_reuse_spaces": 11,
 }
-SIMULATION_SECONDS = 20
+SIMULATION_SECONDS = 10
 
-# Seconds to build the full-size model, which the first full-size item waits for
-FULL_BUILD_SECONDS = 430
+# Seconds to build the full-size model beside a simulation on two cores, which the first full-size item waits
+# for. It is estimated from the compile times of the model's parts.
+FULL_BUILD_SECONDS = 450
 
 
 def relative_path(item):

@@ -19,16 +19,18 @@ from env.bsw_config import FULL_SIZE, SMALL_SIZE  # noqa: E402
 
 
 class TopVerilator(Verilator):
-    """Verilator runner that makes only the testbench wrapper public and compiles without optimization.
+    """Verilator runner that makes only the testbench wrapper public and compiles the model at -Og.
 
     The tests reach every signal through the wrapper's ports. Making the whole design public triples the
-    generated C++, and -Os on it takes several minutes, so both are turned off here.
+    generated C++, so it is turned off here. Most of a top-level run is spent evaluating the model, which
+    -Og makes more than twice as fast as -O0 for 1.8 times its compile time. -Os and -O2 run no faster
+    than -Og and take six times as long as -O0 to compile.
     """
 
     def _build_command(self):
         verilate, make = super()._build_command()
         verilate = [arg for arg in verilate if arg != "--public-flat-rw"] + ["--public-depth", "1"]
-        return [verilate, make + ["OPT_FAST=-O0"]]
+        return [verilate, make + ["OPT_FAST=-Og"]]
 
 
 def top_sources():
