@@ -540,14 +540,14 @@ parameters only.
    * - ``bsw_l1``
      - 59,179 (``ENTRIES 48``), 46,839 (``ENTRIES 32``)
      - ``ENTRIES 16``
-     - 34,785
+     - 37,839
      - Every structure of the 32 and 48-entry TLBs is kept (both lookup
        stages, the miss slots, the fence logic and the context shadow), and
        only the entry array is smaller
    * - ``bsw_net``
      - 55,323
      - ``NUM_L1 8``
-     - 30,683
+     - 39,682
      - The L1 ports of four harts, with all four slices, the full fold of VA
        bits 21 and up, and the out-of-order return by miss ID
    * - ``bsw_pwc``
@@ -588,19 +588,20 @@ A detailed route of a unit of 35,000 to 41,000 cells needs about 12 GB of
 memory, and the whole ``bsw_l2`` up to 18 GB, so run them one at a time on a
 machine of 23 GB.
 
-The ``bsw_regs``, ``bsw_mem``, ``bsw_shoot``, ``bsw_mshr``, ``bsw_walk``,
-``bsw_pwc`` and ``bsw_l1`` rows are on the current RTL and constraint (laid
-out at commit 81f9a88, whose logic the later commits keep). The worst setup
+The rows of every unit but ``bsw_net`` and ``bsw_l2`` are on the current RTL
+and constraint (laid out at commit 81f9a88, whose logic the later commits
+keep). The ``bsw_net`` row is on the current RTL and constraint, laid out
+with the network's boundary registers of commit ba2a241. The worst setup
 path of ``bsw_l1`` runs from the second lookup stage's resend decision
-through the enables of the miss slot registers. The ``bsw_net`` and ``bsw_l2`` rows were laid out with the
-port delays taken from the ideal clock edge, so an input that went straight
-to a flop needed about 150 ps of hold padding at the slow corner, and hold
-buffers added about 10% to the area of a unit. Their RTL is given below the
-table. Units that have not finished give the last stage reached and the
-worst setup slack at the slow corner from that stage's report
-(``5_global_route.rpt``). The wall times of the rows on the current
-constraint were 9 to 62 minutes with four threads, and the detailed routes
-of ``bsw_mshr`` and ``bsw_l1`` held 13.8 and 13.4 GB.
+through the enables of the miss slot registers. The ``bsw_l2`` row was laid
+out with the port delays taken from the ideal clock edge, on RTL before the
+L2's intake buffer, and stopped after global route, so it gives the worst
+setup slack at the slow corner from that stage's report
+(``5_global_route.rpt``). The whole ``bsw_l2`` must be laid out alone and
+needs about 18 GB, and it has not been run on the current RTL and
+constraint. The wall times of the rows on the current constraint were 9 to
+65 minutes with four threads, and the detailed routes of ``bsw_mshr``,
+``bsw_l1`` and ``bsw_net`` held 13.8, 13.4 and 14.9 GB.
 
 .. list-table:: Layout at 600 MHz (``make pnr``, ``make pnr-report``)
    :header-rows: 1
@@ -677,15 +678,15 @@ of ``bsw_mshr`` and ``bsw_l1`` held 13.8 and 13.4 GB.
      - +3.8
      - met
    * - ``bsw_net`` (``NUM_L1 8``)
-     - 30,683
-     -
-     -
-     -
-     - -11.4 after global route
-     -
-     -
-     -
-     - stopped after global route
+     - 47,151
+     - 6,527
+     - 48,798 of 48,798
+     - 0
+     - -0.7
+     - +39.9
+     - +534.2
+     - +7.6
+     - missed
    * - ``bsw_pwc`` (``PWC_ENTRIES 16``)
      - 39,896
      - 6,071
@@ -724,11 +725,14 @@ two-entry intake buffer (see "L2 TLB, MSHR and slice fence sequencing",
 Intake), so both paths end at that flop. The unit has not been laid out
 again.
 
-The worst path of ``bsw_net`` after global route (total negative slack
--13.0 ps) runs from
-the VA bits of ``l1_miss_msg`` through the home fold and a slice's round
-robin into a slice buffer register, with hold buffers at the input. The L1
-now sends the home slice with each miss, which removes the fold from that
-path without a cycle of latency. The figures above predate that change, and
-the synthesized figures after it are in "Cluster units" (Timing). The layout
-has not been run again.
+On the current RTL and constraint, ``bsw_net`` reached -127.2 ps after
+global route on the path from ``fence_next_seq`` through the 25-bit age
+compares of every place into ``miss_aged``. The network now registers the
+fence number and the aged flag of each place at its boundary (see "Cluster
+units", Stamp age), and the run on that RTL finished with -0.7 ps, the only
+violating endpoint. That path runs from the input ``l1_miss_valid`` through
+a slice's round robin into a slice buffer register, and hold repair put a
+hold buffer of about 120 ps on the input, because the same bit also reaches
+a flop directly. A boundary register there would add a cycle to every miss
+and break the 12-cycle target of an L1 miss that hits in the L2, so the miss
+is listed under the README's known issues.

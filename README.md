@@ -134,7 +134,8 @@ and QEMU the two-stage ones.
 ## Measured results
 
 Release 1.0 is not made. It waits for layouts on the final RTL and port
-constraint (`make pnr`) of `bsw_net` and `bsw_l2`, and for the
+constraint (`make pnr`) of `bsw_l2`, a layout of `bsw_net` that meets
+setup, and for the
 full-size top and gate-level figures on the final RTL (`make synth-top`,
 `make sta-top`, `make gate`). No known issue is a data
 corruption or a hang.
@@ -159,12 +160,13 @@ cycles.
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
 | Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The whole target passed on the current RTL, with 25-bit fence numbers, in `.ci/run` on eight cores. | `make formal` |
 | Worst slack after layout, `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and `bsw_l1` on the current RTL and port constraint | 0 or more | setup +0.7 ps (slow corner, `bsw_l1`), hold +2.1 ps (fast corner, `bsw_walk`), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
-| Worst setup slack after global route, unfinished layouts | 0 or more | `bsw_l2` -58.1 ps and `bsw_net` -11.4 ps (both on RTL before their boundary fixes and on the old constraint) | `make pnr` |
+| Worst setup slack after layout, `bsw_net` (`NUM_L1 8`) on the current RTL and port constraint | 0 or more | -0.7 ps (slow corner), one endpoint, hold +7.6 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
+| Worst setup slack after global route, whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) | 0 or more | -58.1 ps, on RTL before the L2's intake buffer and on the old port constraint, not run again | `make pnr` |
 | Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
 
 The units that finished layout on the current RTL and port constraint are
 `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and
-`bsw_l1`. Their rows, the synthesis tables and the
+`bsw_l1`, which all met, and `bsw_net`, which missed by 0.7 ps. Their rows, the synthesis tables and the
 gate-level checks are in the microarchitecture document (Timing at the unit
 boundaries, Synthesis and layout).
 
@@ -208,8 +210,8 @@ because the full block is well past 40,000 cells. Choose the unit and its
 parameters with `SYN_TOP` and `SYN_PARAMS`, for example
 `make pnr SYN_TOP=bsw_l1 SYN_PARAMS="ENTRIES 16"`. `bsw_mshr`, `bsw_walk`,
 `bsw_mem`, `bsw_shoot` and `bsw_regs` are laid out at full size, and the
-larger units at reduced size: `bsw_l1` at `ENTRIES 16` (34,785 cells),
-`bsw_net` at `NUM_L1 8` (30,683), `bsw_pwc` at `PWC_ENTRIES 16` (34,691) and
+larger units at reduced size: `bsw_l1` at `ENTRIES 16` (37,839 cells),
+`bsw_net` at `NUM_L1 8` (39,682), `bsw_pwc` at `PWC_ENTRIES 16` (34,691) and
 `bsw_l2` at `L2_WAYS 2 L2_CAM 4` (66,618, the smallest legal size with its
 four RAM macros).
 
@@ -218,8 +220,8 @@ four RAM macros).
 | Issue | Reason |
 |---|---|
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
-| The whole `bsw_l2` missed setup by 58.1 ps after global route (`make pnr`), on the old port constraint | The failing paths ran from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). The unit has not been laid out again. |
-| `bsw_net` (`NUM_L1 8`) missed setup by 11.4 ps after global route (`make pnr`) on the old port constraint, and has not been laid out again | The path ran from `l1_miss_msg` through the home fold and the slice round robin. The L1 now folds the home slice at acceptance and sends it with the miss, and the network routes by it. After synthesis alone the worst path gained 90 ps (+404.3 ps in 16 levels before, +494.4 ps in 12 levels after, `make synth` and `make sta`), but the layout has not been run on this RTL. |
+| The whole `bsw_l2` has no layout on the current RTL and port constraint | Its one run, on RTL before the intake buffer and with the port delays from the ideal clock edge, missed setup by 58.1 ps after global route (`make pnr`), on paths from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). At 66,618 cells and four macros the run needs up to 18 GB and must run alone, and it has not been started again. |
+| `bsw_net` (`NUM_L1 8`) misses setup by 0.7 ps after layout | The finished run on the current RTL and port constraint (`make pnr`, `make pnr-report`) has one violating endpoint, from the input `l1_miss_valid` through a slice's round robin into a slice buffer register, with about 120 ps of hold buffer on the input because the same bit also reaches a flop directly. The run before it stopped at -127.2 ps after global route on the aged report, which the boundary registers of the fence number and the aged flags fixed. A register on the miss side would add a cycle to every miss and break the 12-cycle target of an L1 miss that hits in the L2, so no third run was made. |
 | The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the change to 25-bit fence numbers and the last changes to the L1, L2, MSHR, walk unit and network, and the synthesized figures of `bsw_walk` predate the MXR change. |
 | Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
 | One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
