@@ -311,10 +311,10 @@ and reports the worst path through each boundary between units. Run it once
 as it is for setup and once with ``STA_CORNER=FF`` for hold. Neither run
 found a path from ``rst_n`` to an output.
 
-The ``bsw_regs`` row is on the current RTL. The other rows and the boundary
-table below were not run again on the current RTL, which has since widened
-the fence numbers to 25 bits in every unit that carries them and changed the
-L1, the L2, the MSHR, the walk unit and the network.
+Every row below and the boundary table were run on commit ``9e9165d``, which
+holds the current RTL, with ``make synth-top HIER_SHARED="L1_INDEX
+HART_INDEX"`` and then ``make sta-top`` at the slow and at the fast corner.
+Every netlist meets setup alone and in the flat top.
 
 .. list-table:: Full-size top from unit netlists (``make synth-top``, ``make sta-top``)
    :header-rows: 1
@@ -328,58 +328,67 @@ L1, the L2, the MSHR, the walk unit and the network.
      - Worst hold slack alone, fast corner (ps)
    * - ``bsw_l1`` (``ENTRIES 32``)
      - 8
-     - 46,839
-     - +292
-     - 19
-     - -13
+     - 50,211
+     - +233.4
+     - 18
+     - -12.8
    * - ``bsw_l1`` (``ENTRIES 48``)
      - 8
-     - 59,863
-     - +270
-     - 20
-     - -14
+     - 61,775
+     - +130.3
+     - 21
+     - -12.6
    * - ``bsw_slice`` (defaults)
      - 4
-     - 331,048
-     - +155
-     - 20
-     - -49
+     - 350,404
+     - +302.6
+     - 22
+     - -48.9
    * - ``bsw_net``
      - 1
-     - 55,323
-     - +322
-     - 17
-     - -13
+     - 64,075
+     - +278.6
+     - 15
+     - -11.8
    * - ``bsw_shoot``
      - 1
-     - 19,838
-     - +721
+     - 20,073
+     - +700.1
      - 7
-     - -13
+     - -21.7
    * - ``bsw_regs``
      - 1
      - 5,342
-     - +602
+     - +601.6
      - 10
-     - -12
+     - -11.5
    * - ``bsw_top``, flat
      - 1
-     - 2,258,311
-     - +319
-     - 27
-     - -49
+     - 2,386,994
+     - +274.6
+     - 16
+     - -48.9
 
-On the RTL of that run, the worst path of the whole top ran between units,
-from the read pointer of the fence queue in a slice's L2, through the slice's
-``miss_ready`` and the network's arbitration, into the network's request
-buffer. It was the path that limited the slice alone (+155 ps against the
-port budget, 20 levels), and it kept +319 ps when the network's side was real
-logic rather than the budget. ``miss_ready`` is now a flop, so that path ends
-inside the L2. Every other path of the slice alone has +445 ps or more. The worst
-hold path is the flop into the write data of an L2 macro, as in the slice
-alone. Synthesized alone on later RTL, which is not the current RTL either,
-the slice had 333,644 cells and +143.7 ps in 17 levels on the same path
-(``make synth SYN_TOP=bsw_slice``, ``make sta SYN_TOP=bsw_slice``).
+The worst path of the flat top lies inside a 48-entry L1. It runs from an
+entry of the fill buffer (``u_slots.fb_msg``) to the top output
+``treq_ready`` and has +274.6 ps in 16 levels against the output budget. The
+48-entry L1 alone is limited by a path from the slot bits of ``fill_msg``
+into ``u_slots.fb_r1_cover`` (+130.3 ps, 21 levels), which is charged the
+full input budget. In the flat top that input comes from the fill register
+of the network, and the same path has +529.9 ps.
+
+The slice is limited by a register path inside its VS-stage walk cache, from
+``pwc_valid`` to ``pwc_ppn`` in ``u_pwc.u_vs_node`` (+302.6 ps, 22 levels).
+The path from the fence queue through ``miss_ready`` into the network, which
+limited the slice and the whole top on earlier RTL, now ends at the
+``miss_ready`` flop. The network alone is limited by ``l1_miss_msg`` into the
+aged flag of an L1 port (``net_l1_aged_q``). The worst hold path, alone and
+in the flat top, is the flop into the write data of an L2 macro.
+
+The table below gives the worst path through the ports of each boundary
+between units in the flat top. Every boundary has +529.9 ps or more at the
+slow corner, and the slowest is the fill path from the network into the L1s
+described above.
 
 .. list-table:: Worst path through each boundary (``make sta-top``)
    :header-rows: 1
@@ -390,53 +399,53 @@ the slice had 333,644 cells and +143.7 ps in 17 levels on the same path
      - Levels
      - Worst hold slack, fast corner (ps)
    * - Fence broadcast register, shootdown unit to all 20 targets
-     - +673
-     - 7
-     - +88
+     - +648.0
+     - 8
+     - +88.5
    * - Starvation flags, shootdown unit and L1s
-     - +983
-     - 11
-     - +46
+     - +903.7
+     - 12
+     - +44.5
    * - Fence acknowledgments, L1s and slices to shootdown unit
-     - +1,488
-     - 1
-     - -19
-   * - A/D hold, shootdown unit and slices
-     - +1,078
-     - 9
-     - +4
-   * - Fence sequence, shootdown unit and network
-     - +809
-     - 14
-     - +38
-   * - Stamp age flags, L1s and slices to shootdown unit
-     - +1,259
-     - 5
-     - +17
-   * - Misses, L1s to network
-     - +703
-     - 20
-     - -0.1
-   * - Misses, network to slices
-     - +319
-     - 27
-     - +2
-   * - Fills, slices to network
-     - +777
-     - 15
-     - +2
-   * - Fills, network to L1s
-     - +667
-     - 20
-     - +3
-   * - Counters, slices and shootdown unit to registers
-     - +1,041
-     - 9
-     - -6
-   * - Broadcast enables and spaces, registers to shootdown unit and L1s
-     - +1,400
+     - +1,307.3
      - 3
-     - +4
+     - -19.2
+   * - A/D hold, shootdown unit and slices
+     - +1,048.8
+     - 9
+     - +4.1
+   * - Fence sequence, shootdown unit and network
+     - +1,318.4
+     - 4
+     - -9.5
+   * - Stamp age flags, L1s and slices to shootdown unit
+     - +1,259.0
+     - 5
+     - +17.1
+   * - Misses, L1s to network
+     - +644.2
+     - 16
+     - +3.7
+   * - Misses, network to slices
+     - +945.3
+     - 14
+     - +2.8
+   * - Fills, slices to network
+     - +825.4
+     - 15
+     - +13.0
+   * - Fills, network to L1s
+     - +529.9
+     - 21
+     - +2.7
+   * - Counters, slices and shootdown unit to registers
+     - +816.1
+     - 15
+     - -6.4
+   * - Broadcast enables and spaces, registers to shootdown unit and L1s
+     - +1,399.8
+     - 3
+     - +4.0
 
 One register set drives the fence broadcast to all 20 targets. Its loads are
 the targets' fence queues only, and its slack above is without wires, so it
@@ -475,10 +484,10 @@ raises no aged hold, and with ``obs_aged_hold`` at zero the testbench's A/D
 fence check allows no AtomicCompare between a fence's acceptance and its
 done, which is only stricter.
 
-The figures below were not run again on the current RTL, which has since
-widened the fence numbers to 25 bits and changed the L1, the L2, the MSHR,
-the walk unit and the network. Neither run found a path from ``rst_n`` to an
-output.
+The figures below were taken on commit ``9e9165d``, which holds the current
+RTL, and both checks pass. The timing rows come from ``make sta`` on the
+netlist of ``make gate``. Neither timing run found a path from ``rst_n`` or
+any other input to an output.
 
 .. list-table:: Reduced top
    :header-rows: 1
@@ -488,10 +497,11 @@ output.
      - Measured
      - Make target
    * - Cells
-     - 375,406
+     - 423,863
      - ``make gate`` (synthesis step)
    * - Worst setup slack, slow corner
-     - +340.7 ps, 15 levels (an L1's fence count to ``treq_ready``)
+     - +297.2 ps, 22 levels (an L1's fill buffer entry, ``u_slots.fb_msg``,
+       to the first-stage match, ``u_array.l1_match_s1``)
      - ``make sta BUILD_DIR=build/reduced``
    * - Worst hold slack, fast corner
      - -48.9 ps (flop into the L2 macro's write data)

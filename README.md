@@ -134,11 +134,12 @@ and QEMU the two-stage ones.
 ## Measured results
 
 Release 1.0 is not made. It waits for layouts on the final RTL and port
-constraint (`make pnr`) of `bsw_l2`, a layout of `bsw_net` that meets
-setup, and for the
-full-size top and gate-level figures on the final RTL (`make synth-top`,
-`make sta-top`, `make gate`). No known issue is a data
-corruption or a hang.
+constraint (`make pnr`) of `bsw_l2` and a layout of `bsw_net` that meets
+setup. On commit `9e9165d`, which holds the current RTL, the full-size top
+meets setup after synthesis and the reduced top passes the gate-level checks
+(`make synth-top`, `make sta-top`, `make gate`). These three must be run again
+if either layout changes the RTL. No known issue is a data corruption or a
+hang.
 
 The latency, fence and walk-cache figures are printed at the end of
 `make test` ("measured targets"), from the full configuration at seed 1. The
@@ -162,7 +163,7 @@ cycles.
 | Worst slack after layout, `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and `bsw_l1` on the current RTL and port constraint | 0 or more | setup +0.7 ps (slow corner, `bsw_l1`), hold +2.1 ps (fast corner, `bsw_walk`), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after layout, `bsw_net` (`NUM_L1 8`) on the current RTL and port constraint | 0 or more | -0.7 ps (slow corner), one endpoint, hold +7.6 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) | 0 or more | -58.1 ps, on RTL before the L2's intake buffer and on the old port constraint, not run again | `make pnr` |
-| Worst setup slack after synthesis, full-size top | 0 or more | +319 ps, not run again on the current RTL | `make sta-top` |
+| Worst setup slack after synthesis, full-size top | 0 or more | +274.6 ps flat, 16 levels, from a 48-entry L1's fill buffer to `treq_ready`, and +130.3 ps for the 48-entry L1 netlist alone against its port budget (slow corner) | `make synth-top`, `make sta-top` |
 
 The units that finished layout on the current RTL and port constraint are
 `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and
@@ -222,9 +223,9 @@ four RAM macros).
 | `make pnr` has not been run on the full top | The full block is about two million cells, so it is laid out unit by unit. The full-size top is synthesized and timed from unit netlists only (`make synth-top`, `make sta-top`), with the L1 netlists of hart 0 standing for every hart. |
 | The whole `bsw_l2` has no layout on the current RTL and port constraint | Its one run, on RTL before the intake buffer and with the port delays from the ideal clock edge, missed setup by 58.1 ps after global route (`make pnr`), on paths from `mshr_free_count` and the fill queue's read pointer to `miss_ready`. `miss_ready` now comes from a flop in front of a two-entry intake buffer, so both paths end at that flop, and after synthesis at the same size no path from an input reaches `miss_ready` (`make synth`, `make sta`). At 66,618 cells and four macros the run needs up to 18 GB and must run alone, and it has not been started again. |
 | `bsw_net` (`NUM_L1 8`) misses setup by 0.7 ps after layout | The finished run on the current RTL and port constraint (`make pnr`, `make pnr-report`) has one violating endpoint, from the input `l1_miss_valid` through a slice's round robin into a slice buffer register, with about 120 ps of hold buffer on the input because the same bit also reaches a flop directly. The run before it stopped at -127.2 ps after global route on the aged report, which the boundary registers of the fence number and the aged flags fixed. A register on the miss side would add a cycle to every miss and break the 12-cycle target of an L1 miss that hits in the L2, so no third run was made. |
-| The full-size top, slice and gate-level figures predate the current RTL | `make synth-top`, `make sta-top` and `make gate` were not run again after the change to 25-bit fence numbers and the last changes to the L1, L2, MSHR, walk unit and network, and the synthesized figures of `bsw_walk` predate the MXR change. |
-| Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Timing at the unit boundaries). |
-| One register set drives the fence broadcast to all 20 targets | It has +673 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
+| The synthesized figures of `bsw_walk` alone predate the current RTL | They were taken before MXR stopped applying to the implicit read of a VS-stage PTE (`make synth`, `make sta`). The slice netlist of the full-size top, which contains the walk unit, is on the current RTL and meets setup (`make synth-top`, `make sta-top`). |
+| Paths between units are timed after synthesis only | Their slacks are listed in the microarchitecture document (Full-size top). The worst is +529.9 ps in 21 levels, from the network's fill register into an L1's fill buffer, without wires (`make sta-top`). |
+| One register set drives the fence broadcast to all 20 targets | It has +648.0 ps after synthesis without wires (`make sta-top`) and must be checked after placement. |
 | NAPOT installs clear more than they must, and some fences abandon more walks than they cover | Installs clear 4 KiB entries by hashed contexts, a held walk result is dropped for an old fence of a matching hash, and a by-address HFENCE.GVMA abandons every walk of its VMID that started from the walk cache. A walk that faulted at level 0 is covered over 64 KiB. Each costs only a later walk or a retry. |
 | A held walk result stops taking joins after any fence of its context | The MSHR marks it whatever the fence's address, so a later miss to that page walks again. It costs only a walk. |
 | A walk restarted by a lost compare reads every level from memory | It skips the walk caches for that attempt. |
