@@ -191,13 +191,13 @@ synth-top: syn-check
 	while read -r name module params; do \
 		echo "synth-top: $$name is $$module $$params"; \
 		$(MAKE) --no-print-directory synth BUILD_DIR=$(HIER_WORK)/$$name SYN_TOP=$$module \
-			SYN_PARAMS="$$params" < /dev/null; \
+			SYN_PARAMS="$$params" < /dev/null || exit 1; \
 	done < $(HIER_WORK)/units.txt
 	$(HIER_ENV) HIER_STEP=stitch $(YOSYS) -q -c syn/hier.tcl
 
 # Time the full-size top at STA_CORNER: each unit netlist alone against the
 # port budgets, then the joined netlist flat, with the worst path through each
-# boundary between units. The flat run takes about 8 GB.
+# boundary between units. The flat run takes about 9.4 GB.
 STA_CHECK = $(if $(filter FF,$(STA_CORNER)),min,max)
 PLATFORM_ENV = PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 STA_CORNER=$(STA_CORNER) STA_SDC=syn/constraint.sdc \
 	SYN_MACROS="$(STA_MACROS)"
@@ -208,8 +208,8 @@ sta-top: syn-check
 		echo "sta-top: $$name ($$module $$params), corner $(STA_CORNER)"; \
 		$(PLATFORM_ENV) STA_TOP=$$module \
 			STA_NETLIST=$(HIER_WORK)/$$name/syn/$$module/results/asap7/bandsaw_$$module/base/1_2_yosys.v \
-			sta -exit syn/sta.tcl < /dev/null > $(HIER_WORK)/$$name/sta_$(STA_CORNER).log; \
-		grep -m 1 "^sta: $(STA_CHECK) " $(HIER_WORK)/$$name/sta_$(STA_CORNER).log; \
+			sta -exit syn/sta.tcl < /dev/null > $(HIER_WORK)/$$name/sta_$(STA_CORNER).log || exit 1; \
+		grep -m 1 "^sta: $(STA_CHECK) " $(HIER_WORK)/$$name/sta_$(STA_CORNER).log || exit 1; \
 	done < $(HIER_WORK)/units.txt
 	$(PLATFORM_ENV) STA_NETLIST=$(HIER_NETLIST) STA_TOP=bsw_top STA_UNITS=1 sta -exit syn/sta.tcl
 

@@ -302,11 +302,11 @@ the fence filter), so an exact netlist has sixteen L1 modules. With
 ``HIER_SHARED="L1_INDEX HART_INDEX"`` the L1s of hart 0 stand for all eight
 harts, which leaves the timing unchanged but not the function of the other
 harts. The figures below come from that build. The exact build, without
-``HIER_SHARED``, has not been run, because each L1 run takes about ten
-minutes.
+``HIER_SHARED``, has not been run. It needs sixteen L1 runs of 2 to 4 minutes
+each instead of two.
 
 ``make sta-top`` times each unit netlist alone against the port budgets,
-then the joined netlist flat (about 8 GB of memory for two million cells),
+then the joined netlist flat (about 9.4 GB of memory for 2.4 million cells),
 and reports the worst path through each boundary between units. Run it once
 as it is for setup and once with ``STA_CORNER=FF`` for hold. Neither run
 found a path from ``rst_n`` to an output.
