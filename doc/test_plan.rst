@@ -3410,10 +3410,12 @@ pdr, ``l1 bound``, ``l2_sa match``, ``top ci``, ``net wide`` and ``net
 bound_wide`` are bounded checks, and ``shoot reach`` and ``shoot
 harts_reach`` are cover tasks. Four of the k-induction proofs (``net once``,
 ``net aged``, ``net exact`` and ``net bound``) run with 8-bit fence numbers,
-as described in `Network proof`_. Nine tasks have their own limit in the
-script. ``slice_once count`` has 2,400 s, because its induction step of the
-whole slice took 853 s to 939 s on a loaded machine, ``top ci``,
-``top_match match`` and ``l1 answer`` have 600 s, and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
+as described in `Network proof`_. Eleven tasks have their own limit in the
+script. ``slice_once count`` has 3,600 s, because its induction step of the
+whole slice took 939 s in ``.ci/run`` on eight cores and 1,177 s on two,
+``top ci``, ``top_match match``, ``l1 answer``, ``l1 fill`` and ``l1
+install`` have 600 s (``l1 fill`` and ``l1 install`` took 113 s and 145 s on
+two cores), and ``l2_sa match``, ``l2_sa lemmas``, ``l2_sa row``,
 ``slice_once contracts`` and ``slice_fence l2fence`` have 400 s. The model of
 ``top ci`` alone takes up to three minutes to build on a loaded machine, and
 its last steps take about a minute each. The target fails if any task fails,

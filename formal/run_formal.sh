@@ -15,9 +15,9 @@ proofs=(
   "l2_sa.sby match 400"
   "l2_sa.sby lemmas 400"
   "l2_sa.sby row 400"
-  # The induction step of the whole slice took 853 s to 939 s on a loaded machine, and machines
-  # differ in speed by up to two times.
-  "slice_once.sby count 2400"
+  # The induction step of the whole slice took 939 s on eight cores and 1,177 s on two, and
+  # machines differ in speed by up to two times.
+  "slice_once.sby count 3600"
   "slice_once.sby contracts 400"
   "l1.sby answer 600"
   "l1_array.sby match"
@@ -30,8 +30,9 @@ proofs=(
   "l1.sby fence"
   "l1.sby stale"
   "l1.sby once"
-  "l1.sby fill"
-  "l1.sby install"
+  # Each took 113 s and 145 s on two cores
+  "l1.sby fill 600"
+  "l1.sby install 600"
   "l1.sby bound"
   "shoot.sby fence"
   "shoot.sby reach"

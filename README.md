@@ -251,6 +251,6 @@ four RAM macros).
 | The top-level testbench has no cycle limit for a whole test | `timeout_edges` of `BswBaseTest` (`dv/env/bsw_env.py`) is defined and never read. A hang is caught instead by the cycle limit of each wait for a response, a fence's done or the drain (5,000, 5,000 and 20,000 cycles by default), and by the answer and fence bound checkers of `bsw_top_sva` once a request or fence has been accepted. Waits on testbench events (a watched PTE read, a context write's acceptance, the end of a traffic sequence) have no limit, so a port that stops accepting during one of them holds the simulation until it is stopped from outside, which `make mutants` does at its wall-clock limit. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in five known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
-| `slice_once count` is the longest formal task | Its induction step of the whole slice took 939 s in `.ci/run` on 8 cores (251 s before the walk step lost its MXR install rule), so `formal/run_formal.sh` gives it 2,400 s. |
+| `slice_once count` is the longest formal task | Its induction step of the whole slice took 939 s in `.ci/run` on 8 cores and 1,177 s on 2 cores (251 s before the walk step lost its MXR install rule), so `formal/run_formal.sh` gives it 3,600 s. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
 | `.ci/run` takes about 67 minutes on two cores, over the 60-minute aim | Measured target by target on two cores of this machine (`taskset -c 0,1`, `BSW_JOBS=2`) with other work held to the other six: lint 73 s, test 1,833 s, elab 118 s, coverage 3 s, mutants 858 s and formal 1,130 s, 4,015 s in all. The grouped mutant runner saves about 550 s, while the new full-size cases (fence stream, colliding answers) add about 600 s to `make test` and the new slice and L1 proofs about 700 s to `make formal`. With five workers `make test` took 950 s. It was not measured again on two cores after the cases of `dv/top/test_top_limits.py` and the two unit files of long holds were added; on eight cores the whole `.ci/run` took 2,236 s. |
