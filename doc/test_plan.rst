@@ -3230,62 +3230,44 @@ run reports all of them. The script prints each target's time and the total,
 and it ends with pytest's summary line and a ``tests: N passed, N failed``
 line.
 
-CI has two cores, so the times below are for ``taskset -c 0,1`` with
-``BSW_JOBS=2``. The last such run of the whole ``.ci/run`` took 3,181 s on a
-fast machine, on a tree before the grouped mutant runner, the second build
-slot and the test order of ``dv/conftest.py``. Machines differ in speed by up
-to two times, so a slow machine would come near CI's limit of 120 minutes.
-The aim is under 60 minutes on two cores.
-
-The table gives the measured two-core times of the current tree. Each target
-ran on cores 0 and 1 with ``BSW_JOBS=2``, while other work was held to the
-other six cores of the same machine. Lint, test, elab, coverage and mutants
-ran in one build folder on one clean clone, and formal on a later clone that
-has the current proofs. This machine took 73 s for ``make lint`` against 54 s
-in the earlier run, so it is about 1.35 times slower.
+The aim is under 60 minutes on two cores, because machines differ in speed
+by up to two times and CI's limit is 120 minutes. The table gives the last
+run of the whole ``.ci/run`` on a clean clone with an empty ``HOME``, on cores
+0 and 1 (``taskset -c 0,1``, ``BSW_JOBS=2``) of an eight-core machine whose
+other cores ran synthesis at the same time. It passed in 3,237 s (54
+minutes). The earlier two-core measurement of 4,015 s, on a tree before the
+limits cases, compiled the top-level models at ``-O0``. They now compile at
+``-Og``, which runs the top-level cases about 2.3 times faster.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 20 20 44
+   :widths: 16 20 64
 
    * - Target
-     - Earlier two-core run
-     - Current tree, measured
+     - Two cores
      - Note
    * - ``lint``
-     - 54 s
-     - 73 s
+     - 61 s
      -
    * - ``test``
-     - 1,218 s
-     - 1,833 s
-     - 230 passed, 5 expected failures. The current tree adds the fence
-       stream and colliding-answer cases at full size, the Sv48 guest fence
-       cases, the hashed-history cases and the narrow age builds
+     - 1,073 s
+     - 238 passed, 6 expected failures
    * - ``elab``
-     - 72 s
-     - 118 s
+     - 81 s
      -
    * - ``coverage``
-     - 1 s
-     - 3 s
-     -
+     - 2 s
+     - 99.1% of lines, 98.9% of branches, 29 of 29 SVA cover properties,
+       169 of 169 test-plan bins
    * - ``formal``
-     - 428 s
-     - 1,130 s
-     - 43 tasks. The slice count lemmas, the slice contract proof, the
-       proved slice fence forms and the L1 number-placement proofs are new
+     - 1,418 s
+     - 43 tasks, of which ``slice_once count`` took 1,177 s
    * - ``mutants``
-     - 1,407 s
-     - 858 s
+     - 601 s
      - 24 killed, 4 proved equivalent, 2 waived
    * - Total
-     - 3,181 s
-     - 4,015 s
-     - About 67 minutes, over the 60-minute aim
-
-The grouped mutant runner saved about 550 s, and the new full-size cases and
-proofs cost about 1,300 s.
+     - 3,237 s
+     - About 54 minutes
 
 Measured targets
 ----------------

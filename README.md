@@ -157,9 +157,9 @@ cycles.
 | Full flush during that stream, acceptance to done | 128 cycles | 17 cycles (mean 10.1) | `make test` |
 | Warm-cache Sv48 over Sv48x4 misses, memory reads per miss | 2.5 | 2.06 | `make test` |
 | Line and branch coverage | 90% | 99.1% of lines, 98.9% of branches | `make coverage` |
-| Cover points | all | 28 of 28 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
+| Cover points | all | 29 of 29 SVA cover properties, 169 of 169 test-plan bins | `make coverage` |
 | Mutants killed or proved equivalent | 30, at most 2 waived | 28 (24 killed, 4 proved equivalent by eqy), 2 waived | `make mutants` |
-| Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The whole target passed on the current RTL, with 25-bit fence numbers, in `.ci/run` on eight cores. | `make formal` |
+| Formal proofs of the three invariants | proved | 43 tasks, all by k-induction or pdr except five bounded checks and two cover tasks, with the network proofs at 8-bit fence numbers and the open steps listed under Known issues. The whole target passed on the current RTL, with 25-bit fence numbers, in `.ci/run` on two cores. | `make formal` |
 | Worst slack after layout, `bsw_regs`, `bsw_mem`, `bsw_shoot`, `bsw_walk`, `bsw_mshr`, `bsw_pwc` and `bsw_l1` on the current RTL and port constraint | 0 or more | setup +0.7 ps (slow corner, `bsw_l1`), hold +2.1 ps (fast corner, `bsw_walk`), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after layout, `bsw_net` (`NUM_L1 8`) on the current RTL and port constraint | 0 or more | -0.7 ps (slow corner), one endpoint, hold +7.6 ps (fast corner), every net routed, no DRC violation | `make pnr`, `make pnr-report` |
 | Worst setup slack after global route, whole `bsw_l2` (`L2_WAYS 2 L2_CAM 4`) | 0 or more | -58.1 ps, on RTL before the L2's intake buffer and on the old port constraint, not run again | `make pnr` |
@@ -253,4 +253,3 @@ four RAM macros).
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in five known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | `slice_once count` is the longest formal task | Its induction step of the whole slice took 939 s in `.ci/run` on 8 cores and 1,177 s on 2 cores (251 s before the walk step lost its MXR install rule), so `formal/run_formal.sh` gives it 3,600 s. |
 | The reset smoke test runs on the reduced build in CI | The full-size model with every signal public takes over 30 minutes to compile. `BSW_SMOKE_SIZE=full` runs it at full size. |
-| `.ci/run` takes about 67 minutes on two cores, over the 60-minute aim | Measured target by target on two cores of this machine (`taskset -c 0,1`, `BSW_JOBS=2`) with other work held to the other six: lint 73 s, test 1,833 s, elab 118 s, coverage 3 s, mutants 858 s and formal 1,130 s, 4,015 s in all. The grouped mutant runner saves about 550 s, while the new full-size cases (fence stream, colliding answers) add about 600 s to `make test` and the new slice and L1 proofs about 700 s to `make formal`. With five workers `make test` took 950 s. It was not measured again on two cores after the cases of `dv/top/test_top_limits.py` and the two unit files of long holds were added; on eight cores the whole `.ci/run` took 2,236 s. |
