@@ -249,6 +249,9 @@ four RAM macros).
 | The L1 and slice answer checkers cannot tell a slow memory from a miss lost below them | They take the walk time from the longest miss round trip or MSHR stay that they see, counting an open one at its age, so a miss lost in the network or the slice raises their bound. The top-level checker still catches it, because its measured limits stop growing while memory keeps answering. |
 | The unit cases of long holds and slow memory did not fail on the checkers with constant limits | `dv/unit/l1/test_l1_limits.py` and `dv/unit/slice/test_slice_limits.py` pass on both, because the unit testbenches bind the answer bound of the full configuration (about 11.6 million cycles). The cases that failed before the mend are the top-level ones in `dv/top/test_top_limits.py`. |
 | The top-level testbench has no cycle limit for a whole test | `timeout_edges` of `BswBaseTest` (`dv/env/bsw_env.py`) is defined and never read. A hang is caught instead by the cycle limit of each wait for a response, a fence's done or the drain (5,000, 5,000 and 20,000 cycles by default), and by the answer and fence bound checkers of `bsw_top_sva` once a request or fence has been accepted. Waits on testbench events (a watched PTE read, a context write's acceptance, the end of a traffic sequence) have no limit, so a port that stops accepting during one of them holds the simulation until it is stopped from outside, which `make mutants` does at its wall-clock limit. |
+| The testbench's A/D fence check reads the design's aged hold | An AtomicCompare may rise between a fence's acceptance and its done only while fences are held back under the sequence-number limit, and at the ports that hold looks like a waiting A/D update. `AtomicFenceCheck` (`dv/env/bsw_memory.py`) therefore allows such an AtomicCompare only in cycles in which the top's `obs_aged_hold` net was raised and `fence_ready` stayed low on every hart, so a fault in the hold itself could widen what the check allows. |
+| The random limits case makes no faults and no slow AtomicCompare of its own | `test_top_limits_random` reaches core holds over 1,000 cycles and AXI stalls over 1,000 cycles and fails if it does not, but its traffic faults nowhere, and its AtomicCompares are slow only through the R and B stalls. |
+| The walk time of the answer bound does not count reads queued behind a read stalled on `arready` | Found by reading the interface specification (Answer bound) against the checkers. The bound's other terms leave enough margin that no run has come near it, and it was not shown to fire. |
 | Mutant row 26 is waived | It is equivalent at the top level by reading of the RTL, but eqy cannot prove it at the walk engine, whose result message carries the bit. |
 | QEMU is kept as the second reference for the two-stage images | QEMU 10.0 differs from the specification in five known places, which run as expected failures, and a fetch shows only PA bits 15:0. |
 | `slice_once count` is the longest formal task | Its induction step of the whole slice took 939 s in `.ci/run` on 8 cores and 1,177 s on 2 cores (251 s before the walk step lost its MXR install rule), so `formal/run_formal.sh` gives it 3,600 s. |
