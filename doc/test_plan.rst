@@ -633,7 +633,8 @@ Test files
    * - ``dv/top/test_top_ad.py``
      - Hardware A/D update. A and D set on loads and stores in one stage and
        in both stages of a nested walk, a store to a clean page already in
-       the L1 and L2, an AtomicCompare that loses to a concurrent store, a
+       the L1 and L2, an AtomicCompare that loses to a concurrent store in
+       one stage, in a nested walk and in the G-stage with vsatp Bare, a
        VS-stage update whose guest table page is write-protected in the
        G-stage, PMA/PMP denials and SLVERR and DECERR on R and on B, an
        HFENCE.GVMA that write-protects a guest table page while updates are
@@ -1061,7 +1062,7 @@ parametrized. ``test_top_gvma.py`` has one item for each case with a ``sv39`` an
        ``test_net_unit_full`` and ``test_net_unit_small``
    * - ``dv/top/test_top_ad.py``
      - ``SingleStageUpdates``, ``NestedUpdates``, ``CompareLost``,
-       ``ConcurrentUpdates``, ``ImplicitWriteProtected``,
+       ``GStageCompareLost``, ``ConcurrentUpdates``, ``ImplicitWriteProtected``,
        ``AtomicCompareFaults``, ``GvmaProtectsTableInFlight``,
        ``ResetDuringAtomic``, ``FenceStormWithUpdates``, ``RandomAdue``
    * - ``dv/top/test_top_age.py``
@@ -1725,6 +1726,88 @@ runs made no lookup in a start cycle that matched an entry the fence removed,
 and the twin did not miss one. Such a lookup would not have failed their
 scoreboards either, because the walk that takes the removed entry is
 abandoned before it issues a read and is answered with a RETRY.
+
+Lost compares with the VS stage Bare
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``GStageCompareLost`` of ``dv/top/test_top_ad.py`` makes the AtomicCompare
+of a G-stage leaf lose with vsatp Bare and menvcfg.ADUE set, first with
+hgatp Sv39x4 and then with Sv48x4. A 4 KiB leaf is remapped by a store just
+ahead of its AtomicCompare and read by a load. A 2 MiB leaf is remapped
+between the walk's read of it and its AtomicCompare and written by a store.
+A third leaf is made invalid ahead of its AtomicCompare and read at a
+nonzero page offset. The first two must be answered from the new PTE, with
+A (and D for the store) set on the new value. The third must be a load
+guest-page fault at its full GPA, and its PTE must keep the stored value.
+For each leaf the case checks that exactly one compare was lost, that the
+first two had one more that landed, and that the reads between the lost
+compare and the next one (or the answer) are the PTE addresses of every
+level from the hgatp root down to the leaf, with no walk cache in between.
+The AC_ISSUED and AC_LOST counters must match the memory model. The case
+takes about 3 s on the reduced build and passed at seeds 1 to 4.
+
+With the VS stage Bare, the retried walk goes straight to the G-stage root,
+so it must start again at the G-stage top level. In the other cases with a
+lost compare the walk is single-stage or has a VS stage, and the G-stage
+level is set again before each G-stage walk of a nested walk. The leaves
+are placed so that their index at their own level names root entry 3,
+which stays empty (the case checks it), so a retry that indexed the root at
+the leaf's level reads an invalid PTE.
+
+The case was run against the deliberate test bugs below, each applied to a
+copy of the tree and never to the product. Each copy changes one statement
+of the retry after a lost compare in ``bsw_walk_step`` into an empty
+statement. The copies were run with ``CompareLost``, ``GStageCompareLost``
+and ``NestedUpdates``, with the checkers as bound in the product, and each
+one that ``a_restart_root`` of ``bsw_walk_sva`` stopped was run again with
+that assertion reduced to true.
+
+.. list-table:: Retry after a lost compare against deliberate test bugs
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Statement removed
+     - Checkers as bound
+     - ``a_restart_root`` reduced to true
+   * - ``eng_g_level <= eng_g_top``
+     - ``a_restart_root`` stops ``GStageCompareLost`` at the first retried
+       read, which is root entry 3. ``CompareLost`` passes.
+     - All four answers that must come from the new PTE are guest-page
+       faults (cause 21 for the loads, 23 for the stores), which the
+       scoreboard rejects because no walk over any version of the tables
+       gives them. The leaves keep A and D clear and the read check fails.
+   * - ``eng_g_table <= eng_s2_root``
+     - ``a_restart_root`` stops ``GStageCompareLost``
+     - The scoreboard rejects a load guest-page fault
+   * - ``eng_bypass <= 1'b1``
+     - ``a_restart_root`` stops ``CompareLost``
+     - ``GStageCompareLost`` fails the read check in all six walks, because
+       the retry reads the leaf alone from a cached pointer. The answers are
+       right, and ``CompareLost`` passes.
+   * - ``eng_phase_g <= !eng_s1_on``
+     - ``a_restart_root`` stops ``CompareLost``
+     - The scoreboard rejects the GPA of a nested G-stage fault
+   * - ``eng_vs_level``, ``eng_vs_table``
+     - ``a_restart_root`` stops ``CompareLost``
+     - The scoreboard rejects a load page fault
+   * - ``eng_g_final``, ``eng_target_page``, ``eng_target_offset``,
+       ``eng_g_looked``
+     - All three cases pass
+     - Not run. Each register is written again before it is read, or is
+       read only while ``eng_bypass`` is set, so the change cannot show at
+       the ports.
+   * - ``eng_gl_valid``, ``eng_g_rec_valid``
+     - All three cases pass
+     - Not run. With the walk caches bypassed, every implicit leaf is read
+       again before use, and stale fence records can only widen a fence's
+       cover (an extra retry, never a stale answer).
+   * - ``eng_g_write``, ``eng_global``, ``eng_vs_done``
+     - All three cases pass
+     - Not run. These can show at the ports, and no test makes them show
+       (see the README's known issues)
+
+The last three rows, and the reasoning in the two rows before them, come
+from reading ``bsw_walk_step``, not from a proof.
 
 Contracts in the unit testbenches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -13,6 +13,7 @@ from model.pagetable import (
     PTE_A,
     PTE_D,
     PTE_V,
+    SIZE_2M,
     SIZE_4K,
     PageAllocator,
     make_envcfg,
@@ -363,6 +364,110 @@ class CompareLost(AdTest):
         await self.check_atomic_counters(marks)
 
 
+def moved_pte(pte, page):
+    """Return pte with its page number replaced by that of page."""
+    return (pte & ~(((1 << 44) - 1) << 10)) | ((page >> 12) << 10)
+
+
+@pyuvm.test()
+class GStageCompareLost(AdTest):
+    """With vsatp Bare, a G-stage leaf's AtomicCompare loses: the walk restarts at the hgatp root and top level."""
+
+    # Guest-physical pages under root entry 5 in Sv39x4 and root entry 0 in Sv48x4. The 4 KiB page has index 3
+    # at level 0 and the 2 MiB page index 3 at level 1. Root entry 3 stays empty, so a restart that indexed the
+    # root at the leaf's level would read an invalid PTE.
+    GPA_4K = 0x1_4080_3000
+    GPA_2M = 0x1_4060_0000
+
+    def check_retry(self, label, table, mapping, landed=True):
+        """Check one lost AtomicCompare on the leaf of mapping and the reads of the walk that follows it."""
+        address = mapping.pte_addresses[0]
+        memory = self.home_memory(mapping.va)
+        tries = [record for record in memory.atomic_log[self.atomic_mark:] if record.pa >> 3 == address >> 3]
+        self.logger.info(f"{label}: {len(tries)} AtomicCompares: " + "; ".join(str(record) for record in tries))
+        if landed:
+            self.expect(len(tries) == 2 and tries[0].lost and tries[1].landed,
+                        f"{label}: expected one lost and one landed AtomicCompare")
+        else:
+            self.expect(len(tries) == 1 and tries[0].lost, f"{label}: expected one lost AtomicCompare alone")
+        if not tries:
+            return
+
+        # Expect every level read again from the root, without the walk caches
+        end = tries[1].present_edge if landed and len(tries) > 1 else None
+        reads = [pa for edge, pa in memory.read_log
+                 if edge > tries[0].present_edge and (end is None or edge < end)]
+        path = [table.pte_address(mapping.va, level) for level in range(table.levels - 1, mapping.level - 1, -1)]
+        self.logger.info(f"{label}: reads after the lost compare " + ", ".join(f"{pa:#x}" for pa in reads))
+        self.expect(reads == path, f"{label}: the retried walk read {[hex(pa) for pa in reads]}, expected "
+                                   f"{[hex(pa) for pa in path]} from the root")
+
+    def mark_atomics(self, mapping):
+        self.atomic_mark = len(self.home_memory(mapping.va).atomic_log)
+
+    async def scenario(self):
+        marks = self.atomic_marks()
+        for number, mode in enumerate((MODE_SV39, MODE_SV48)):
+            name = f"G-stage only {MODE_NAMES[mode]}x4"
+            table = self.gstage_table(mode)
+            small = table.map(self.GPA_4K, self.data_page(), SIZE_4K, r=1, w=1, x=1, u=1, a=0, d=0)
+            large = table.map(self.GPA_2M, self.data_page(1 << 21), SIZE_2M, r=1, w=1, x=1, u=1,
+                              a=0, d=0)
+            spare = table.map(self.GPA_4K + 0x1000, self.data_page(), SIZE_4K, r=1, w=1, x=1, u=1, a=0, d=0)
+            root = table.root_ppn << 12
+            for index in (3, 5) if mode == MODE_SV39 else (0, 3):
+                self.logger.info(f"{name}: root entry {index} is {self.pte(root + 8 * index):#x}")
+            self.expect(self.pte(root + 8 * 3) == 0, f"{name}: root entry 3 is not empty")
+            await self.set_context(0, vsatp=0, hgatp=table.atp(VMID_GUEST + 1 + number), menvcfg=ADUE_ON,
+                                   henvcfg=ADUE_OFF)
+
+            # A 4 KiB leaf at level 0, remapped by a store just ahead of the AtomicCompare that sets A
+            address = small.pte_addresses[0]
+            moved = self.data_page()
+            new_pte = moved_pte(small.pte, moved)
+            self.mark_atomics(small)
+            self.home_memory(small.va).store_before_atomic(address, new_pte)
+            item = await self.access(1, small.va | 0x68, ACC_READ, virt=1, priv=PRIV_U)
+            self.expect_outcome(f"{name} 4 KiB load, leaf stored ahead of its AtomicCompare", item,
+                                Outcome.ok(moved | 0x68))
+            self.expect(self.pte(address) == new_pte | PTE_A, f"{name}: 4 KiB leaf is {self.pte(address):#x}, "
+                                                              f"expected {new_pte | PTE_A:#x}")
+            self.check_retry(f"{name} 4 KiB", table, small)
+
+            # A 2 MiB leaf at level 1, remapped between the walk's read of it and its AtomicCompare
+            address = large.pte_addresses[0]
+            moved = self.data_page(1 << 21)
+            new_pte = moved_pte(large.pte, moved)
+
+            def store_after_read(edge, address=address, value=new_pte):
+                self.memory.write(address, value, edge + 1)
+                self.logger.info(f"G leaf {address:#x} stored at edge {edge + 1}, after the walk's read")
+
+            self.mark_atomics(large)
+            self.home_memory(large.va).watch[address] = store_after_read
+            item = await self.access(0, large.va | 0x12_3458, ACC_WRITE, virt=1, priv=PRIV_U)
+            self.expect_outcome(f"{name} 2 MiB store, leaf stored after its read", item,
+                                Outcome.ok(moved | 0x12_3458))
+            self.expect(self.pte(address) == new_pte | PTE_A | PTE_D,
+                        f"{name}: 2 MiB leaf is {self.pte(address):#x}, expected {new_pte | PTE_A | PTE_D:#x}")
+            self.check_retry(f"{name} 2 MiB", table, large)
+
+            # A 4 KiB leaf made invalid ahead of its AtomicCompare: the restarted walk raises a guest-page fault
+            address = spare.pte_addresses[0]
+            self.mark_atomics(spare)
+            self.home_memory(spare.va).store_before_atomic(address, spare.pte & ~PTE_V)
+            item = await self.access(1, spare.va | 0x7C8, ACC_READ, virt=1, priv=PRIV_U)
+            self.expect_outcome(f"{name} 4 KiB load, leaf invalidated ahead of its AtomicCompare", item,
+                                Outcome.failed(GUEST_CAUSE[ACC_READ], spare.va | 0x7C8))
+            self.expect(self.pte(address) == spare.pte & ~PTE_V, f"{name}: leaf is {self.pte(address):#x} after "
+                                                                 f"the fault")
+            self.check_retry(f"{name} invalidated 4 KiB", table, spare, landed=False)
+
+        await self.drain()
+        await ClockCycles(self.dut.clk, 4)
+        await self.check_atomic_counters(marks)
+
+
 @pyuvm.test()
 class ConcurrentUpdates(AdTest):
     """Two harts in separate address spaces update one PTE at once: one compare wins and the other walk retries."""
@@ -706,8 +811,9 @@ class RandomAdue(AdTest):
                          f"({sum(1 for record in records if record.lost)} lost)")
 
 
-DIRECTED = ["SingleStageUpdates", "NestedUpdates", "CompareLost", "ConcurrentUpdates", "ImplicitWriteProtected",
-            "AtomicCompareFaults", "GvmaProtectsTableInFlight", "ResetDuringAtomic", "FenceStormWithUpdates"]
+DIRECTED = ["SingleStageUpdates", "NestedUpdates", "CompareLost", "GStageCompareLost", "ConcurrentUpdates",
+            "ImplicitWriteProtected", "AtomicCompareFaults", "GvmaProtectsTableInFlight", "ResetDuringAtomic",
+            "FenceStormWithUpdates"]
 
 
 def test_top_ad():

@@ -245,6 +245,7 @@ four RAM macros).
 | The L1's bound on fills that take the compare port first rests on an assumption | `l1 answer` proves at most two such fills per lower-numbered slot (six in all, which the attempt constant adds), assuming that no fill arrives within six cycles of its miss. No proof asserts that minimum. |
 | No top-level test produces a fill whose count trails its miss's stamp | Only the slice unit test `test_join_waiting_result` makes one. The slice side of that window is proved by `slice_once contracts` (`make formal`). |
 | `test_join_waiting_result` accepts a second walk in one round | With the MSHR's fill register, the resent miss can reach P1 before the install and walk again, which the interface allows. |
+| Three registers that the retry after a lost compare clears are not shown by any test | Removing the clear of `eng_g_write`, `eng_global` or `eng_vs_done` in `bsw_walk_step` passes `CompareLost`, `GStageCompareLost` and `NestedUpdates` (`dv/top/test_top_ad.py`, run on copies of the tree). By reading the RTL each can show at the ports. A stale `eng_g_write`, after the D update of the G leaf of a VS leaf's table page loses, makes the retry check the G leaf of the VS root table page as an implicit write. A stale `eng_global`, after a VS root entry with G set is rewritten without it, fills a global entry. A stale `eng_vs_done`, after the final G leaf of a nested walk loses, judges a by-address HFENCE.VVMA during the retry against the old leaf size. No case makes these races. |
 | A walk result that faults at a VS-stage non-leaf level carries the VS-stage leaf size of an earlier walk | The field is not cleared when a walk starts. Faults are never cached, and whether any unit reads the field of a fault was not checked. This was found while writing the slice fence proofs. |
 | The L1 and slice answer checkers cannot tell a slow memory from a miss lost below them | They take the walk time from the longest miss round trip or MSHR stay that they see, counting an open one at its age, so a miss lost in the network or the slice raises their bound. The top-level checker still catches it, because its measured limits stop growing while memory keeps answering. |
 | The unit cases of long holds and slow memory did not fail on the checkers with constant limits | `dv/unit/l1/test_l1_limits.py` and `dv/unit/slice/test_slice_limits.py` pass on both, because the unit testbenches bind the answer bound of the full configuration (about 11.6 million cycles). The cases that failed before the mend are the top-level ones in `dv/top/test_top_limits.py`. |
