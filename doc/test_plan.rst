@@ -3316,9 +3316,8 @@ line.
 The aim is under 60 minutes on two cores, because machines differ in speed
 by up to two times and CI's limit is 120 minutes. The table gives the last
 run of the whole ``.ci/run`` on a clean clone with an empty ``HOME``, on cores
-0 and 1 (``taskset -c 0,1``, ``BSW_JOBS=2``) of an eight-core machine whose
-other cores ran synthesis at the same time. It passed in 3,237 s (54
-minutes). The earlier two-core measurement of 4,015 s, on a tree before the
+0 and 1 (``taskset -c 0,1``, ``BSW_JOBS=2``) of an eight-core machine with
+nothing else running. It passed in 3,297 s (55 minutes). The earlier two-core measurement of 4,015 s, on a tree before the
 limits cases, compiled the top-level models at ``-O0``. They now compile at
 ``-Og``, which runs the top-level cases about 2.3 times faster.
 
@@ -3330,27 +3329,27 @@ limits cases, compiled the top-level models at ``-O0``. They now compile at
      - Two cores
      - Note
    * - ``lint``
-     - 61 s
+     - 82 s
      -
    * - ``test``
-     - 1,073 s
+     - 1,246 s
      - 238 passed, 6 expected failures
    * - ``elab``
-     - 81 s
+     - 88 s
      -
    * - ``coverage``
      - 2 s
      - 99.1% of lines, 98.9% of branches, 29 of 29 SVA cover properties,
        169 of 169 test-plan bins
    * - ``formal``
-     - 1,418 s
-     - 43 tasks, of which ``slice_once count`` took 1,177 s
+     - 1,308 s
+     - 43 tasks, of which ``slice_once count`` took 1,026 s
    * - ``mutants``
-     - 601 s
+     - 569 s
      - 24 killed, 4 proved equivalent, 2 waived
    * - Total
-     - 3,237 s
-     - About 54 minutes
+     - 3,297 s
+     - About 55 minutes
 
 Measured targets
 ----------------
